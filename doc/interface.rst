@@ -1,0 +1,599 @@
+Zander-CI interface specification
+=================================
+
+Zander-CI is an AMBA ACE coherent interconnect with four ACE cluster ports,
+four ACE-Lite I/O ports and two AXI4 memory ports. Two points of coherency
+(slices) each own half of the lines, 64 trackers, a 32,768-entry inclusive snoop
+filter and one memory port. Every port carries 128-bit data and 40-bit
+addresses, and a line is 64 bytes, which is four beats. This document gives
+everything that you can see at the ports and registers. Unit boundaries are in
+the microarchitecture document.
+
+The block has one clock, ``i_clk``, and one synchronous active-low reset,
+``i_rst_n``. The APB register interface runs on the same clock.
+
+Parameters and sizes
+--------------------
+
+===================================== ============================================
+Item                                  Value
+===================================== ============================================
+ACE ports, ports 0 to 3               ID 6 bits, 16 reads and 16 writes open
+ACE-Lite ports, ports 4 to 7          ID 8 bits, 32 reads and 16 writes open
+Memory ports, one per slice           ID 6 bits (the tracker index), 64 reads and
+                                      64 writes open at most
+Home slice of a line                  address bit 6
+Filter set and tag in a slice         set = address[17:7], tag = address[39:18]
+Trackers per slice                    64, of which 4 are kept for memory-update
+                                      writes and 4 for back-invalidations
+Port write buffer                     ACE 4 lines plus 1 kept for memory-update
+                                      writes, ACE-Lite 8 lines
+Snoops open per ACE port              one
+Timeouts after reset                  4,096 cycles
+===================================== ============================================
+
+Ports
+-----
+
+Signals of the four ACE ports and the four ACE-Lite ports are packed arrays
+indexed by port, with port 0 in the low bits (``i_ace_araddr[p]`` is the AR
+address of ACE port ``p``, and ``i_lite_araddr[l]`` that of ACE-Lite port
+``4 + l``). The memory port signals are indexed by slice. All outputs are driven
+from registers.
+
+Clock, reset and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+=========== ===== ===== ==========================================================
+Signal      Dir   Width Description
+=========== ===== ===== ==========================================================
+i_clk       in    1     fabric clock, 450 MHz
+i_rst_n     in    1     synchronous reset, active low
+o_irq       out   1     interrupt, level, high while any enabled IRQ_STATUS bit
+                        is set
+=========== ===== ===== ==========================================================
+
+ACE ports (x4)
+~~~~~~~~~~~~~~
+
+=================== ===== ====== ===================================================
+Signal              Dir   Width  Description
+=================== ===== ====== ===================================================
+i_ace_arvalid       in    1      AR valid
+o_ace_arready       out   1      AR ready
+i_ace_arid          in    6      ARID
+i_ace_araddr        in    40     ARADDR
+i_ace_arlen         in    8      ARLEN
+i_ace_arsize        in    3      ARSIZE
+i_ace_arburst       in    2      ARBURST
+i_ace_arlock        in    1      ARLOCK
+i_ace_arcache       in    4      ARCACHE
+i_ace_arprot        in    3      ARPROT
+i_ace_arqos         in    4      ARQOS
+i_ace_arsnoop       in    4      ARSNOOP
+i_ace_ardomain      in    2      ARDOMAIN
+i_ace_arbar         in    2      ARBAR
+o_ace_rvalid        out   1      R valid
+i_ace_rready        in    1      R ready
+o_ace_rid           out   6      RID
+o_ace_rdata         out   128    RDATA
+o_ace_rresp         out   4      RRESP, [3] IsShared, [2] PassDirty, [1:0] response
+o_ace_rlast         out   1      RLAST
+i_ace_rack          in    1      RACK
+i_ace_awvalid       in    1      AW valid
+o_ace_awready       out   1      AW ready
+i_ace_awid          in    6      AWID
+i_ace_awaddr        in    40     AWADDR
+i_ace_awlen         in    8      AWLEN
+i_ace_awsize        in    3      AWSIZE
+i_ace_awburst       in    2      AWBURST
+i_ace_awlock        in    1      AWLOCK
+i_ace_awcache       in    4      AWCACHE
+i_ace_awprot        in    3      AWPROT
+i_ace_awqos         in    4      AWQOS
+i_ace_awsnoop       in    3      AWSNOOP
+i_ace_awdomain      in    2      AWDOMAIN
+i_ace_awbar         in    2      AWBAR
+i_ace_wvalid        in    1      W valid
+o_ace_wready        out   1      W ready
+i_ace_wdata         in    128    WDATA
+i_ace_wstrb         in    16     WSTRB
+i_ace_wlast         in    1      WLAST
+o_ace_bvalid        out   1      B valid
+i_ace_bready        in    1      B ready
+o_ace_bid           out   6      BID
+o_ace_bresp         out   2      BRESP
+i_ace_wack          in    1      WACK
+o_ace_acvalid       out   1      AC valid
+i_ace_acready       in    1      AC ready
+o_ace_acaddr        out   40     ACADDR, line aligned
+o_ace_acsnoop       out   4      ACSNOOP
+o_ace_acprot        out   3      ACPROT
+i_ace_crvalid       in    1      CR valid
+o_ace_crready       out   1      CR ready
+i_ace_crresp        in    5      CRRESP, [4] WasUnique, [3] IsShared, [2] PassDirty,
+                                 [1] Error, [0] DataTransfer
+i_ace_cdvalid       in    1      CD valid
+o_ace_cdready       out   1      CD ready
+i_ace_cddata        in    128    CDDATA
+i_ace_cdlast        in    1      CDLAST
+=================== ===== ====== ===================================================
+
+AWUNIQUE is not used, because the filter knows whether a line is unique.
+
+ACE-Lite ports (x4)
+~~~~~~~~~~~~~~~~~~~
+
+The ACE-Lite ports have the AR, R, AW, W and B signals of the ACE ports with
+the prefix ``lite`` instead of ``ace``, with these differences: the IDs
+(``i_lite_arid``, ``o_lite_rid``, ``i_lite_awid``, ``o_lite_bid``) are 8 bits,
+``o_lite_rresp`` is 2 bits, and there is no RACK, WACK, AC, CR or CD.
+
+Memory ports (x2)
+~~~~~~~~~~~~~~~~~
+
+The memory ports are AXI4 masters with the prefix ``mem`` and the signals
+``arvalid``, ``arready``, ``arid``, ``araddr``, ``arlen``, ``arsize``,
+``arburst``, ``arlock``, ``arcache``, ``arprot``, ``arqos``, ``rvalid``,
+``rready``, ``rid``, ``rdata``, ``rresp``, ``rlast``, ``awvalid``, ``awready``,
+``awid``, ``awaddr``, ``awlen``, ``awsize``, ``awburst``, ``awlock``,
+``awcache``, ``awprot``, ``awqos``, ``wvalid``, ``wready``, ``wdata``,
+``wstrb``, ``wlast``, ``bvalid``, ``bready``, ``bid`` and ``bresp``. IDs are 6
+bits.
+
+Every memory access is one whole line: ARLEN and AWLEN are 3, ARSIZE and AWSIZE
+are 4, the burst is INCR from the line address, AxCACHE is 0011, AxLOCK and
+AxQOS are 0, and AxPROT is that of the request. The ID is the index of the
+tracker that issued the access, so at most one read and one write per ID are
+open. WSTRB carries the strobes of the write, so a partial write reaches memory
+as a full-line burst with some strobes clear. R beats of different IDs may be
+interleaved. RRESP or BRESP with bit 1 set is a memory error.
+
+APB
+~~~
+
+============== ===== ====== ====================================================
+Signal         Dir   Width  Description
+============== ===== ====== ====================================================
+i_apb_psel     in    1      PSEL
+i_apb_penable  in    1      PENABLE
+i_apb_pwrite   in    1      PWRITE
+i_apb_paddr    in    12     PADDR, byte address, bits [1:0] ignored
+i_apb_pwdata   in    32     PWDATA
+i_apb_pstrb    in    4      PSTRB, ignored, every write is a full word
+i_apb_pprot    in    3      PPROT, ignored
+o_apb_prdata   out   32     PRDATA
+o_apb_pready   out   1      PREADY, high in every access phase
+o_apb_pslverr  out   1      PSLVERR, for an unmapped address or a write to a
+                            read-only register
+============== ===== ====== ====================================================
+
+Transactions
+------------
+
+Decode
+~~~~~~
+
+A port decodes AxSNOOP, AxDOMAIN and AxBAR by the ACE encodings.
+
+============================ ====== ======== ============ =================
+Type                         AxBAR  ARSNOOP  AxDOMAIN     Allowed on
+============================ ====== ======== ============ =================
+ReadNoSnoop                  0      0000     00, 11       ACE, ACE-Lite
+ReadOnce                     0      0000     01, 10       ACE, ACE-Lite
+ReadShared                   0      0001     01, 10       ACE
+ReadClean                    0      0010     01, 10       ACE
+ReadNotSharedDirty           0      0011     01, 10       ACE
+ReadUnique                   0      0111     01, 10       ACE
+CleanUnique                  0      1011     01, 10       ACE
+MakeUnique                   0      1100     01, 10       ACE
+CleanShared                  0      1000     00, 01, 10   ACE, ACE-Lite
+CleanInvalid                 0      1001     00, 01, 10   ACE, ACE-Lite
+MakeInvalid                  0      1101     00, 01, 10   ACE, ACE-Lite
+DVM Complete                 0      1110     01, 10       ACE
+DVM Message                  0      1111     01, 10       ACE
+Read barrier                 1      0000     any but 11   ACE, ACE-Lite
+============================ ====== ======== ============ =================
+
+============================ ====== ======== ============ =================
+Type                         AxBAR  AWSNOOP  AxDOMAIN     Allowed on
+============================ ====== ======== ============ =================
+WriteNoSnoop                 0      000      00, 11       ACE, ACE-Lite
+WriteUnique                  0      000      01, 10       ACE, ACE-Lite
+WriteLineUnique              0      001      01, 10       ACE, ACE-Lite
+WriteClean                   0      010      00, 01, 10   ACE
+WriteBack                    0      011      00, 01, 10   ACE
+Evict                        0      100      01, 10       ACE
+WriteEvict                   0      101      00, 01, 10   ACE
+Write barrier                1      000      any but 11   ACE, ACE-Lite
+============================ ====== ======== ============ =================
+
+Any other combination is an illegal encoding.
+
+Types carried in this release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The fabric carries ReadNoSnoop, ReadOnce, ReadClean, ReadNotSharedDirty,
+ReadShared, ReadUnique, WriteNoSnoop, WriteBack, WriteClean, WriteEvict and
+Evict. The port answers every other legal type with SLVERR and the right beat
+count and logs ``NOT_SUPPORTED``, and so it does for an exclusive access
+(AxLOCK set) and for a non-snooping burst that crosses a line. Such a request
+never enters the fabric. The README lists these types as known issues.
+
+Outcome at the ports
+~~~~~~~~~~~~~~~~~~~~
+
+The requester is never snooped, and neither is a port that is disabled.
+"Holders" are the ACE ports whose presence bit is set in the filter. "Kept" means
+that a snooped port answered IsShared. A read returns ARLEN + 1 beats and a
+dataless transaction returns one R beat with zero data. Data comes from CD when
+any holder transfers data, otherwise from memory.
+
+.. list-table:: Reads and cache maintenance
+   :header-rows: 1
+   :widths: 18 14 22 16 30
+
+   * - Type
+     - Snoop to holders
+     - RRESP[3:2]
+     - Memory write
+     - Filter afterwards
+   * - ReadNoSnoop
+     - none
+     - 00
+     - none
+     - unchanged
+   * - ReadOnce
+     - ReadOnce
+     - 00
+     - PassDirty data
+     - unchanged
+   * - ReadClean, ReadNotSharedDirty, ReadShared
+     - same type
+     - IsShared = any kept, PassDirty = 0
+     - PassDirty data, and the data of a kept WasUnique copy
+     - requester added, owner-unique set when no other holder remains
+   * - ReadUnique
+     - ReadUnique
+     - IsShared = 0, PassDirty = any passed dirty
+     - none
+     - requester only, owner-unique
+   * - CleanUnique
+     - CleanInvalid
+     - 00, one beat
+     - dirty data
+     - requester only, owner-unique
+   * - MakeUnique
+     - MakeInvalid
+     - 00, one beat
+     - none, dirty data is dropped
+     - requester only, owner-unique, poison cleared
+   * - CleanShared
+     - CleanShared
+     - IsShared = any kept, one beat
+     - dirty data
+     - holders that keep a copy
+   * - CleanInvalid
+     - CleanInvalid
+     - 00, one beat
+     - dirty data
+     - every holder other than the requester removed
+   * - MakeInvalid
+     - MakeInvalid
+     - 00, one beat
+     - none
+     - every holder other than the requester removed
+
+.. list-table:: Writes
+   :header-rows: 1
+   :widths: 18 14 22 46
+
+   * - Type
+     - Snoop to holders
+     - Memory write
+     - Filter afterwards
+   * - WriteNoSnoop
+     - none
+     - W data
+     - unchanged, a full-line write clears poison
+   * - WriteUnique
+     - CleanInvalid
+     - W data merged over dirty data
+     - other holders removed, owner-unique cleared, a full-line write clears poison
+   * - WriteLineUnique
+     - MakeInvalid
+     - W data
+     - other holders removed, poison cleared
+   * - WriteBack
+     - none
+     - W data
+     - writer removed
+   * - WriteClean
+     - none
+     - W data
+     - writer kept
+   * - WriteEvict
+     - none
+     - W data
+     - writer removed
+   * - Evict
+     - none
+     - none
+     - writer removed
+
+Memory is kept up to date for every line that has more than one holder, so only
+an owner-unique line can hold data that exists nowhere else. RRESP[1:0] and
+BRESP are OKAY unless an error case below applies. ACE-Lite ports return
+RRESP[1:0] only. Exclusive accesses, once carried, return EXOKAY as described
+under Barriers, DVM and exclusives.
+
+A snooped port whose WriteBack or WriteClean of the same line is pending (AW
+handshaken, B not yet handshaken) must answer IsShared = 1 and PassDirty = 0
+without data. The fabric then waits for that write's memory B and reads the
+line from memory, and the writer is left in the state its write produces. Any
+other IsShared = 1 answer to an invalidating snoop is a snoop protocol error.
+
+Beat order and bursts
+~~~~~~~~~~~~~~~~~~~~~
+
+A coherent line transaction (every type in the tables above except ReadNoSnoop,
+ReadOnce, WriteNoSnoop and WriteUnique) must be a whole line: four beats of 16
+bytes, INCR from the line address or WRAP. ReadNoSnoop, ReadOnce, WriteNoSnoop
+and WriteUnique may be any INCR or WRAP burst that stays inside one line. R beats
+follow the burst's own address order, so a WRAP burst returns the addressed beat
+first. Write strobes are honoured byte by byte.
+
+Response order
+~~~~~~~~~~~~~~
+
+Responses of one port with the same ID on the same channel are returned in
+request order, and that includes requests answered locally by the port. R beats
+of transactions with different IDs may interleave at transaction boundaries. R
+and W are never ordered against each other except by barriers. RACK and WACK
+must be sent once per R transaction and once per B, in the order of the last R
+beat and B handshakes.
+
+Ordering
+--------
+
+Per line, the serialization order is the order in which the home slice allocates
+trackers. Each new tracker is linked behind the youngest tracker of its line and
+starts only when that tracker has released the line. A tracker releases its line
+at a point set by its type.
+
+=========================================== ======================================================
+Tracker                                     Releases the line
+=========================================== ======================================================
+Coherent read, CleanUnique, MakeUnique,     on RACK or WACK, and once every memory write it issued
+cache maintenance, WriteUnique or           has its B
+WriteLineUnique from an ACE port
+ReadNoSnoop, ReadOnce, any read from an     when its data is in the line buffer and its memory
+ACE-Lite port                               writes have their B
+WriteNoSnoop, any write or cache            when its memory writes have their B and its snoops
+maintenance from an ACE-Lite port           are complete
+WriteBack, WriteClean, WriteEvict, Evict    when its memory write has its B and its filter update
+                                            is done
+Back-invalidation                           when its memory write has its B
+=========================================== ======================================================
+
+Where requests meet, the outcome is as follows.
+
+Two writers to one line
+   The write allocated first in the home slice is performed first. Which port
+   wins is free; the later write's bytes overwrite the earlier write's bytes
+   where both strobes are set.
+
+CleanUnique race
+   When two ports holding a line Shared issue CleanUnique at once, the one
+   allocated first snoops the other with CleanInvalid and completes. The loser's
+   snoop invalidates its copy, its own CleanUnique then completes with OKAY, and
+   the master must reissue a ReadUnique. That read sees the winner's store,
+   because the line is released only after the winner's dirty data has its
+   memory B.
+
+Read against a WriteBack from the snooped port
+   Either the WriteBack is allocated first, removes the writer from the filter
+   and the read is not sent to it, or the read's snoop meets the pending
+   WriteBack and the read waits for its memory B and then reads memory. The
+   WriteBack's B is given only after the writer's CR for that snoop has arrived.
+   A WriteBack that waits in the line's chain behind the reading tracker is
+   performed ahead of it.
+
+Back-invalidation against the owner's WriteBack
+   The victim of a back-invalidation is never a way that a tracker holds, and
+   never the line of a tracker in flight. If the owner's WriteBack was allocated
+   first, it completes first and the victim has no holder left. Otherwise the
+   eviction's CleanInvalid meets the pending WriteBack and waits for its memory
+   B, as a read does.
+
+A read meets a write of another port
+   The result is the value before or after the write, as set by the allocation
+   order. A load never returns bytes from a write that is later in that order.
+
+Barrier against traffic in both slices
+   A memory barrier completes when every earlier transaction of the port on
+   that channel, in both slices, heads its line's chain and has all its CRs, has
+   its data or has completed. A synchronization barrier completes when every
+   earlier transaction has completed, including the memory B of writes.
+   WriteBack, WriteClean, WriteEvict and Evict are not held behind a pending
+   barrier, because their data is already visible through snoops and two
+   barriers that each hold back a WriteBack needed by the other port would
+   deadlock.
+
+Exclusive pairs against other writers
+   A CleanUnique exclusive passes when the requester is still present in the
+   filter at its serialization. An AXI exclusive write passes when the monitor
+   set by the exclusive read of the same port, ID and line has not been cleared
+   by any write or unique grant to the line in between. An exclusive ReadOnce
+   snoops with ReadShared, so that any later store needs a unique grant.
+
+Quarantine against in-flight work
+   From the cycle a port is quarantined, every lookup treats an owner-unique
+   entry naming that port as poisoned and ignores its presence bit. Its open
+   responses are dropped, trackers waiting for its RACK or WACK or its CR go on
+   as if it had answered without a copy, and its incomplete writes are reported
+   failed to any tracker waiting on them, which answers SLVERR and poisons the
+   line.
+
+Same-ID requests across the slices
+   An ACE port does not send a request that holds its line to one slice while an
+   earlier request with the same ID on the same channel has not yet returned its
+   response from the other slice. Requests that release their line at data or
+   at memory B do not wait.
+
+Memory-update writes and the reserved trackers
+   A WriteBack, WriteClean or WriteEvict may enter a slice ahead of the same
+   port's earlier writes to other lines, so the four trackers kept for them can
+   always be reached. Same-ID B order is still kept by the port.
+
+Errors
+------
+
+Every error writes a syndrome (code, port, ID, address, channel) into the
+syndrome log, increments the port's fault counter and sets IRQ_STATUS.SYNDROME.
+The default policy is taken from the POLICY register: a set bit makes that code
+quarantine the port.
+
+=========================================== ========================== ================================ ====== =========
+Event                                       Code                       Response                         Chan   Policy
+=========================================== ========================== ================================ ====== =========
+Illegal AxSNOOP, AxDOMAIN or AxBAR          ILLEGAL_ENCODING (1)       DECERR, right beat count         AR, AW log
+Legal type not allowed on the port          TYPE_NOT_ALLOWED (2)       DECERR                           AR, AW log
+AxLOCK on a type without exclusives         LOCK_NOT_ALLOWED (3)       DECERR                           AR, AW log
+Coherent burst crossing a line              LINE_CROSS (4)             DECERR                           AR, AW log
+Wrong size or length of a line type         BAD_SIZE_LEN (5)           DECERR                           AR, AW log
+FIXED burst                                 FIXED_BURST (6)            SLVERR                           AR, AW log
+Narrow multi-beat coherent burst            NARROW_COHERENT (7)        SLVERR                           AR, AW log
+Non-snooping ACE write over four lines      WRITE_TOO_LONG (8)         SLVERR                           AW     log
+Type not carried in this release            NOT_SUPPORTED (9)          SLVERR                           AR, AW log
+Request to a disabled port                  PORT_DISABLED (10)         SLVERR                           AR, AW log
+RACK missing for the timeout                RACK_TIMEOUT (11)          tracker retired                  R      quarantine
+WACK missing for the timeout                WACK_TIMEOUT (12)          tracker retired                  B      quarantine
+CR missing for the timeout                  SNOOP_TIMEOUT (13)         port counted as not holding,     CR     quarantine
+                                                                       line poisoned if owner-unique
+CRRESP Error                                CR_ERROR (14)              line poisoned and SLVERR if the  CR     log
+                                                                       copy was dirty or owner-unique
+IsShared on an invalidating snoop           SNOOP_PROTOCOL (15)        port removed all the same        CR     log
+R not accepted for the timeout              R_ACCEPT_TIMEOUT (16)      responses to the port dropped    R      quarantine
+B not accepted for the timeout              B_ACCEPT_TIMEOUT (17)      responses to the port dropped    B      quarantine
+W data missing for the timeout after AW     WDATA_TIMEOUT (18)         write cancelled, waiting         W      quarantine
+                                                                       trackers answer SLVERR and
+                                                                       poison the line
+Read of a poisoned line                     POISON_READ (19)           SLVERR                           AR     log
+Memory read error                           MEM_READ_ERROR (20)        SLVERR                           AR     log
+Memory write error                          MEM_WRITE_ERROR (21)       line poisoned when the data was  AW     log
+                                                                       dirty, SLVERR to a write
+DVM Complete missing for the timeout        DVM_TIMEOUT (22)           Sync counted complete            AC     quarantine
+Filter correctable ECC error                ECC_CORRECTED (23)         corrected and scrubbed           none   count
+Filter uncorrectable ECC error              ECC_UNCORRECTABLE (24)     set degraded, interrupt          none   count
+Every way of a set poisoned on allocation   ALL_WAYS_POISONED (25)     SLVERR                           AR     log
+=========================================== ========================== ================================ ====== =========
+
+The channel field uses AR 0, AW 1, W 2, R 3, B 4, AC 5, CR 6 and CD 7. For a
+filter event the port field is 0 and the address is the line address.
+
+Quarantine
+~~~~~~~~~~
+
+A quarantined port answers every new request locally with SLVERR and the right
+beat count, takes and drops CR and CD, receives no snoops or DVM messages and
+has its open responses dropped. Its owner-unique lines are poisoned, and a
+poisoned line returns SLVERR to reads until a full-line write
+(WriteLineUnique, WriteUnique or WriteNoSnoop with every strobe set) or a
+MakeUnique clears it.
+
+To release a quarantined port, you must first reset the master behind it, then
+write its bit to RELEASE. The release takes effect once the port is drained and
+the filter walk that clears its presence bits has finished, and the port's bit
+in QUARANTINE then reads 0.
+
+A set is degraded by an uncorrectable filter error. To clear every degraded
+set, you must flush the caches of all ACE masters and then write 1 to
+DEGRADED_CLEAR.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Bits not listed read as 0 and are
+ignored on write.
+
+====== ================= ====== ============ ==================================================
+Offset Name              Access Reset        Fields
+====== ================= ====== ============ ==================================================
+0x000  VERSION           RO     0x0001_0000  [31:16] major, [15:0] minor
+0x004  STATUS            RO     0            [0] INIT_DONE, [1] DEGRADED (any set degraded),
+                                             [15:8] QUARANTINE (copy of QUARANTINE)
+0x008  PORT_ENABLE       RW     0xFF         [7:0] one bit per port, 0 answers new requests
+                                             with SLVERR (PORT_DISABLED) and stops snoops
+0x00C  QUOTA             RW     32           [6:0] trackers a port may hold in one slice
+0x010  SNOOP_TIMEOUT     RW     4096         [15:0] cycles from AC to CR, 0 disables
+0x014  ACK_TIMEOUT       RW     4096         [15:0] cycles from the last R beat or the B to
+                                             RACK or WACK, 0 disables
+0x018  RESP_TIMEOUT      RW     4096         [15:0] cycles an R or B may wait for ready,
+                                             0 disables
+0x01C  DVM_TIMEOUT       RW     4096         [15:0] cycles from a Sync's CR to the target's
+                                             DVM Complete, 0 disables
+0x020  WDATA_TIMEOUT     RW     4096         [15:0] cycles from AW to the last W beat,
+                                             0 disables
+0x030  IRQ_STATUS        W1C    0            [0] SYNDROME, [1] OVERFLOW, [2] QUARANTINE,
+                                             [3] ECC_UNCORRECTABLE
+0x034  IRQ_ENABLE        RW     0            same bits as IRQ_STATUS
+0x040  POLICY            RW     0x0047_3800  bit n set: syndrome code n quarantines the port
+0x044  QUARANTINE        RO     0            [7:0] quarantined ports
+0x048  RELEASE           W1S    0            [7:0] release request, reads the pending requests
+0x04C  DEGRADED_CLEAR    WO     0            [0] write 1 to clear every degraded set
+0x050  SYN_COUNT         RO     0            [4:0] entries in the syndrome log (0 to 16)
+0x054  SYN_INFO          RO     0            head entry: [4:0] code, [10:8] port,
+                                             [14:12] channel, [23:16] ID
+0x058  SYN_ADDR_LO       RO     0            head entry address [31:0]
+0x05C  SYN_ADDR_HI       RO     0            head entry address [39:32] in [7:0]
+0x060  SYN_POP           WO     0            any write removes the head entry
+0x080  PORT_FAULTS0..7   RW     0            0x080 + 4 x port: [15:0] fault count of the port,
+                                             saturating, a write clears it
+0x0A0  ECC_CORRECTED     RW     0            [15:0] correctable filter errors, saturating,
+                                             a write clears
+0x0A4  ECC_UNCORRECTABLE RW     0            [15:0] uncorrectable filter errors, saturating,
+                                             a write clears
+====== ================= ====== ============ ==================================================
+
+The log holds 16 entries. When it is full, a new event is dropped and
+IRQ_STATUS.OVERFLOW is set, but the port's fault counter still counts it. To read
+the log, you read SYN_INFO, SYN_ADDR_LO and SYN_ADDR_HI, then write SYN_POP. The
+software header ``sw/zci_regs.h`` has every offset, field and reset value.
+
+Reset and initialization
+------------------------
+
+The block has one clock domain and one reset. While ``i_rst_n`` is low, every
+ready, valid and response output is low, so no port takes a transfer. A reset
+during traffic drops every open transaction, so you must reset the masters and
+memory behind the ports together with the fabric, and the masters' caches must
+start empty.
+
+After reset the filter init engine clears all 2,048 sets of both slices, which
+takes about 2,060 cycles. Every ready output stays low until it has finished.
+The first transfer can be accepted in the cycle after STATUS.INIT_DONE becomes 1.
+The APB interface works from the first cycle after reset, so you can poll
+STATUS or program the registers during init.
+
+Measured figures
+----------------
+
+================== ==========================================================================
+Figure             Definition
+================== ==========================================================================
+Miss latency       cycles from the AR handshake of an ACE ReadShared that misses every cache
+                   to the cycle its first R beat is valid, on an idle fabric
+Memory latency L   cycles from the memory AR handshake to the cycle the first memory R beat
+                   is valid
+Snooped delay d    cycles from the AC handshake at the snooped port to the later of its CR
+                   handshake and its first CD beat
+Dirty-hit latency  cycles from the AR handshake of a ReadShared that hits a dirty line in
+                   another cluster to its first R beat valid, on an idle fabric
+Channel busy       share of cycles with RVALID and RREADY both high on a memory port
+================== ==========================================================================
+
+The targets are 18 cycles plus L for the miss latency, 22 cycles plus d for the
+dirty-hit latency, and at least 90% channel busy on both memory ports over
+20,000 cycles for ReadNoSnoop and ReadOnce streams from the four ACE-Lite ports
+with L = 100.
