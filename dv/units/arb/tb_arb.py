@@ -1,0 +1,589 @@
+"""Unit testbench of the request arbiter and its write data movers."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+NUM_ACE = 4
+NUM_PORTS = 8
+NUM_SLICES = 2
+NUM_SOURCES = 2 * NUM_PORTS
+NUM_TRK = 64
+LINE_BEATS = 4
+DATA_W = 128
+STRB_W = 16
+MOVE_DEPTH = 4
+WBUF_LINES = [5] * NUM_ACE + [8] * (NUM_PORTS - NUM_ACE)
+
+# Fairness bound: a source that stays eligible is granted within this many cycles
+GRANT_BOUND = NUM_SOURCES - 1
+
+READ_TYPES = {"ReadNoSnoop": 0, "ReadOnce": 1, "ReadClean": 2, "ReadShared": 4, "ReadUnique": 5}
+ACE_WRITE_TYPES = {
+    "WriteNoSnoop": 16,
+    "WriteUnique": 17,
+    "WriteClean": 19,
+    "WriteBack": 20,
+    "Evict": 21,
+    "WriteEvict": 22,
+}
+LITE_WRITE_TYPES = {"WriteNoSnoop": 16, "WriteUnique": 17, "WriteLineUnique": 18}
+MEM_UPDATE = {19, 20, 22}
+EVICT = 21
+WRITE_BARRIER = 23
+
+
+class Packed:
+    """Packed struct with fields listed from the most significant."""
+
+    def __init__(self, *fields):
+        self.fields = fields
+        self.width = sum(w for _, w in fields)
+
+    def pack(self, **values):
+        word = 0
+        for name, width in self.fields:
+            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+        return word
+
+    def unpack(self, word):
+        values = {}
+        for name, width in reversed(self.fields):
+            values[name] = word & ((1 << width) - 1)
+            word >>= width
+        return values
+
+
+REQ = Packed(
+    ("txn", 5), ("addr", 40), ("port", 3), ("slot", 5), ("id", 8), ("qos", 4),
+    ("prot", 3), ("excl", 1), ("full_line", 1), ("wbuf_line", 3),
+)
+LBW = Packed(("trk", 6), ("beat", 2), ("data", DATA_W), ("strb", STRB_W))
+
+
+def pack_array(width, items):
+    word = 0
+    for i, item in enumerate(items):
+        word |= item << (i * width)
+    return word
+
+
+def field(word, width, index):
+    return (word >> (index * width)) & ((1 << width) - 1)
+
+
+def moves_data(source, txn):
+    return source % 2 == 1 and txn >= 16 and txn not in (EVICT, WRITE_BARRIER)
+
+
+class Request:
+    def __init__(self, serial, source, txn, addr, line):
+        self.serial = serial
+        self.source = source
+        self.port = source // 2
+        self.txn = txn
+        self.addr = addr
+        self.slice = (addr >> 6) & 1
+        self.line = line
+        self.word = REQ.pack(
+            txn=txn, addr=addr, port=self.port, slot=serial & 0x1F, id=(serial >> 5) & 0xFF,
+            qos=(serial >> 13) & 0xF, full_line=1 if line is not None else 0,
+            wbuf_line=line if line is not None else 0,
+        )
+        self.start = None
+        self.always_eligible = True
+
+    @property
+    def moves(self):
+        return moves_data(self.source, self.txn)
+
+    @property
+    def mem_update(self):
+        return self.txn in MEM_UPDATE and self.port < NUM_ACE
+
+
+class Move:
+    def __init__(self, req, trk):
+        self.req = req
+        self.trk = trk
+        self.written = set()
+        self.done = False
+        self.freed = False
+
+
+class ArbEnv:
+    """Cycle-based model of the ports, trackers and line buffers around zci_arb."""
+
+    def __init__(self, dut, rng, *, open_share=0.85, mu_share=0.7,
+                 quota_share=0.85, lbw_share=0.8, issue_share=0.5, slice_bias=None,
+                 types=None):
+        self.dut = dut
+        self.rng = rng
+        self.cycle = 0
+        self.errors = []
+        self.open_share = open_share
+        self.mu_share = mu_share
+        self.quota_share = quota_share
+        self.lbw_share = lbw_share
+        self.issue_share = issue_share
+        self.slice_bias = slice_bias
+        self.types = types
+        self.generating = True
+        self.serial = 0
+        # Sources
+        self.current = [None] * NUM_SOURCES
+        self.generated = 0
+        self.granted = []
+        self.max_wait = 0
+        self.bounded_waits = 0
+        # Port write buffers
+        self.wbuf_busy = [set() for _ in range(NUM_PORTS)]
+        self.wbuf_data = [[None] * 8 for _ in range(NUM_PORTS)]
+        self.wbuf_rd_pending = [None] * NUM_PORTS
+        # Trackers and moves
+        self.trk_busy = [dict() for _ in range(NUM_SLICES)]
+        self.trk_offer = [0] * NUM_SLICES
+        self.expect_alloc = [None] * NUM_SLICES
+        self.moves = {}
+        self.move_by_line = {}
+        self.reserved = [0] * NUM_SLICES
+        self.moves_done = 0
+        self.done_cycles = [[] for _ in range(NUM_SLICES)]
+        # Inputs driven this cycle
+        self.can_normal = [1] * NUM_SLICES
+        self.can_mu = [1] * NUM_SLICES
+        self.port_ok = [[1] * NUM_PORTS for _ in range(NUM_SLICES)]
+        self.lbw_ready = [1] * NUM_SLICES
+
+    def error(self, text):
+        self.errors.append(f"cycle {self.cycle}: {text}")
+        if len(self.errors) <= 20:
+            self.dut._log.error("cycle %d: %s", self.cycle, text)
+
+    # Stimulus
+    def new_request(self, source):
+        port = source // 2
+        is_write = source % 2 == 1
+        if self.types is not None:
+            table = self.types[1 if is_write else 0]
+        elif not is_write:
+            table = READ_TYPES
+        else:
+            table = ACE_WRITE_TYPES if port < NUM_ACE else LITE_WRITE_TYPES
+        txn = table[self.rng.choice(sorted(table))]
+        slice_bit = self.rng.randrange(2) if self.slice_bias is None else self.slice_bias
+        addr = (self.rng.getrandbits(33) << 7) | (slice_bit << 6)
+        line = None
+        if moves_data(source, txn):
+            free = [n for n in range(WBUF_LINES[port]) if n not in self.wbuf_busy[port]]
+            if not free:
+                return None
+            line = self.rng.choice(free)
+            self.wbuf_busy[port].add(line)
+            self.wbuf_data[port][line] = [
+                (self.rng.getrandbits(DATA_W), self.rng.getrandbits(STRB_W))
+                for _ in range(LINE_BEATS)
+            ]
+        self.serial += 1
+        self.generated += 1
+        return Request(self.serial, source, txn, addr, line)
+
+    def plan_inputs(self):
+        rng = self.rng
+        for s in range(NUM_SLICES):
+            free = NUM_TRK - len(self.trk_busy[s]) - (1 if self.expect_alloc[s] else 0)
+            room = free >= 1
+            self.can_normal[s] = int(room and rng.random() < self.open_share)
+            self.can_mu[s] = int(room and rng.random() < self.mu_share)
+            for p in range(NUM_PORTS):
+                self.port_ok[s][p] = int(rng.random() < self.quota_share)
+            self.lbw_ready[s] = int(rng.random() < self.lbw_share)
+            idle = [t for t in range(NUM_TRK) if t not in self.trk_busy[s]]
+            if idle:
+                self.trk_offer[s] = rng.choice(idle)
+        for i in range(NUM_SOURCES):
+            if self.current[i] is None and self.generating and rng.random() < self.issue_share:
+                self.current[i] = self.new_request(i)
+                if self.current[i] is not None:
+                    self.current[i].start = self.cycle
+
+    def drive(self):
+        dut = self.dut
+        ar_valid = aw_valid = 0
+        ar_words = [0] * NUM_PORTS
+        aw_words = [0] * NUM_PORTS
+        for i, req in enumerate(self.current):
+            if req is None:
+                continue
+            if i % 2 == 0:
+                ar_valid |= 1 << (i // 2)
+                ar_words[i // 2] = req.word
+            else:
+                aw_valid |= 1 << (i // 2)
+                aw_words[i // 2] = req.word
+        dut.i_ar_valid.value = ar_valid
+        dut.i_ar_req.value = pack_array(REQ.width, ar_words)
+        dut.i_aw_valid.value = aw_valid
+        dut.i_aw_req.value = pack_array(REQ.width, aw_words)
+        dut.i_can_alloc_normal.value = self.can_normal[0] | (self.can_normal[1] << 1)
+        dut.i_can_alloc_mu.value = self.can_mu[0] | (self.can_mu[1] << 1)
+        dut.i_port_ok.value = pack_array(NUM_PORTS, [
+            pack_array(1, self.port_ok[s]) for s in range(NUM_SLICES)
+        ])
+        dut.i_alloc_idx.value = pack_array(6, self.trk_offer)
+        dut.i_lbw_ready.value = self.lbw_ready[0] | (self.lbw_ready[1] << 1)
+        # Write buffer read data for last cycle's reads, noise otherwise
+        data = []
+        strb = []
+        for p in range(NUM_PORTS):
+            pending = self.wbuf_rd_pending[p]
+            if pending is None:
+                data.append(self.rng.getrandbits(DATA_W))
+                strb.append(self.rng.getrandbits(STRB_W))
+            else:
+                line, beat = pending
+                content = self.wbuf_data[p][line]
+                if content is None:
+                    data.append(0)
+                    strb.append(0)
+                else:
+                    data.append(content[beat][0])
+                    strb.append(content[beat][1])
+        dut.i_wbuf_rd_data.value = pack_array(DATA_W, data)
+        dut.i_wbuf_rd_strb.value = pack_array(STRB_W, strb)
+
+    # Checks
+    def eligible(self, req):
+        s = req.slice
+        class_ok = self.can_mu[s] if req.mem_update else self.can_normal[s]
+        room = (not req.moves) or self.reserved[s] < MOVE_DEPTH
+        # Memory-update writes are not held by the quota, so the reserved trackers stay reachable
+        quota_ok = req.mem_update or self.port_ok[s][req.port]
+        return bool(class_ok and quota_ok and room)
+
+    def observe(self):
+        dut = self.dut
+        ar_ready = int(dut.o_ar_ready.value)
+        aw_ready = int(dut.o_aw_ready.value)
+        alloc_valid = int(dut.o_alloc_valid.value)
+        alloc_req = int(dut.o_alloc_req.value)
+        rd_valid = int(dut.o_wbuf_rd_valid.value)
+        rd_line = int(dut.o_wbuf_rd_line.value)
+        rd_beat = int(dut.o_wbuf_rd_beat.value)
+        free_valid = int(dut.o_wbuf_free_valid.value)
+        free_line = int(dut.o_wbuf_free_line.value)
+        lbw_valid = int(dut.o_lbw_valid.value)
+        lbw = int(dut.o_lbw.value)
+        done_valid = int(dut.o_wdata_done_valid.value)
+        done_trk = int(dut.o_wdata_done_trk.value)
+
+        # Allocation one cycle after the grant
+        for s in range(NUM_SLICES):
+            expect = self.expect_alloc[s]
+            valid = (alloc_valid >> s) & 1
+            if expect is None:
+                if valid:
+                    self.error(f"slice {s} allocation without a grant")
+                continue
+            if not valid:
+                self.error(f"slice {s} missed the allocation of request {expect.serial}")
+            elif field(alloc_req, REQ.width, s) != expect.word:
+                self.error(f"slice {s} allocated {REQ.unpack(field(alloc_req, REQ.width, s))}, "
+                           f"expected request {expect.serial}")
+            else:
+                trk = self.trk_offer[s]
+                if trk in self.trk_busy[s]:
+                    self.error(f"testbench offered busy tracker {trk}")
+                self.trk_busy[s][trk] = [expect, self.cycle + self.rng.randint(4, 40)]
+                if expect.moves:
+                    move = Move(expect, trk)
+                    self.moves[(s, trk)] = move
+                    self.move_by_line[(expect.port, expect.line)] = (s, move)
+            self.expect_alloc[s] = None
+
+        # Grants seen as ready
+        slice_grants = [[] for _ in range(NUM_SLICES)]
+        for i in range(NUM_SOURCES):
+            ready = ((aw_ready if i % 2 else ar_ready) >> (i // 2)) & 1
+            req = self.current[i]
+            if not ready:
+                if req is not None and not self.eligible(req):
+                    req.always_eligible = False
+                continue
+            if req is None:
+                self.error(f"source {i} ready without valid")
+                continue
+            if not self.eligible(req):
+                self.error(f"source {i} granted without class, quota or mover room")
+            slice_grants[req.slice].append(req)
+            wait = self.cycle - req.start
+            self.max_wait = max(self.max_wait, wait)
+            if req.always_eligible:
+                self.bounded_waits += 1
+                if wait > GRANT_BOUND:
+                    self.error(f"source {i} waited {wait} cycles while eligible")
+            self.granted.append(req)
+            self.current[i] = None
+        for s in range(NUM_SLICES):
+            if len(slice_grants[s]) > 1:
+                self.error(f"slice {s} granted {len(slice_grants[s])} requests in one cycle")
+            if slice_grants[s]:
+                req = slice_grants[s][0]
+                self.expect_alloc[s] = req
+                if req.moves:
+                    self.reserved[s] += 1
+        # A source still waiting records whether it was eligible this cycle
+        for req in self.current:
+            if req is not None and not self.eligible(req):
+                req.always_eligible = False
+
+        # Write buffer reads
+        for p in range(NUM_PORTS):
+            self.wbuf_rd_pending[p] = None
+            if not (rd_valid >> p) & 1:
+                continue
+            line = field(rd_line, 3, p)
+            beat = field(rd_beat, 2, p)
+            entry = self.move_by_line.get((p, line))
+            if entry is None:
+                self.error(f"port {p} read of line {line}, which has no move")
+                continue
+            self.wbuf_rd_pending[p] = (line, beat)
+            if beat == LINE_BEATS - 1:
+                self.reserved[entry[0]] -= 1
+
+        # Line buffer writes
+        for s in range(NUM_SLICES):
+            if not ((lbw_valid >> s) & 1 and self.lbw_ready[s]):
+                continue
+            write = LBW.unpack(field(lbw, LBW.width, s))
+            move = self.moves.get((s, write["trk"]))
+            if move is None or move.done:
+                self.error(f"slice {s} line buffer write to tracker {write['trk']} with no move")
+                continue
+            data, strb = self.wbuf_data[move.req.port][move.req.line][write["beat"]]
+            if write["beat"] in move.written:
+                self.error(f"slice {s} tracker {move.trk} beat {write['beat']} written twice")
+            if (write["data"], write["strb"]) != (data, strb):
+                self.error(f"slice {s} tracker {move.trk} beat {write['beat']} wrong data")
+            move.written.add(write["beat"])
+
+        # Completion notices
+        for s in range(NUM_SLICES):
+            if not (done_valid >> s) & 1:
+                continue
+            trk = field(done_trk, 6, s)
+            move = self.moves.get((s, trk))
+            if move is None or move.done:
+                self.error(f"slice {s} data done for tracker {trk} with no move")
+            elif len(move.written) != LINE_BEATS:
+                self.error(f"slice {s} data done for tracker {trk} after {len(move.written)} beats")
+            else:
+                move.done = True
+                self.moves_done += 1
+                self.done_cycles[s].append(self.cycle)
+                self.trk_busy[s][trk][1] = self.cycle + self.rng.randint(1, 20)
+
+        # Line frees
+        for p in range(NUM_PORTS):
+            if not (free_valid >> p) & 1:
+                continue
+            line = field(free_line, 3, p)
+            entry = self.move_by_line.get((p, line))
+            if entry is None:
+                self.error(f"port {p} free of line {line}, which has no move")
+                continue
+            s, move = entry
+            if len(move.written) != LINE_BEATS:
+                self.error(f"port {p} line {line} freed before its four beats were written")
+            move.freed = True
+            del self.move_by_line[(p, line)]
+            self.wbuf_busy[p].discard(line)
+            self.wbuf_data[p][line] = None
+
+        # Retire trackers; a write tracker waits for its data
+        for s in range(NUM_SLICES):
+            for trk, (req, when) in list(self.trk_busy[s].items()):
+                move = self.moves.get((s, trk))
+                if move is not None and not (move.done and move.freed):
+                    continue
+                if self.cycle >= when:
+                    del self.trk_busy[s][trk]
+                    self.moves.pop((s, trk), None)
+
+    def idle(self):
+        return (all(r is None for r in self.current) and not self.move_by_line
+                and all(e is None for e in self.expect_alloc))
+
+    async def step(self):
+        await RisingEdge(self.dut.i_clk)
+        self.cycle += 1
+        self.plan_inputs()
+        self.drive()
+        await ReadOnly()
+        self.observe()
+
+    async def run(self, cycles, drain=2000):
+        for n in range(cycles):
+            await self.step()
+            if n % 1000 == 0:
+                self.dut._log.info("cycle %d: %d granted, %d moves done, %d errors",
+                                   self.cycle, len(self.granted), self.moves_done,
+                                   len(self.errors))
+        self.generating = False
+        for _ in range(drain):
+            if self.idle():
+                break
+            await self.step()
+        self.dut._log.info("end at cycle %d: %d generated, %d granted, %d moves done, "
+                           "longest wait %d, %d waits checked against the bound",
+                           self.cycle, self.generated, len(self.granted), self.moves_done,
+                           self.max_wait, self.bounded_waits)
+
+    def final_checks(self):
+        if not self.idle():
+            self.error("traffic did not drain")
+        serials = [r.serial for r in self.granted]
+        if len(serials) != len(set(serials)):
+            self.error("a request was granted twice")
+        if len(serials) != self.generated:
+            self.error(f"{self.generated} requests generated, {len(serials)} granted")
+        for key, move in self.moves.items():
+            if not (move.done and move.freed):
+                self.error(f"move {key} unfinished")
+
+
+async def reset(dut, cycles=5):
+    dut.i_rst_n.value = 0
+    dut.i_ar_valid.value = 0
+    dut.i_aw_valid.value = 0
+    dut.i_ar_req.value = 0
+    dut.i_aw_req.value = 0
+    dut.i_can_alloc_normal.value = 0
+    dut.i_can_alloc_mu.value = 0
+    dut.i_port_ok.value = 0
+    dut.i_alloc_idx.value = 0
+    dut.i_lbw_ready.value = 0
+    dut.i_wbuf_rd_data.value = 0
+    dut.i_wbuf_rd_strb.value = 0
+    for _ in range(cycles):
+        await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+
+
+async def start(dut):
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    await reset(dut)
+
+
+def finish(env):
+    env.final_checks()
+    assert not env.errors, f"{len(env.errors)} errors, first: {env.errors[0]}"
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """All 16 sources with random class, quota and line buffer back-pressure."""
+    await start(dut)
+    env = ArbEnv(dut, random.Random(11))
+    await env.run(6000)
+    finish(env)
+    assert env.moves_done > 200, "too few write data moves to be meaningful"
+    assert env.bounded_waits > 1000, "too few waits checked against the bound"
+
+
+@cocotb.test()
+async def heavy_write_pressure(dut):
+    """Mostly writes with a slow line buffer, so move queues fill and block writes."""
+    await start(dut)
+    env = ArbEnv(dut, random.Random(12), lbw_share=0.3, issue_share=0.8, open_share=0.95,
+                 mu_share=0.95, quota_share=0.95)
+    await env.run(5000, drain=4000)
+    finish(env)
+    assert env.moves_done > 200, "too few write data moves to be meaningful"
+
+
+@cocotb.test()
+async def one_slice_fair_share(dut):
+    """Sixteen sources without data always request slice 0 and share it in strict rotation."""
+    await start(dut)
+    types = ({"ReadShared": 4}, {"Evict": 21})
+    env = ArbEnv(dut, random.Random(13), open_share=1.0, mu_share=1.0, quota_share=1.0,
+                 issue_share=1.0, slice_bias=0, types=types)
+    env.generating = True
+    order = []
+    for _ in range(800):
+        before = len(env.granted)
+        await env.step()
+        order += [r.source for r in env.granted[before:]]
+    env.generating = False
+    for _ in range(100):
+        await env.step()
+    finish(env)
+    # Each window of 16 grants must name every source once
+    start_at = 32
+    windows = 0
+    for first in range(start_at, len(order) - NUM_SOURCES, NUM_SOURCES):
+        window = order[first:first + NUM_SOURCES]
+        windows += 1
+        assert sorted(window) == list(range(NUM_SOURCES)), f"unfair window {window}"
+    dut._log.info("%d windows of 16 grants checked", windows)
+    assert windows > 40
+
+
+@cocotb.test()
+async def mover_throughput(dut):
+    """Back-to-back writes into one slice move one line every four cycles."""
+    await start(dut)
+    types = ({"ReadNoSnoop": 0}, {"WriteNoSnoop": 16})
+    env = ArbEnv(dut, random.Random(16), open_share=1.0, mu_share=1.0, quota_share=1.0,
+                 lbw_share=1.0, issue_share=1.0, slice_bias=0, types=types)
+    for _ in range(600):
+        await env.step()
+    env.generating = False
+    for _ in range(200):
+        await env.step()
+    finish(env)
+    lines = sum(1 for c in env.done_cycles[0] if 100 <= c < 500)
+    dut._log.info("%d lines moved into slice 0 in 400 cycles", lines)
+    assert lines >= 95, f"only {lines} lines moved in 400 cycles"
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """A reset in mid-traffic leaves every output idle, and traffic runs again after it."""
+    await start(dut)
+    env = ArbEnv(dut, random.Random(14))
+    for _ in range(700):
+        await env.step()
+    await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 0
+    dut.i_ar_valid.value = 0
+    dut.i_aw_valid.value = 0
+    for _ in range(3):
+        await RisingEdge(dut.i_clk)
+    await ReadOnly()
+    quiet = {
+        "o_alloc_valid": int(dut.o_alloc_valid.value),
+        "o_wbuf_rd_valid": int(dut.o_wbuf_rd_valid.value),
+        "o_wbuf_free_valid": int(dut.o_wbuf_free_valid.value),
+        "o_lbw_valid": int(dut.o_lbw_valid.value),
+        "o_wdata_done_valid": int(dut.o_wdata_done_valid.value),
+        "o_ar_ready": int(dut.o_ar_ready.value),
+        "o_aw_ready": int(dut.o_aw_ready.value),
+    }
+    dut._log.info("outputs in reset: %s", quiet)
+    assert all(v == 0 for v in quiet.values()), f"outputs active in reset: {quiet}"
+    await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 1
+    env = ArbEnv(dut, random.Random(15), issue_share=1.0, open_share=1.0, quota_share=1.0)
+    await env.step()
+    first = len(env.granted)
+    dut._log.info("%d requests granted in the first cycle after reset", first)
+    assert first == NUM_SLICES, "each slice must grant in the first cycle after reset"
+    env.issue_share, env.open_share, env.quota_share = 0.5, 0.85, 0.85
+    await env.run(2000)
+    finish(env)

@@ -1,0 +1,336 @@
+// Request arbiter and router
+
+module zci_arb
+  import zci_pkg::*;
+#(
+    parameter int MOVE_DEPTH = 4
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Port requests
+    input  logic [NUM_PORTS-1:0] i_ar_valid,
+    input  req_t [NUM_PORTS-1:0] i_ar_req,
+    output logic [NUM_PORTS-1:0] o_ar_ready,
+    input  logic [NUM_PORTS-1:0] i_aw_valid,
+    input  req_t [NUM_PORTS-1:0] i_aw_req,
+    output logic [NUM_PORTS-1:0] o_aw_ready,
+
+    // Tracker allocation
+    output logic [NUM_SLICES-1:0]                o_alloc_valid,
+    output req_t [NUM_SLICES-1:0]                o_alloc_req,
+    input  trk_t [NUM_SLICES-1:0]                i_alloc_idx,
+    input  logic [NUM_SLICES-1:0]                i_can_alloc_normal,
+    input  logic [NUM_SLICES-1:0]                i_can_alloc_mu,
+    input  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] i_port_ok,
+
+    // Port write buffer read and free
+    output logic  [NUM_PORTS-1:0]             o_wbuf_rd_valid,
+    output logic  [NUM_PORTS-1:0][WBUF_W-1:0] o_wbuf_rd_line,
+    output beat_t [NUM_PORTS-1:0]             o_wbuf_rd_beat,
+    input  data_t [NUM_PORTS-1:0]             i_wbuf_rd_data,
+    input  strb_t [NUM_PORTS-1:0]             i_wbuf_rd_strb,
+    output logic  [NUM_PORTS-1:0]             o_wbuf_free_valid,
+    output logic  [NUM_PORTS-1:0][WBUF_W-1:0] o_wbuf_free_line,
+
+    // Line buffer write and tracker notice
+    output logic     [NUM_SLICES-1:0] o_lbw_valid,
+    output lbuf_wr_t [NUM_SLICES-1:0] o_lbw,
+    input  logic     [NUM_SLICES-1:0] i_lbw_ready,
+    output logic     [NUM_SLICES-1:0] o_wdata_done_valid,
+    output trk_t     [NUM_SLICES-1:0] o_wdata_done_trk
+);
+
+  localparam int NUM_SOURCES = 2 * NUM_PORTS;
+
+  // Source views, AR of port p at 2p and AW at 2p+1
+  logic   [NUM_SOURCES-1:0]                  src_valid;
+  req_t   [NUM_SOURCES-1:0]                  src_req;
+  logic   [NUM_SOURCES-1:0]                  src_moves;
+  logic   [NUM_SOURCES-1:0][ NUM_SLICES-1:0] src_class_ok;
+  logic   [NUM_SOURCES-1:0][ NUM_SLICES-1:0] src_quota_ok;
+
+  // Arbitration
+  logic   [ NUM_SLICES-1:0][NUM_SOURCES-1:0] eligible;
+  logic   [ NUM_SLICES-1:0][NUM_SOURCES-1:0] grant;
+  logic   [NUM_SOURCES-1:0]                  granted;
+  req_t   [ NUM_SLICES-1:0]                  grant_req;
+  logic   [ NUM_SLICES-1:0]                  grant_moves;
+
+  // Allocation registers
+  logic   [ NUM_SLICES-1:0]                  alloc_valid_r;
+  logic   [ NUM_SLICES-1:0]                  alloc_valid_nxt;
+  req_t   [ NUM_SLICES-1:0]                  alloc_req_r;
+  req_t   [ NUM_SLICES-1:0]                  alloc_req_nxt;
+  logic   [ NUM_SLICES-1:0]                  alloc_moves_r;
+  logic   [ NUM_SLICES-1:0]                  alloc_moves_nxt;
+
+  // Movers
+  logic   [ NUM_SLICES-1:0]                  move_room;
+  wmove_t [ NUM_SLICES-1:0]                  move_push;
+  logic   [ NUM_SLICES-1:0]                  rd_valid;
+  port_t  [ NUM_SLICES-1:0]                  rd_port;
+  logic   [ NUM_SLICES-1:0][     WBUF_W-1:0] rd_line;
+  beat_t  [ NUM_SLICES-1:0]                  rd_beat;
+  logic   [ NUM_SLICES-1:0]                  rd_grant;
+  logic   [ NUM_SLICES-1:0]                  free_valid;
+  port_t  [ NUM_SLICES-1:0]                  free_port;
+  logic   [ NUM_SLICES-1:0][     WBUF_W-1:0] free_line;
+  logic   [ NUM_SLICES-1:0]                  free_taken;
+
+  // Port read and free sharing
+  logic   [  NUM_PORTS-1:0]                  rd_prio_r;
+  logic   [  NUM_PORTS-1:0]                  rd_prio_nxt;
+  logic   [  NUM_PORTS-1:0]                  wbuf_free_valid_r;
+  logic   [  NUM_PORTS-1:0]                  wbuf_free_valid_nxt;
+  logic   [  NUM_PORTS-1:0][     WBUF_W-1:0] wbuf_free_line_r;
+  logic   [  NUM_PORTS-1:0][     WBUF_W-1:0] wbuf_free_line_nxt;
+
+  // Write types that carry W data (a write barrier carries none)
+  function automatic logic txn_moves_data(txn_e txn);
+    return txn_is_write(txn) && !(txn inside {TXN_EVICT, TXN_WRITE_BARRIER});
+  endfunction
+
+  // Classify every source
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      src_valid[2*p]   = i_ar_valid[p];
+      src_req[2*p]     = i_ar_req[p];
+      src_moves[2*p]   = 1'b0;
+      src_valid[2*p+1] = i_aw_valid[p];
+      src_req[2*p+1]   = i_aw_req[p];
+      src_moves[2*p+1] = txn_moves_data(i_aw_req[p].txn);
+    end
+    for (int i = 0; i < NUM_SOURCES; i++) begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        // Let memory-update writes past a full quota, so the reserved trackers stay reachable
+        if (txn_is_mem_update(src_req[i].txn) && (i / 2) < NUM_ACE) begin
+          src_class_ok[i][s] = i_can_alloc_mu[s];
+          src_quota_ok[i][s] = 1'b1;
+        end else begin
+          src_class_ok[i][s] = i_can_alloc_normal[s];
+          src_quota_ok[i][s] = i_port_ok[s][i/2];
+        end
+      end
+    end
+  end
+
+  // Mask sources per slice by address, class, quota and mover room
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int i = 0; i < NUM_SOURCES; i++) begin
+        eligible[s][i] = src_valid[i] && (addr_slice(src_req[i].addr) == 1'(s)) &&
+            src_class_ok[i][s] && src_quota_ok[i][s] && (!src_moves[i] || move_room[s]);
+      end
+    end
+  end
+
+  // Pick one source per slice
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_pick
+    zci_rr_pick #(
+        .N(NUM_SOURCES)
+    ) u_pick (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (eligible[s]),
+        .i_advance(1'b1),
+        .o_grant  (grant[s])
+    );
+  end
+
+  // Select the granted request
+  always_comb begin
+    granted = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      grant_req[s]   = '0;
+      grant_moves[s] = 1'b0;
+      granted        = granted | grant[s];
+      for (int i = 0; i < NUM_SOURCES; i++) begin
+        if (grant[s][i]) begin
+          grant_req[s]   = grant_req[s] | src_req[i];
+          grant_moves[s] = grant_moves[s] | src_moves[i];
+        end
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_ar_ready[p] = granted[2*p];
+      o_aw_ready[p] = granted[2*p+1];
+    end
+  end
+
+  // Register the grant for the tracker
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      alloc_valid_nxt[s] = |grant[s];
+      alloc_moves_nxt[s] = grant_moves[s];
+      alloc_req_nxt[s]   = grant_req[s];
+    end
+  end
+
+  assign o_alloc_valid = alloc_valid_r;
+  assign o_alloc_req   = alloc_req_r;
+
+  // Queue a move with the tracker index returned at allocation
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      move_push[s].port = alloc_req_r[s].port;
+      move_push[s].line = alloc_req_r[s].wbuf_line;
+      move_push[s].trk  = i_alloc_idx[s];
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_mover
+    zci_arb_mover #(
+        .MOVE_DEPTH(MOVE_DEPTH)
+    ) u_mover (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .o_room      (move_room[s]),
+        .i_reserve   (grant_moves[s]),
+        .i_push_valid(alloc_valid_r[s] && alloc_moves_r[s]),
+        .i_push      (move_push[s]),
+        .o_rd_valid  (rd_valid[s]),
+        .o_rd_port   (rd_port[s]),
+        .o_rd_line   (rd_line[s]),
+        .o_rd_beat   (rd_beat[s]),
+        .i_rd_grant  (rd_grant[s]),
+        .i_rd_data   (i_wbuf_rd_data),
+        .i_rd_strb   (i_wbuf_rd_strb),
+        .o_lbw_valid (o_lbw_valid[s]),
+        .o_lbw       (o_lbw[s]),
+        .i_lbw_ready (i_lbw_ready[s]),
+        .o_done_valid(o_wdata_done_valid[s]),
+        .o_done_trk  (o_wdata_done_trk[s]),
+        .o_free_valid(free_valid[s]),
+        .o_free_port (free_port[s]),
+        .o_free_line (free_line[s]),
+        .i_free_taken(free_taken[s])
+    );
+  end
+
+  // Share each port read between the two movers, alternating on conflict
+  always_comb begin
+    rd_grant        = '0;
+    rd_prio_nxt     = rd_prio_r;
+    o_wbuf_rd_valid = '0;
+    o_wbuf_rd_line  = '0;
+    o_wbuf_rd_beat  = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (rd_valid[0] && rd_port[0] == port_t'(p) &&
+          !(rd_valid[1] && rd_port[1] == port_t'(p) && rd_prio_r[p])) begin
+        rd_grant[0]        = 1'b1;
+        o_wbuf_rd_valid[p] = 1'b1;
+        o_wbuf_rd_line[p]  = rd_line[0];
+        o_wbuf_rd_beat[p]  = rd_beat[0];
+        if (rd_valid[1] && rd_port[1] == port_t'(p)) rd_prio_nxt[p] = 1'b1;
+      end else if (rd_valid[1] && rd_port[1] == port_t'(p)) begin
+        rd_grant[1]        = 1'b1;
+        o_wbuf_rd_valid[p] = 1'b1;
+        o_wbuf_rd_line[p]  = rd_line[1];
+        o_wbuf_rd_beat[p]  = rd_beat[1];
+        if (rd_valid[0] && rd_port[0] == port_t'(p)) rd_prio_nxt[p] = 1'b0;
+      end
+    end
+  end
+
+  // Free port lines with slice 0 first. The losing slice waits a single cycle,
+  // because a mover finishes at most one line every four cycles.
+  always_comb begin
+    free_taken          = '0;
+    wbuf_free_valid_nxt = '0;
+    wbuf_free_line_nxt  = wbuf_free_line_r;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (free_valid[0] && free_port[0] == port_t'(p)) begin
+        free_taken[0]          = 1'b1;
+        wbuf_free_valid_nxt[p] = 1'b1;
+        wbuf_free_line_nxt[p]  = free_line[0];
+      end else if (free_valid[1] && free_port[1] == port_t'(p)) begin
+        free_taken[1]          = 1'b1;
+        wbuf_free_valid_nxt[p] = 1'b1;
+        wbuf_free_line_nxt[p]  = free_line[1];
+      end
+    end
+  end
+
+  assign o_wbuf_free_valid = wbuf_free_valid_r;
+  assign o_wbuf_free_line  = wbuf_free_line_r;
+
+  // Registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_valid_r     <= '0;
+      alloc_moves_r     <= '0;
+      rd_prio_r         <= '0;
+      wbuf_free_valid_r <= '0;
+    end else begin
+      alloc_valid_r     <= alloc_valid_nxt;
+      alloc_moves_r     <= alloc_moves_nxt;
+      rd_prio_r         <= rd_prio_nxt;
+      wbuf_free_valid_r <= wbuf_free_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    alloc_req_r      <= alloc_req_nxt;
+    wbuf_free_line_r <= wbuf_free_line_nxt;
+  end
+
+`ifndef SYNTHESIS
+  logic [NUM_SLICES-1:0][NUM_SOURCES-1:0] grant_room;
+  logic [           3:0]                  free_owed_r;
+  logic [           3:0]                  free_owed_nxt;
+
+  // Recompute class, quota and mover room for every grant
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      for (int i = 0; i < NUM_SOURCES; i++) begin
+        grant_room[s][i] = src_class_ok[i][s] && src_quota_ok[i][s] &&
+                           (!src_moves[i] || move_room[s]);
+      end
+    end
+  end
+
+  // Count line frees still owed for finished moves
+  always_comb begin
+    free_owed_nxt = free_owed_r;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (o_wdata_done_valid[s]) free_owed_nxt = free_owed_nxt + 4'd1;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (o_wbuf_free_valid[p]) free_owed_nxt = free_owed_nxt - 4'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) free_owed_r <= '0;
+    else free_owed_r <= free_owed_nxt;
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_assert_slice
+    a_one_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(grant[s]));
+    a_grant_has_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant[s] & ~grant_room[s]) == '0);
+    a_grant_right_slice :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) |grant[s] |-> addr_slice(
+        grant_req[s].addr
+    ) == 1'(s));
+    a_alloc_follows_grant :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     |grant[s] |=> o_alloc_valid[s] && o_alloc_req[s] == $past(
+        grant_req[s]
+    ));
+  end
+
+  a_source_one_slice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (grant[0] & grant[1]) == '0);
+  a_ready_needs_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (o_ar_ready & ~i_ar_valid) == '0 && (o_aw_ready & ~i_aw_valid) == '0);
+  a_free_never_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !free_owed_r[3]);
+  a_free_owed_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_owed_r <= 4'd2);
+`endif
+
+endmodule
