@@ -1,0 +1,588 @@
+"""Unit testbench of the snoop engine against Python ACE port models."""
+
+import random
+from collections import Counter, deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly
+
+NUM_ACE = 4
+NUM_SLICES = 2
+NUM_TRK = 64
+LINE_BEATS = 4
+DATA_W = 128
+TABLE_PER_SLICE = 8
+
+# CRRESP bits
+DATA_TRANSFER = 0
+ERROR = 1
+PASS_DIRTY = 2
+IS_SHARED = 3
+WAS_UNIQUE = 4
+
+SYN_SNOOP_TIMEOUT = 13
+SYN_CR_ERROR = 14
+CHAN_CR = 6
+CHAN_CD = 7
+
+SNOOPS = [0b0000, 0b0001, 0b0010, 0b0011, 0b0111, 0b1000, 0b1001, 0b1101]
+MASK_FIELDS = ["kept", "was_unique", "pass_dirty", "data", "wpend", "error", "timeout"]
+
+
+class Packed:
+    """Packed struct with fields listed from the most significant."""
+
+    def __init__(self, *fields):
+        self.fields = fields
+        self.width = sum(w for _, w in fields)
+
+    def pack(self, **values):
+        word = 0
+        for name, width in self.fields:
+            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+        return word
+
+    def unpack(self, word):
+        values = {}
+        for name, width in reversed(self.fields):
+            values[name] = word & ((1 << width) - 1)
+            word >>= width
+        return values
+
+
+SNP_REQ = Packed(("trk", 6), ("addr", 40), ("snoop", 4), ("targets", 4))
+SNP_RSP = Packed(("trk", 6), *[(name, 4) for name in MASK_FIELDS])
+AC = Packed(("addr", 40), ("snoop", 4), ("prot", 3))
+CR = Packed(("resp", 5), ("wpend", 1))
+CD = Packed(("data", DATA_W), ("last", 1))
+LBW = Packed(("trk", 6), ("beat", 2), ("data", DATA_W), ("strb", 16))
+FLT = Packed(("code", 5), ("port", 3), ("id", 8), ("addr", 40), ("chan", 3))
+
+
+def pack_array(width, items):
+    word = 0
+    for i, item in enumerate(items):
+        word |= item << (i * width)
+    return word
+
+
+def field(word, width, index):
+    return (word >> (index * width)) & ((1 << width) - 1)
+
+
+def bit(value, index):
+    return (value >> index) & 1
+
+
+def beat_data(uid, beat):
+    """CD data of a line; every holder returns the same copy."""
+    return random.Random(uid * 8 + beat).getrandbits(DATA_W)
+
+
+class Request:
+    def __init__(self, uid, slice_, trk, addr, snoop, targets, cycle):
+        self.uid = uid
+        self.slice = slice_
+        self.trk = trk
+        self.addr = addr
+        self.snoop = snoop
+        self.targets = targets
+        self.accepted = cycle
+        self.outcome = {}
+        self.writes = []
+
+
+class PortModel:
+    """One ACE port with its master, answering one snoop at a time."""
+
+    def __init__(self, bench, index):
+        self.bench = bench
+        self.index = index
+        self.queue = deque()
+        self.busy = None
+        self.dead = False
+        self.cr_at = None
+        self.cr = 0
+        self.cd_beats = deque()
+        self.cd_from = 0
+        self.cd_hold = None
+        self.cd_done = True
+        self.late_cr_at = None
+
+    def ready(self):
+        return self.busy is None and random.random() < self.bench.ac_ready_rate
+
+    def on_ac(self, cycle, ac):
+        bench = self.bench
+        if self.dead:
+            bench.fail(f"AC to port {self.index} after its snoop timed out")
+            return
+        if not self.queue:
+            bench.fail(f"AC to port {self.index} with no request for it")
+            return
+        req = self.queue.popleft()
+        expected = req.addr & ~63
+        if ac["addr"] != expected or ac["snoop"] != req.snoop or ac["prot"] != 0:
+            bench.fail(f"port {self.index}: AC {ac} does not match oldest request "
+                       f"addr {expected:#x} snoop {req.snoop:#x}")
+        mode, cr_delay, resp, wpend, cd_delay = bench.plan(self.index, req)
+        self.busy = req
+        req.outcome[self.index] = None
+        if mode == "drop_cr":
+            req.outcome[self.index] = {"timeout": 1, "error": 0}
+            bench.expect_fault(SYN_SNOOP_TIMEOUT, self.index, req, CHAN_CR)
+            self.dead = True
+            if bench.late_cr:
+                self.late_cr_at = cycle + bench.timeout + bench.late_cr
+            self.busy = None
+            self.fail_queue()
+            return
+        self.cr_at = cycle + cr_delay
+        self.cr = CR.pack(resp=resp, wpend=wpend)
+        beats = LINE_BEATS if bit(resp, DATA_TRANSFER) else 0
+        if mode == "drop_cd":
+            beats = random.randint(0, LINE_BEATS - 1)
+        self.cd_beats = deque(range(beats))
+        self.cd_from = cycle + cd_delay
+        self.cd_done = beats == 0
+        if mode == "drop_cd":
+            req.outcome[self.index] = {"timeout": 1, "error": bit(resp, ERROR)}
+            bench.expect_fault(SYN_SNOOP_TIMEOUT, self.index, req, CHAN_CD)
+            if bit(resp, ERROR):
+                bench.expect_fault(SYN_CR_ERROR, self.index, req, CHAN_CR)
+            self.dead = True
+            self.fail_queue()
+        else:
+            req.outcome[self.index] = {
+                "kept": bit(resp, IS_SHARED),
+                "was_unique": bit(resp, WAS_UNIQUE),
+                "pass_dirty": bit(resp, PASS_DIRTY),
+                "data": bit(resp, DATA_TRANSFER),
+                "wpend": wpend,
+                "error": bit(resp, ERROR),
+                "timeout": 0,
+            }
+            if bit(resp, ERROR):
+                bench.expect_fault(SYN_CR_ERROR, self.index, req, CHAN_CR)
+
+    def fail_queue(self):
+        """Every request still waiting for this port is answered with a timeout."""
+        while self.queue:
+            req = self.queue.popleft()
+            req.outcome[self.index] = {"timeout": 1, "error": 0}
+
+    def drive(self, cycle):
+        cr_valid, cr, cd_valid, cd = 0, 0, 0, 0
+        if self.late_cr_at is not None and cycle == self.late_cr_at:
+            cr_valid, cr = 1, CR.pack(resp=random.getrandbits(5))
+            self.late_cr_at = None
+        if self.busy is not None or self.dead:
+            if self.cr_at is not None and cycle == self.cr_at:
+                cr_valid, cr = 1, self.cr
+                self.cr_at = None
+            if self.cd_hold is None and self.cd_beats and cycle >= self.cd_from:
+                if random.random() < self.bench.cd_rate:
+                    beat = self.cd_beats.popleft()
+                    req = self.busy
+                    self.cd_hold = CD.pack(data=beat_data(req.uid, beat), last=beat == LINE_BEATS - 1)
+            if self.cd_hold is not None:
+                cd_valid, cd = 1, self.cd_hold
+        return cr_valid, cr, cd_valid, cd
+
+    def after(self, cd_handshake):
+        if cd_handshake:
+            self.cd_hold = None
+            if not self.cd_beats:
+                self.cd_done = True
+        if self.busy is not None and self.cr_at is None and self.cd_done and self.cd_hold is None:
+            self.busy = None
+        if self.dead and self.cr_at is None and not self.cd_beats and self.cd_hold is None:
+            self.busy = None
+
+
+class SnpBench:
+    def __init__(self, dut, timeout=0, req_rate=0.5, ac_ready_rate=0.7, cd_rate=0.8,
+                 lbw_ready_rate=0.7, max_cr_delay=12, late_cr=0, generate=True):
+        self.dut = dut
+        self.timeout = timeout
+        self.req_rate = req_rate
+        self.ac_ready_rate = ac_ready_rate
+        self.cd_rate = cd_rate
+        self.lbw_ready_rate = lbw_ready_rate
+        self.max_cr_delay = max_cr_delay
+        self.late_cr = late_cr
+        self.cycle = 0
+        self.uid = 0
+        self.errors = []
+        self.ports = [PortModel(self, p) for p in range(NUM_ACE)]
+        self.pending = [None] * NUM_SLICES
+        self.open = [dict() for _ in range(NUM_SLICES)]
+        self.script = deque()
+        self.faults_expected = Counter()
+        self.faults_seen = Counter()
+        self.done = 0
+        self.drop = {}
+        self.generate = generate
+        self.ac_cycles = []
+        self.rsp_cycles = []
+        self.lbw_cycles = []
+        self.req_stalls = 0
+
+    def fail(self, text):
+        if len(self.errors) < 20:
+            self.dut._log.error(f"cycle {self.cycle}: {text}")
+        self.errors.append(text)
+
+    def expect_fault(self, code, port, req, chan):
+        self.faults_expected[(code, port, (req.slice << 6) | req.trk, req.addr & ~63, chan)] += 1
+
+    def plan(self, port, req):
+        """Choose how the master of a port answers one snoop."""
+        mode = self.drop.get((req.uid, port), "normal")
+        resp = random.getrandbits(5)
+        limit = self.max_cr_delay if self.timeout == 0 else min(self.max_cr_delay, self.timeout // 2)
+        return mode, random.randint(1, limit), resp, random.getrandbits(1), random.randint(1, limit)
+
+    def new_request(self, slice_, targets=None, snoop=None):
+        used = {r.trk for r in self.open[slice_].values()}
+        if self.pending[slice_] is not None:
+            used.add(self.pending[slice_].trk)
+        trk = random.choice([t for t in range(NUM_TRK) if t not in used])
+        self.uid += 1
+        line = (self.uid << 1) | slice_
+        addr = (line << 6) | random.getrandbits(6)
+        if targets is None:
+            targets = random.choice([random.getrandbits(NUM_ACE), 1 << random.randrange(NUM_ACE)])
+        if snoop is None:
+            snoop = random.choice(SNOOPS)
+        return Request(self.uid, slice_, trk, addr, snoop, targets, None)
+
+    async def reset(self, cycles=5):
+        """Hold reset, then leave it at a falling edge with the first cycle's inputs driven."""
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 0
+        self.idle_inputs()
+        for _ in range(cycles):
+            await FallingEdge(dut.i_clk)
+        dut.i_rst_n.value = 1
+        await self.step(wait=False)
+
+    def idle_inputs(self):
+        dut = self.dut
+        dut.i_req_valid.value = 0
+        dut.i_req.value = 0
+        dut.i_ac_ready.value = 0
+        dut.i_cr_valid.value = 0
+        dut.i_cr.value = 0
+        dut.i_cd_valid.value = 0
+        dut.i_cd.value = 0
+        dut.i_lbw_ready.value = 0
+        dut.i_snoop_timeout.value = self.timeout
+
+    async def step(self, wait=True):
+        dut = self.dut
+        if wait:
+            await FallingEdge(dut.i_clk)
+        self.cycle += 1
+        cycle = self.cycle
+
+        # Requests from the trackers
+        for s in range(NUM_SLICES):
+            if self.pending[s] is None:
+                if self.script and self.script[0][0] <= cycle and self.script[0][1] == s:
+                    _, _, targets, snoop = self.script.popleft()
+                    self.pending[s] = self.new_request(s, targets, snoop)
+                elif self.generate and random.random() < self.req_rate:
+                    self.pending[s] = self.new_request(s)
+        valid = [int(r is not None) for r in self.pending]
+        words = [SNP_REQ.pack(trk=r.trk, addr=r.addr, snoop=r.snoop, targets=r.targets)
+                 if r is not None else 0 for r in self.pending]
+        dut.i_req_valid.value = pack_array(1, valid)
+        dut.i_req.value = pack_array(SNP_REQ.width, words)
+
+        # Port answers
+        ac_ready, cr_valid, crs, cd_valid, cds = [], [], [], [], []
+        for port in self.ports:
+            ac_ready.append(int(port.ready()))
+            cv, c, dv, d = port.drive(cycle)
+            cr_valid.append(cv)
+            crs.append(c)
+            cd_valid.append(dv)
+            cds.append(d)
+        dut.i_ac_ready.value = pack_array(1, ac_ready)
+        dut.i_cr_valid.value = pack_array(1, cr_valid)
+        dut.i_cr.value = pack_array(CR.width, crs)
+        dut.i_cd_valid.value = pack_array(1, cd_valid)
+        dut.i_cd.value = pack_array(CD.width, cds)
+        lbw_ready = [int(random.random() < self.lbw_ready_rate) for _ in range(NUM_SLICES)]
+        dut.i_lbw_ready.value = pack_array(1, lbw_ready)
+
+        await ReadOnly()
+        req_ready = int(dut.o_req_ready.value)
+        ac_valid = int(dut.o_ac_valid.value)
+        ac_word = int(dut.o_ac.value)
+        cd_ready = int(dut.o_cd_ready.value)
+        lbw_valid = int(dut.o_lbw_valid.value)
+        lbw_word = int(dut.o_lbw.value)
+        rsp_valid = int(dut.o_rsp_valid.value)
+        rsp_word = int(dut.o_rsp.value)
+        flt_valid = int(dut.o_flt_valid.value)
+        flt_word = int(dut.o_flt.value)
+
+        # Results and faults seen in this cycle
+        for s in range(NUM_SLICES):
+            if bit(rsp_valid, s):
+                self.on_rsp(s, SNP_RSP.unpack(field(rsp_word, SNP_RSP.width, s)))
+        if flt_valid:
+            f = FLT.unpack(flt_word)
+            self.faults_seen[(f["code"], f["port"], f["id"], f["addr"], f["chan"])] += 1
+
+        # Line buffer writes
+        for s in range(NUM_SLICES):
+            if bit(lbw_valid, s) and lbw_ready[s]:
+                self.on_lbw(s, LBW.unpack(field(lbw_word, LBW.width, s)))
+
+        # Request handshakes; slice 0 counts as older in a shared cycle
+        for s in range(NUM_SLICES):
+            if self.pending[s] is not None and not bit(req_ready, s):
+                self.req_stalls += 1
+            if self.pending[s] is not None and bit(req_ready, s):
+                req = self.pending[s]
+                req.accepted = cycle
+                self.open[s][req.trk] = req
+                for p in range(NUM_ACE):
+                    if bit(req.targets, p):
+                        if self.ports[p].dead:
+                            req.outcome[p] = {"timeout": 1, "error": 0}
+                        else:
+                            self.ports[p].queue.append(req)
+                self.pending[s] = None
+
+        # AC, CD handshakes
+        for p, port in enumerate(self.ports):
+            if bit(ac_valid, p) and port.busy is not None:
+                self.fail(f"AC valid at port {p} while its snoop is outstanding")
+            if bit(ac_valid, p) and ac_ready[p]:
+                self.ac_cycles.append(cycle)
+                port.on_ac(cycle, AC.unpack(field(ac_word, AC.width, p)))
+            cd_hs = bool(cd_valid[p] and bit(cd_ready, p))
+            port.after(cd_hs)
+
+    def on_lbw(self, s, w):
+        self.lbw_cycles.append(self.cycle)
+        req = self.open[s].get(w["trk"])
+        if req is None:
+            self.fail(f"line buffer write to slice {s} line {w['trk']} with no snoop open")
+            return
+        if w["strb"] != (1 << 16) - 1:
+            self.fail(f"line buffer write strobes {w['strb']:#x}")
+        if w["data"] != beat_data(req.uid, w["beat"]):
+            self.fail(f"slice {s} trk {w['trk']} beat {w['beat']}: wrong CD data")
+        req.writes.append(w["beat"])
+
+    def on_rsp(self, s, rsp):
+        self.rsp_cycles.append(self.cycle)
+        req = self.open[s].pop(rsp["trk"], None)
+        if req is None:
+            self.fail(f"result on slice {s} for trk {rsp['trk']} with no snoop open")
+            return
+        expected = {name: 0 for name in MASK_FIELDS}
+        data_ports = 0
+        for p in range(NUM_ACE):
+            if not bit(req.targets, p):
+                continue
+            outcome = req.outcome.get(p)
+            if outcome is None:
+                self.fail(f"result for trk {req.trk} before port {p} answered")
+                return
+            for name, value in outcome.items():
+                expected[name] |= value << p
+            if not outcome["timeout"] and outcome.get("data"):
+                data_ports += 1
+        for name in MASK_FIELDS:
+            if rsp[name] != expected[name]:
+                self.fail(f"slice {s} trk {req.trk} {name}: got {rsp[name]:04b}, "
+                          f"expected {expected[name]:04b}")
+        counts = Counter(req.writes)
+        for beat in range(LINE_BEATS):
+            if counts[beat] < data_ports:
+                self.fail(f"result for trk {req.trk} before CD beat {beat} was in the line buffer")
+        for i, beat in enumerate(req.writes):
+            if beat > 0 and req.writes[:i].count(beat - 1) <= req.writes[:i].count(beat):
+                self.fail(f"trk {req.trk}: CD beat {beat} written before beat {beat - 1}")
+        self.done += 1
+
+    def busy(self):
+        return (any(self.open) or any(r is not None for r in self.pending) or bool(self.script)
+                or any(p.busy is not None or p.late_cr_at is not None for p in self.ports))
+
+    async def run(self, cycles, drain=3000):
+        for n in range(cycles):
+            await self.step()
+            if n % 2000 == 1999:
+                self.dut._log.info(f"cycle {self.cycle}: {self.done} snoops done, {len(self.errors)} errors")
+        self.generate = False
+        for _ in range(drain):
+            if not self.busy():
+                break
+            await self.step()
+        for _ in range(10):
+            await self.step()
+
+    def check(self):
+        for s in range(NUM_SLICES):
+            for req in self.open[s].values():
+                self.fail(f"slice {s} trk {req.trk} never got a result")
+        if self.faults_seen != self.faults_expected:
+            missing = self.faults_expected - self.faults_seen
+            extra = self.faults_seen - self.faults_expected
+            self.fail(f"fault events: missing {dict(missing)}, unexpected {dict(extra)}")
+        self.dut._log.info(f"{self.done} snoops completed, {sum(self.faults_seen.values())} "
+                           f"fault events, {len(self.errors)} errors")
+        assert not self.errors, self.errors[0]
+
+
+async def start(dut, **kwargs):
+    bench = SnpBench(dut, **kwargs)
+    dut.i_rst_n.value = 0
+    bench.idle_inputs()
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    await bench.reset()
+    return bench
+
+
+@cocotb.test()
+async def random_traffic(dut):
+    """Random snoops from both slices with random answers and backpressure."""
+    random.seed(11)
+    bench = await start(dut, timeout=0)
+    await bench.run(6000)
+    bench.check()
+    dut._log.info(f"AC handshakes {len(bench.ac_cycles)}, line buffer writes {len(bench.lbw_cycles)}")
+
+
+@cocotb.test()
+async def full_table(dut):
+    """Slow ports, so both tables fill and requests wait for ready."""
+    random.seed(12)
+    bench = await start(dut, timeout=0, req_rate=0.9, ac_ready_rate=0.3, cd_rate=0.5,
+                        lbw_ready_rate=0.4, max_cr_delay=30)
+    await bench.run(4000)
+    bench.check()
+    dut._log.info(f"requests held for a free entry in {bench.req_stalls} cycles")
+    assert bench.req_stalls > 0, "the request table never filled"
+
+
+@cocotb.test()
+async def errors_and_timeouts(dut):
+    """CRRESP Error on many snoops, then a dropped CR and a dropped CD quarantine two ports."""
+    random.seed(13)
+    bench = await start(dut, timeout=60, late_cr=25)
+    await bench.run(300, drain=0)
+    first = bench.uid + 1
+    bench.generate = True
+    base = bench.plan
+
+    def plan(port, req):
+        if port == 2 and req.uid >= first:
+            return "drop_cr", 1, 0, 0, 1
+        if port == 1 and req.uid >= first + 40:
+            return "drop_cd", 3, 1 << DATA_TRANSFER | random.getrandbits(1) << ERROR, 0, 2
+        return base(port, req)
+
+    bench.plan = plan
+    await bench.run(3000)
+    assert bench.ports[2].dead and bench.ports[1].dead, "the faults were never injected"
+    bench.check()
+
+
+@cocotb.test()
+async def timeout_boundary(dut):
+    """A CR exactly at the timeout is in time, one cycle later it is not."""
+    await start(dut, timeout=20, ac_ready_rate=1.0, generate=False)
+    for delay in (20, 21):
+        bench = SnpBench(dut, timeout=20, ac_ready_rate=1.0, generate=False)
+        await bench.reset()
+        bench.script.append((2, 0, 0b0001, 0b0001))
+        if delay <= bench.timeout:
+            bench.plan = lambda port, req: ("normal", delay, 1 << IS_SHARED, 0, 1)
+        else:
+            def late(port, req, bench=bench):
+                bench.ports[port].late_cr_at = bench.cycle + delay
+                return "drop_cr", 1, 0, 0, 1
+            bench.plan = late
+        await bench.run(0, drain=200)
+        bench.check()
+        faults = sum(bench.faults_seen.values())
+        dut._log.info(f"CR {delay} cycles after the AC with timeout 20: {faults} fault events")
+        assert faults == (delay > 20)
+
+
+@cocotb.test()
+async def quarantined_port_answers_at_once(dut):
+    """After a timeout, snoops to that port finish without an AC."""
+    random.seed(14)
+    bench = await start(dut, timeout=30, ac_ready_rate=1.0, generate=False)
+    bench.plan = lambda port, req: ("drop_cr", 1, 0, 0, 1) if port == 0 else ("normal", 3, 0, 0, 1)
+    bench.script.append((1, 0, 0b0001, 0b0001))
+    await bench.run(0, drain=200)
+    assert bench.ports[0].dead
+    bench.plan = lambda port, req: ("normal", 3, 1 << IS_SHARED, 0, 1)
+    for n in range(6):
+        bench.script.append((bench.cycle + 1 + n, n % 2, 0b0011, 0b0111))
+    await bench.run(0, drain=200)
+    bench.check()
+    assert bench.done == 7, f"{bench.done} results"
+
+
+@cocotb.test()
+async def latency(dut):
+    """Request to AC in one cycle, CD beat to line buffer in one cycle."""
+    bench = await start(dut, timeout=0, ac_ready_rate=1.0, cd_rate=1.0, lbw_ready_rate=1.0,
+                        generate=False)
+    bench.plan = lambda port, req: ("normal", 1, 1 << DATA_TRANSFER, 0, 1)
+    start_cycle = bench.cycle + 2
+    bench.script.append((start_cycle, 1, 0b0100, 0b0001))
+    await bench.run(0, drain=100)
+    bench.check()
+    dut._log.info(f"request in cycle {start_cycle}, AC taken in {bench.ac_cycles}, "
+                  f"line buffer writes {bench.lbw_cycles}, result {bench.rsp_cycles}")
+    h = start_cycle + 1
+    assert bench.ac_cycles == [h], "AC not valid in the cycle after the request"
+    assert bench.lbw_cycles == [h + 2, h + 3, h + 4, h + 5], "CD beat not written one cycle after it"
+    assert bench.rsp_cycles == [h + 6], "result not pulsed the cycle after the last beat"
+
+
+@cocotb.test()
+async def results_complete_together(dut):
+    """Two snoops of one slice that finish in one cycle are reported on consecutive cycles."""
+    bench = await start(dut, timeout=0, ac_ready_rate=1.0, generate=False)
+    first = bench.cycle + 2
+    uid = bench.uid
+
+    # The first pair waits one cycle longer for its CR, so all four CRs arrive together
+    bench.plan = lambda port, req: ("normal", 3 if req.uid <= uid + 2 else 2, 1 << IS_SHARED, 0, 1)
+    for n in range(NUM_ACE):
+        bench.script.append((first + n // 2, n % 2, 1 << n, 0b0001))
+    await bench.run(0, drain=100)
+    bench.check()
+    dut._log.info(f"results in cycles {bench.rsp_cycles}")
+    assert bench.done == 4
+    assert sorted(bench.rsp_cycles) == [first + 5, first + 5, first + 6, first + 6], \
+        "results of one slice not reported on consecutive cycles"
+
+
+@cocotb.test()
+async def reset_mid_traffic(dut):
+    """Reset with snoops in flight, then a snoop in the first cycle after reset."""
+    random.seed(15)
+    bench = await start(dut, timeout=0)
+    await bench.run(500, drain=0)
+    bench = SnpBench(dut, timeout=0)
+    bench.script.append((1, 0, 0b1111, 0b0111))
+    await bench.reset(3)
+    assert not bench.script and bench.open[0], "request in the first cycle after reset not taken"
+    await bench.run(2000)
+    bench.check()
