@@ -1,0 +1,108 @@
+# Zander-CI build targets
+
+TOP       ?= zci_top
+PYTHON    ?= python3
+ZCI_BUILD ?= $(CURDIR)/build
+MODEL_DIR := $(ZCI_BUILD)/model
+MODEL_TIME_LIMIT ?= 300
+
+export TMPDIR ?= /tmp
+
+MACROS := $(sort $(wildcard dv/macros/*.sv))
+MODELS := $(sort $(wildcard dv/murphi/*.m))
+
+VERILATOR_LINT := verilator --lint-only -Wall rtl/zci_lint.vlt
+SLANG_LINT     := slang --quiet -Wextra -Werror
+
+# A unit is linted alone from its own file, with the rest found by module name.
+ifeq ($(TOP),zci_top)
+SIM_SOURCES   := -f dv/sim.f
+SYNTH_SOURCES := -f dv/synth_sim.f
+YOSYS_SOURCES := -f rtl/zci.f $(MACROS)
+else
+SIM_SOURCES   := rtl/zci_pkg.sv rtl/$(TOP).sv -y rtl
+SYNTH_SOURCES := +define+SYNTHESIS rtl/zci_pkg.sv rtl/$(TOP).sv -y rtl -y dv/macros
+YOSYS_SOURCES := rtl/zci_pkg.sv rtl/$(TOP).sv -y rtl -y dv/macros
+endif
+
+BLACKBOXES := $(foreach m,$(MACROS),--blackboxed-module $(basename $(notdir $(m))))
+
+.PHONY: all lint lint-sim lint-synth elab test model clean
+
+all: lint elab test
+
+lint: lint-sim lint-synth
+
+lint-sim:
+	@echo "lint: simulation build, top $(TOP)"
+	$(VERILATOR_LINT) $(SIM_SOURCES) --top-module $(TOP)
+	$(SLANG_LINT) --libext .sv $(SIM_SOURCES) --top $(TOP)
+
+lint-synth:
+	@echo "lint: synthesis build, top $(TOP)"
+	$(VERILATOR_LINT) $(SYNTH_SOURCES) --top-module $(TOP)
+	$(SLANG_LINT) --libext .sv $(SYNTH_SOURCES) --top $(TOP)
+
+elab:
+	@echo "elab: yosys, top $(TOP)"
+	@mkdir -p $(ZCI_BUILD)/elab
+	yosys -q -l $(ZCI_BUILD)/elab/$(TOP).log -p " \
+	  read_slang -D SYNTHESIS --libext .sv $(YOSYS_SOURCES) $(BLACKBOXES) --top $(TOP); \
+	  hierarchy -check -top $(TOP); \
+	  proc; \
+	  opt_clean; \
+	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr; \
+	  check -assert; \
+	  stat"
+	@if grep -qi "latch inferred" $(ZCI_BUILD)/elab/$(TOP).log; then \
+	  grep -i "latch inferred" $(ZCI_BUILD)/elab/$(TOP).log; echo "elab: latch found"; exit 1; fi
+	@echo "elab: $(TOP) clean"
+
+test:
+	ZCI_BUILD=$(ZCI_BUILD) $(PYTHON) -m pytest -v dv
+
+model:
+	@mkdir -p $(MODEL_DIR)
+	@test -n "$(MODELS)" || { echo "model: no dv/murphi/*.m found"; exit 1; }
+	@set -e; for src in $(MODELS); do \
+	  name=$$(basename $$src .m); \
+	  echo "model: $$name"; \
+	  rumur --output $(MODEL_DIR)/$$name.c $$src; \
+	  gcc -O2 -mcx16 -o $(MODEL_DIR)/$$name $(MODEL_DIR)/$$name.c -lpthread; \
+	  start=$$(date +%s); \
+	  status=0; \
+	  timeout $(MODEL_TIME_LIMIT) $(MODEL_DIR)/$$name > $(MODEL_DIR)/$$name.log 2>&1 || status=$$?; \
+	  elapsed=$$(( $$(date +%s) - start )); \
+	  grep -E "[0-9]+ states, [0-9]+ rules fired" $(MODEL_DIR)/$$name.log || true; \
+	  if [ $$status -eq 124 ]; then echo "model: $$name timed out after $(MODEL_TIME_LIMIT) s"; exit 1; fi; \
+	  if [ $$status -ne 0 ]; then tail -n 40 $(MODEL_DIR)/$$name.log; echo "model: $$name failed"; exit 1; fi; \
+	  echo "model: $$name passed in $$elapsed s"; \
+	done
+
+clean:
+	rm -rf $(ZCI_BUILD)
+
+# Synthesis in the OpenROAD flow
+
+SYN_DESIGN ?= zci_top
+SYN_DIR    := $(ZCI_BUILD)/syn
+SYN_FLOW    = $(MAKE) --no-print-directory -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_DIR) \
+              DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(shell nproc)
+
+.PHONY: synth
+
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@mkdir -p $(SYN_DIR)
+	@echo "synth: $(SYN_DESIGN) in $(SYN_DIR)"
+	$(SYN_FLOW) synth
+	@echo "synth: timing $(SYN_DESIGN) at the slow corner"
+	$(SYN_FLOW) RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=1_3_report run
+
+# Mutation testing
+MUTANT_ARGS ?=
+
+.PHONY: mutants
+mutants:
+	ZCI_BUILD=$(ZCI_BUILD) $(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)

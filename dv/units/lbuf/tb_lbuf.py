@@ -1,0 +1,359 @@
+"""Unit testbench of the slice line buffer."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+NUM_TRK = 64
+LINE_BEATS = 4
+BEATS = NUM_TRK * LINE_BEATS
+DATA_W = 128
+STRB_W = 16
+FULL_STRB = (1 << STRB_W) - 1
+
+WRITERS = ("mem", "snp", "mov")
+READERS = ("rsp", "mem")
+
+# Longest wait of a held request under round-robin
+WRITE_WAIT_BOUND = len(WRITERS) - 1
+READ_WAIT_BOUND = len(READERS) - 1
+
+
+def pack_wr(trk, beat, data, strb):
+    return (((trk << 2 | beat) << DATA_W | data) << STRB_W) | strb
+
+
+def pack_rd(trk, beat):
+    return trk << 2 | beat
+
+
+def byte_mask(strb):
+    mask = 0
+    for byte in range(STRB_W):
+        if strb >> byte & 1:
+            mask |= 0xFF << (8 * byte)
+    return mask
+
+
+class LineBufferModel:
+    """Data, strobes and beat valid bits of every beat."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.data = [0] * BEATS
+        self.strb = [0] * BEATS
+        self.valid = [False] * BEATS
+
+    def write(self, addr, data, strb):
+        mask = byte_mask(strb)
+        self.data[addr] = (self.data[addr] & ~mask) | (data & mask)
+        self.strb[addr] |= strb
+        self.valid[addr] = True
+
+    def clear(self, trk):
+        for beat in range(LINE_BEATS):
+            addr = trk * LINE_BEATS + beat
+            self.strb[addr] = 0
+            self.valid[addr] = False
+
+    def read(self, addr):
+        return self.data[addr], self.strb[addr]
+
+    def valid_word(self):
+        word = 0
+        for addr, bit in enumerate(self.valid):
+            word |= int(bit) << addr
+        return word
+
+
+class Bench:
+    """Drives the five sources and checks every read against the model."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = LineBufferModel()
+        self.wr_req = {name: None for name in WRITERS}
+        self.rd_req = {name: None for name in READERS}
+        self.clear = None
+        self.wr_wait = {name: 0 for name in WRITERS}
+        self.rd_wait = {name: 0 for name in READERS}
+        self.pending = []
+        self.reads_checked = 0
+        self.writes_done = 0
+        self.errors = 0
+
+    def wr_port(self, name):
+        return (
+            getattr(self.dut, f"i_{name}_wr_valid"),
+            getattr(self.dut, f"i_{name}_wr"),
+            getattr(self.dut, f"o_{name}_wr_ready"),
+        )
+
+    def rd_port(self, name):
+        return (
+            getattr(self.dut, f"i_{name}_rd_valid"),
+            getattr(self.dut, f"i_{name}_rd"),
+            getattr(self.dut, f"o_{name}_rd_ready"),
+        )
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
+        await self.reset(4)
+
+    async def reset(self, cycles):
+        self.idle()
+        self.dut.i_rst_n.value = 0
+        for _ in range(cycles):
+            await RisingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        self.model.reset()
+        self.wr_req = {name: None for name in WRITERS}
+        self.rd_req = {name: None for name in READERS}
+        self.pending = []
+
+    def idle(self):
+        for name in WRITERS:
+            self.wr_port(name)[0].value = 0
+            self.wr_port(name)[1].value = 0
+        for name in READERS:
+            self.rd_port(name)[0].value = 0
+            self.rd_port(name)[1].value = 0
+        self.dut.i_clear_valid.value = 0
+        self.dut.i_clear_trk.value = 0
+
+    def fail(self, message):
+        self.errors += 1
+        if self.errors <= 20:
+            self.dut._log.error(message)
+
+    def check_outputs(self):
+        for name, addr, data, strb in self.pending:
+            if name == "rsp":
+                got = int(self.dut.o_rsp_rd_data.value)
+            else:
+                got = int(self.dut.o_mem_rd_data.value)
+                got_strb = int(self.dut.o_mem_rd_strb.value)
+                if got_strb != strb:
+                    self.fail(f"{name} read {addr:#x}: strobes {got_strb:#06x}, expected {strb:#06x}")
+            mask = byte_mask(strb)
+            if got & mask != data & mask:
+                self.fail(f"{name} read {addr:#x}: data {got & mask:#x}, expected {data & mask:#x}")
+            self.reads_checked += 1
+        self.pending = []
+        got_valid = int(self.dut.o_beat_valid.value)
+        if got_valid != self.model.valid_word():
+            self.fail(f"beat valid {got_valid:#x}, expected {self.model.valid_word():#x}")
+
+    def drive(self):
+        for name in WRITERS:
+            valid, payload, _ = self.wr_port(name)
+            request = self.wr_req[name]
+            valid.value = int(request is not None)
+            if request is not None:
+                payload.value = pack_wr(*request)
+        for name in READERS:
+            valid, payload, _ = self.rd_port(name)
+            request = self.rd_req[name]
+            valid.value = int(request is not None)
+            if request is not None:
+                payload.value = pack_rd(*request)
+        self.dut.i_clear_valid.value = int(self.clear is not None)
+        self.dut.i_clear_trk.value = self.clear if self.clear is not None else 0
+
+    def sample(self):
+        """Apply the handshakes of the coming edge to the model."""
+        granted_wr = [name for name in WRITERS if self.wr_req[name] and int(self.wr_port(name)[2].value)]
+        granted_rd = [name for name in READERS if self.rd_req[name] and int(self.rd_port(name)[2].value)]
+        if len(granted_wr) > 1 or len(granted_rd) > 1:
+            self.fail(f"more than one grant: writes {granted_wr}, reads {granted_rd}")
+
+        # Reads see the array as it was before this edge
+        for name in granted_rd:
+            trk, beat = self.rd_req[name]
+            addr = trk * LINE_BEATS + beat
+            data, strb = self.model.read(addr)
+            self.pending.append((name, addr, data, strb))
+            self.rd_req[name] = None
+
+        if self.clear is not None:
+            self.model.clear(self.clear)
+            self.clear = None
+
+        for name in granted_wr:
+            trk, beat, data, strb = self.wr_req[name]
+            self.model.write(trk * LINE_BEATS + beat, data, strb)
+            self.wr_req[name] = None
+            self.writes_done += 1
+
+        # Count how long held requests wait
+        for name in WRITERS:
+            self.wr_wait[name] = self.wr_wait[name] + 1 if self.wr_req[name] else 0
+            if self.wr_wait[name] > WRITE_WAIT_BOUND:
+                self.fail(f"{name} write waited {self.wr_wait[name]} cycles")
+        for name in READERS:
+            self.rd_wait[name] = self.rd_wait[name] + 1 if self.rd_req[name] else 0
+            if self.rd_wait[name] > READ_WAIT_BOUND:
+                self.fail(f"{name} read waited {self.rd_wait[name]} cycles")
+
+    async def cycle(self):
+        """Drive one cycle at the falling edge and account for the next rising edge."""
+        await FallingEdge(self.dut.i_clk)
+        self.check_outputs()
+        self.drive()
+        await ReadOnly()
+        self.sample()
+
+    async def flush(self):
+        while any(self.wr_req.values()) or any(self.rd_req.values()) or self.clear is not None:
+            await self.cycle()
+        await self.cycle()
+        await FallingEdge(self.dut.i_clk)
+        self.check_outputs()
+        self.idle()
+
+
+def random_write(rng, trks, full=False):
+    strb = FULL_STRB if full or rng.random() < 0.3 else rng.getrandbits(STRB_W)
+    return (rng.choice(trks), rng.randrange(LINE_BEATS), rng.getrandbits(DATA_W), strb)
+
+
+@cocotb.test()
+async def test_merge_and_clear(dut):
+    """Partial writes merge by byte, strobes OR, and a clear drops a line."""
+    bench = Bench(dut)
+    await bench.start()
+    dut._log.info("writing three partial beats into tracker 5, beat 2")
+
+    bench.wr_req["mem"] = (5, 2, 0x11111111_11111111_11111111_11111111, 0x000F)
+    await bench.cycle()
+    bench.wr_req["snp"] = (5, 2, 0x22222222_22222222_22222222_22222222, 0x0F00)
+    await bench.cycle()
+    bench.wr_req["mov"] = (5, 2, 0x33333333_33333333_33333333_33333333, 0x00FF)
+    await bench.cycle()
+    bench.rd_req["rsp"] = (5, 2)
+    bench.rd_req["mem"] = (5, 2)
+    await bench.flush()
+    assert bench.model.strb[5 * LINE_BEATS + 2] == 0x0FFF
+
+    dut._log.info("clearing tracker 5")
+    bench.clear = 5
+    await bench.cycle()
+    bench.rd_req["mem"] = (5, 2)
+    await bench.flush()
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+    assert bench.reads_checked == 3
+
+
+@cocotb.test()
+async def test_read_during_write(dut):
+    """A read and a write of one beat in one cycle return the old beat."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(11)
+    for trk in range(8):
+        for beat in range(LINE_BEATS):
+            bench.wr_req["mov"] = (trk, beat, rng.getrandbits(DATA_W), FULL_STRB)
+            await bench.cycle()
+    await bench.flush()
+
+    dut._log.info("reading and rewriting the same beats together")
+    for trk in range(8):
+        for beat in range(LINE_BEATS):
+            bench.wr_req["snp"] = (trk, beat, rng.getrandbits(DATA_W), rng.getrandbits(STRB_W))
+            bench.rd_req["mem" if beat % 2 else "rsp"] = (trk, beat)
+            await bench.cycle()
+            await bench.flush()
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+    assert bench.reads_checked == 32
+
+
+@cocotb.test()
+async def test_clear_with_write(dut):
+    """A write to a line in the cycle of its clear stays valid."""
+    bench = Bench(dut)
+    await bench.start()
+    for beat in range(LINE_BEATS):
+        bench.wr_req["mem"] = (9, beat, beat + 1, FULL_STRB)
+        await bench.cycle()
+    await bench.flush()
+
+    bench.clear = 9
+    bench.wr_req["snp"] = (9, 1, 0xABCD, 0x0003)
+    await bench.cycle()
+    await bench.flush()
+    assert bench.model.valid[9 * LINE_BEATS + 1]
+    assert not bench.model.valid[9 * LINE_BEATS + 0]
+    bench.rd_req["mem"] = (9, 1)
+    await bench.flush()
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+
+
+async def random_traffic(bench, seed, cycles, load, clear_rate, trks):
+    rng = random.Random(seed)
+    for n in range(cycles):
+        for name in WRITERS:
+            if bench.wr_req[name] is None and rng.random() < load:
+                bench.wr_req[name] = random_write(rng, trks)
+        for name in READERS:
+            if bench.rd_req[name] is None and rng.random() < load:
+                bench.rd_req[name] = (rng.choice(trks), rng.randrange(LINE_BEATS))
+        if bench.clear is None and rng.random() < clear_rate:
+            bench.clear = rng.choice(trks)
+        await bench.cycle()
+        if n % 2000 == 0:
+            bench.dut._log.info(
+                f"seed {seed} cycle {n}: {bench.writes_done} writes, {bench.reads_checked} reads checked"
+            )
+    await bench.flush()
+
+
+@cocotb.test()
+async def test_random_busy(dut):
+    """Every source busy, few lines, so reads and writes meet on one beat."""
+    bench = Bench(dut)
+    await bench.start()
+    await random_traffic(bench, seed=1, cycles=6000, load=0.9, clear_rate=0.05, trks=[3, 17, 40, 63])
+    dut._log.info(f"{bench.writes_done} writes, {bench.reads_checked} reads checked")
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+    assert bench.reads_checked > 3000
+
+
+@cocotb.test()
+async def test_random_sparse(dut):
+    """Light random traffic over every tracker."""
+    bench = Bench(dut)
+    await bench.start()
+    for seed in (2, 3):
+        await random_traffic(bench, seed=seed, cycles=4000, load=0.3, clear_rate=0.02, trks=list(range(NUM_TRK)))
+    dut._log.info(f"{bench.writes_done} writes, {bench.reads_checked} reads checked")
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+    assert bench.reads_checked > 1000
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """A reset in mid-traffic drops every beat, and the first access after it works."""
+    bench = Bench(dut)
+    await bench.start()
+    await random_traffic(bench, seed=4, cycles=500, load=0.8, clear_rate=0.0, trks=list(range(8)))
+    rng = random.Random(5)
+    for name in WRITERS:
+        bench.wr_req[name] = random_write(rng, list(range(8)))
+    bench.drive()
+
+    dut._log.info("reset with every source requesting")
+    await RisingEdge(dut.i_clk)
+    await bench.reset(3)
+
+    # The first cycle out of reset also checks that every beat valid bit is low
+    dut._log.info("write in the first cycle after reset")
+    bench.wr_req["mov"] = (2, 3, 0x1234_5678, 0x000F)
+    await bench.cycle()
+    bench.rd_req["mem"] = (2, 3)
+    bench.rd_req["rsp"] = (2, 3)
+    await bench.flush()
+    assert bench.errors == 0, f"{bench.errors} mismatches"

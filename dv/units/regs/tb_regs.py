@@ -1,0 +1,498 @@
+"""Unit testbench of the APB register file and syndrome log."""
+
+import random
+import re
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+from cocotbext.apb import ApbBus, ApbMaster
+
+NUM_PORTS = 8
+FLT_SRCS = NUM_PORTS + 1 + 2
+LOG_DEPTH = 16
+COUNTER_MAX = 0xFFFF
+
+IRQ_SYNDROME = 1 << 0
+IRQ_OVERFLOW = 1 << 1
+
+# Fault event fields from the most significant
+FLT_FIELDS = (("code", 5), ("port", 3), ("id", 8), ("addr", 40), ("chan", 3))
+FLT_W = sum(width for _, width in FLT_FIELDS)
+
+HEADER = Path(__file__).resolve().parents[3] / "sw" / "zci_regs.h"
+
+
+def read_header():
+    """Register offsets and reset values as software sees them."""
+    values = {}
+    for line in HEADER.read_text().splitlines():
+        match = re.match(r"#define\s+ZCI_(\w+)\s+\(?(0x[0-9a-fA-F]+|\d+)u", line)
+        if match:
+            values[match.group(1)] = int(match.group(2), 0)
+    return values
+
+
+REGS = read_header()
+
+
+def port_faults(port):
+    return 0x080 + 4 * port
+
+
+# Register kinds: reset value and writable bits
+RW = {
+    "PORT_ENABLE": (REGS["PORT_ENABLE_RESET"], 0xFF),
+    "QUOTA": (REGS["QUOTA_RESET"], 0x7F),
+    "SNOOP_TIMEOUT": (REGS["TIMEOUT_RESET"], 0xFFFF),
+    "ACK_TIMEOUT": (REGS["TIMEOUT_RESET"], 0xFFFF),
+    "RESP_TIMEOUT": (REGS["TIMEOUT_RESET"], 0xFFFF),
+    "DVM_TIMEOUT": (REGS["TIMEOUT_RESET"], 0xFFFF),
+    "WDATA_TIMEOUT": (REGS["TIMEOUT_RESET"], 0xFFFF),
+    "IRQ_ENABLE": (0, 0xF),
+    "POLICY": (REGS["POLICY_RESET"], 0xFFFFFFFF),
+}
+RO = ("VERSION", "STATUS", "QUARANTINE", "SYN_COUNT", "SYN_INFO", "SYN_ADDR_LO", "SYN_ADDR_HI")
+WO = ("RELEASE", "DEGRADED_CLEAR", "SYN_POP")
+
+
+def pack_flt(event):
+    word = 0
+    for name, width in FLT_FIELDS:
+        word = (word << width) | (event[name] & ((1 << width) - 1))
+    return word
+
+
+def random_event(rng):
+    return {
+        "code": rng.randrange(1, 26),
+        "port": rng.randrange(NUM_PORTS),
+        "id": rng.getrandbits(8),
+        "addr": rng.getrandbits(40),
+        "chan": rng.randrange(8),
+    }
+
+
+class FaultModel:
+    """Syndrome log, per-port counters and overflow flag."""
+
+    def __init__(self):
+        self.log = []
+        self.start = 0
+        self.counters = [0] * NUM_PORTS
+        self.overflow = False
+
+    def cycle(self, events, pop=False):
+        """Take the events of one cycle, indexed by source, and an optional pop."""
+        order = [s for s in list(range(self.start, FLT_SRCS)) + list(range(self.start)) if s in events]
+        if pop and self.log:
+            self.log.pop(0)
+        space = LOG_DEPTH - len(self.log)
+        kept = order[:space]
+        dropped = order[space:]
+        self.log += [events[s] for s in kept]
+        if dropped:
+            self.overflow = True
+            self.start = dropped[0]
+        for event in events.values():
+            port = event["port"]
+            self.counters[port] = min(COUNTER_MAX, self.counters[port] + 1)
+
+
+class Bench:
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = FaultModel()
+        self.errors = 0
+        bus = ApbBus(
+            dut,
+            None,
+            signals={
+                "psel": "i_psel",
+                "pwrite": "i_pwrite",
+                "paddr": "i_paddr",
+                "pwdata": "i_pwdata",
+                "pready": "o_pready",
+                "prdata": "o_prdata",
+            },
+            optional_signals={
+                "penable": "i_penable",
+                "pstrb": "i_pstrb",
+                "pprot": "i_pprot",
+                "pslverr": "o_pslverr",
+            },
+        )
+        self.apb = ApbMaster(bus, dut.i_clk)
+        self.apb.return_int = True
+        self.apb.log.setLevel("WARNING")
+
+    async def start(self):
+        cocotb.start_soon(Clock(self.dut.i_clk, 10, unit="ns").start())
+        self.dut.i_flt_valid.value = 0
+        self.dut.i_flt.value = 0
+        self.dut.i_init_done.value = 0
+        self.dut.i_rst_n.value = 0
+        for _ in range(4):
+            await RisingEdge(self.dut.i_clk)
+        self.dut.i_rst_n.value = 1
+        await RisingEdge(self.dut.i_clk)
+
+    def fail(self, message):
+        self.errors += 1
+        if self.errors <= 20:
+            self.dut._log.error(message)
+
+    async def read(self, addr, error=False):
+        return await self.apb.read(addr, error_expected=error)
+
+    async def write(self, addr, data, strb=-1, error=False):
+        await self.apb.write(addr, data, strb=strb, error_expected=error)
+
+    async def expect(self, addr, value, what):
+        got = await self.read(addr)
+        if got != value:
+            self.fail(f"{what} at {addr:#05x}: read {got:#x}, expected {value:#x}")
+        return got
+
+    def drive_events(self, events):
+        valid = 0
+        word = 0
+        for source, event in events.items():
+            valid |= 1 << source
+            word |= pack_flt(event) << (source * FLT_W)
+        self.dut.i_flt_valid.value = valid
+        self.dut.i_flt.value = word
+
+    async def inject(self, events):
+        """Drive one cycle of fault events, indexed by source, and account for them."""
+        await FallingEdge(self.dut.i_clk)
+        self.drive_events(events)
+        self.model.cycle(events)
+        await FallingEdge(self.dut.i_clk)
+        self.dut.i_flt_valid.value = 0
+
+    async def transfer_by_hand(self, addr, write, events=None, wait=True):
+        """Run one APB transfer without the bus master and return PRDATA.
+
+        Events given here are driven in the setup cycle. An event is registered
+        once before it reaches the log and the counters, so it meets a write in
+        the access cycle.
+        """
+        dut = self.dut
+        if wait:
+            await FallingEdge(dut.i_clk)
+        dut.i_psel.value = 1
+        dut.i_penable.value = 0
+        dut.i_pwrite.value = int(write)
+        dut.i_paddr.value = addr
+        dut.i_pwdata.value = 0
+        dut.i_pstrb.value = 0xF
+        self.drive_events(events or {})
+        await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_penable.value = 1
+        dut.i_flt_valid.value = 0
+        await ReadOnly()
+        if not int(dut.o_pready.value) or int(dut.o_pslverr.value):
+            self.fail(f"hand-made transfer at {addr:#05x} not accepted")
+        data = int(dut.o_prdata.value)
+        await FallingEdge(dut.i_clk)
+        dut.i_psel.value = 0
+        dut.i_penable.value = 0
+        dut.i_pwrite.value = 0
+        return data
+
+    async def write_with_events(self, addr, events):
+        await self.transfer_by_hand(addr, True, events)
+
+    async def settle(self):
+        for _ in range(3):
+            await RisingEdge(self.dut.i_clk)
+
+    async def pop_entry(self, expected):
+        info = await self.read(REGS["SYN_INFO"])
+        low = await self.read(REGS["SYN_ADDR_LO"])
+        high = await self.read(REGS["SYN_ADDR_HI"])
+        await self.write(REGS["SYN_POP"], 0)
+        want = (
+            expected["code"]
+            | expected["port"] << 8
+            | expected["chan"] << 12
+            | expected["id"] << 16
+        )
+        if info != want or low != expected["addr"] & 0xFFFFFFFF or high != expected["addr"] >> 32:
+            self.fail(
+                f"syndrome {info:#x} {high:#x}_{low:08x}, expected {want:#x} {expected['addr']:#x}"
+            )
+
+    async def drain(self):
+        """Pop and check every entry the model holds."""
+        await self.expect(REGS["SYN_COUNT"], len(self.model.log), "log count")
+        while self.model.log:
+            await self.pop_entry(self.model.log.pop(0))
+        await self.expect(REGS["SYN_COUNT"], 0, "log count after draining")
+
+    async def check_counters(self):
+        for port in range(NUM_PORTS):
+            await self.expect(port_faults(port), self.model.counters[port], f"port {port} fault count")
+
+
+@cocotb.test()
+async def test_reset_values(dut):
+    """Every register reads its reset value from the header."""
+    bench = Bench(dut)
+    await bench.start()
+    dut._log.info("checking reset values")
+    await bench.expect(REGS["VERSION"], REGS["VERSION_RESET"], "VERSION")
+    await bench.expect(REGS["STATUS"], 0, "STATUS before init")
+    dut.i_init_done.value = 1
+    await bench.expect(REGS["STATUS"], REGS["STATUS_INIT_DONE"], "STATUS after init")
+    for name, (reset, _) in RW.items():
+        await bench.expect(REGS[name], reset, name)
+    for name in ("IRQ_STATUS", "QUARANTINE", "SYN_COUNT", "SYN_INFO", "ECC_CORRECTED", "ECC_UNCORRECTABLE"):
+        await bench.expect(REGS[name], 0, name)
+    for port in range(NUM_PORTS):
+        await bench.expect(port_faults(port), 0, f"PORT_FAULTS({port})")
+
+    dut._log.info("checking the control outputs")
+    checks = (
+        ("o_port_enable", REGS["PORT_ENABLE_RESET"]),
+        ("o_quota", REGS["QUOTA_RESET"]),
+        ("o_snoop_timeout", REGS["TIMEOUT_RESET"]),
+        ("o_ack_timeout", REGS["TIMEOUT_RESET"]),
+        ("o_resp_timeout", REGS["TIMEOUT_RESET"]),
+        ("o_irq", 0),
+    )
+    for signal, value in checks:
+        got = int(getattr(dut, signal).value)
+        if got != value:
+            bench.fail(f"{signal} is {got:#x}, expected {value:#x}")
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+
+
+@cocotb.test()
+async def test_read_write(dut):
+    """Writable registers keep strobed bytes, and bad accesses take PSLVERR."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(21)
+    shadow = {name: reset for name, (reset, _) in RW.items()}
+
+    dut._log.info("random writes with byte strobes")
+    for _ in range(200):
+        name = rng.choice(list(RW))
+        data = rng.getrandbits(32)
+        strb = rng.randrange(16)
+        mask = 0
+        for byte in range(4):
+            if strb >> byte & 1:
+                mask |= 0xFF << (8 * byte)
+        writable = RW[name][1]
+        shadow[name] = (shadow[name] & ~mask | data & mask) & writable
+        await bench.write(REGS[name], data, strb=strb)
+        await bench.expect(REGS[name], shadow[name], name)
+
+    outputs = {
+        "PORT_ENABLE": "o_port_enable",
+        "QUOTA": "o_quota",
+        "SNOOP_TIMEOUT": "o_snoop_timeout",
+        "ACK_TIMEOUT": "o_ack_timeout",
+        "RESP_TIMEOUT": "o_resp_timeout",
+    }
+    for name, signal in outputs.items():
+        if int(getattr(dut, signal).value) != shadow[name]:
+            bench.fail(f"{signal} does not follow {name}")
+
+    dut._log.info("zero disables a timeout and is kept")
+    await bench.write(REGS["SNOOP_TIMEOUT"], 0)
+    await bench.expect(REGS["SNOOP_TIMEOUT"], 0, "SNOOP_TIMEOUT")
+
+    dut._log.info("writes to read-only registers")
+    for name in RO:
+        before = await bench.read(REGS[name])
+        await bench.write(REGS[name], 0xFFFFFFFF, error=True)
+        await bench.expect(REGS[name], before, f"{name} after a refused write")
+
+    dut._log.info("unmapped and unaligned addresses")
+    for addr in (0x024, 0x02C, 0x038, 0x064, 0x07C, 0x0A8, 0x100, 0xFFC, 0x009, 0x082):
+        await bench.read(addr, error=True)
+        await bench.write(addr, 0x1, error=True)
+
+    dut._log.info("write-only registers accept writes and read zero")
+    for name in WO:
+        await bench.write(REGS[name], 0xFF)
+        await bench.expect(REGS[name], 0, name)
+    await bench.write(REGS["ECC_CORRECTED"], 1)
+    await bench.expect(REGS["ECC_CORRECTED"], 0, "ECC_CORRECTED")
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+
+
+@cocotb.test()
+async def test_log_fill_and_overflow(dut):
+    """Events of one cycle are logged in turn, and a full log drops fairly."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(31)
+    await bench.write(REGS["IRQ_ENABLE"], IRQ_SYNDROME | IRQ_OVERFLOW)
+
+    dut._log.info("one event from every source in one cycle")
+    await bench.inject({source: random_event(rng) for source in range(FLT_SRCS)})
+    await bench.settle()
+    await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME, "IRQ_STATUS")
+    if int(dut.o_irq.value) != 1:
+        bench.fail("interrupt not raised for a syndrome")
+
+    dut._log.info("filling past the end")
+    await bench.inject({source: random_event(rng) for source in range(FLT_SRCS)})
+    await bench.settle()
+    await bench.expect(REGS["SYN_COUNT"], LOG_DEPTH, "full log count")
+    await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME | IRQ_OVERFLOW, "IRQ_STATUS")
+
+    dut._log.info("sources dropped last are first once room is made")
+    for _ in range(3):
+        await bench.pop_entry(bench.model.log.pop(0))
+    await bench.inject({source: random_event(rng) for source in range(FLT_SRCS)})
+    await bench.settle()
+    await bench.drain()
+
+    dut._log.info("overflow is cleared by writing one, the syndrome bit by popping")
+    await bench.write(REGS["IRQ_STATUS"], IRQ_SYNDROME | IRQ_OVERFLOW)
+    await bench.expect(REGS["IRQ_STATUS"], 0, "IRQ_STATUS after clearing")
+    await bench.settle()
+    if int(dut.o_irq.value) != 0:
+        bench.fail("interrupt still raised with nothing pending")
+    await bench.write(REGS["SYN_POP"], 0)
+    await bench.expect(REGS["SYN_COUNT"], 0, "pop of an empty log")
+
+    dut._log.info("random bursts against the model")
+    for _ in range(30):
+        sources = rng.sample(range(FLT_SRCS), rng.randrange(1, FLT_SRCS + 1))
+        await bench.inject({source: random_event(rng) for source in sources})
+        if rng.random() < 0.3:
+            await bench.settle()
+            for _ in range(rng.randrange(len(bench.model.log) + 1)):
+                await bench.pop_entry(bench.model.log.pop(0))
+    await bench.settle()
+    await bench.drain()
+    await bench.check_counters()
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+
+
+@cocotb.test()
+async def test_log_with_traffic(dut):
+    """Sparse events keep their order while software pops the log."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(41)
+    popped = []
+
+    async def producer():
+        for _ in range(150):
+            sources = rng.sample(range(FLT_SRCS), rng.randrange(1, 3))
+            await bench.inject({source: random_event(rng) for source in sources})
+            for _ in range(rng.randrange(20, 40)):
+                await RisingEdge(dut.i_clk)
+
+    task = cocotb.start_soon(producer())
+    while not task.done() or bench.model.log:
+        count = await bench.read(REGS["SYN_COUNT"])
+        if count and bench.model.log:
+            await bench.pop_entry(bench.model.log.pop(0))
+            popped.append(1)
+    dut._log.info(f"{len(popped)} syndromes checked")
+    await bench.expect(REGS["IRQ_STATUS"], 0, "IRQ_STATUS")
+    await bench.check_counters()
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+    assert len(popped) > 150
+
+
+@cocotb.test()
+async def test_counters(dut):
+    """Per-port counters saturate, and a write clears without losing an event."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(51)
+
+    dut._log.info("driving port 3 to saturation")
+    event = random_event(rng)
+    event["port"] = 3
+    for _ in range(COUNTER_MAX // FLT_SRCS + 2):
+        await bench.inject({source: event for source in range(FLT_SRCS)})
+    await bench.settle()
+    await bench.check_counters()
+
+    dut._log.info("clearing while events arrive")
+    bench.model.log.clear()
+    await bench.write(port_faults(3), 0)
+    bench.model.counters[3] = 0
+    await bench.settle()
+    await bench.check_counters()
+
+    event["port"] = 5
+    for n in range(4):
+        await bench.inject({n: event})
+    await bench.settle()
+    await bench.check_counters()
+
+    dut._log.info("an event in the cycle of the clear is kept")
+    await bench.write_with_events(port_faults(5), {7: event, 9: event})
+    bench.model.counters[5] = 2
+    await bench.settle()
+    await bench.check_counters()
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+
+
+@cocotb.test()
+async def test_pop_when_full(dut):
+    """A pop frees its entry for an event in the same cycle."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(71)
+    for _ in range(2):
+        await bench.inject({source: random_event(rng) for source in range(8)})
+    await bench.settle()
+    await bench.expect(REGS["SYN_COUNT"], LOG_DEPTH, "full log count")
+
+    dut._log.info("pop and event together on a full log")
+    event = random_event(rng)
+    await bench.write_with_events(REGS["SYN_POP"], {4: event})
+    bench.model.cycle({4: event}, pop=True)
+    await bench.settle()
+    await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME, "IRQ_STATUS without overflow")
+    await bench.drain()
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+
+
+@cocotb.test()
+async def test_reset_in_traffic(dut):
+    """A reset during events and accesses restores every reset value."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(61)
+    await bench.write(REGS["QUOTA"], 5)
+    for _ in range(5):
+        await bench.inject({source: random_event(rng) for source in range(FLT_SRCS)})
+
+    dut._log.info("reset with events in flight")
+    dut.i_flt_valid.value = (1 << FLT_SRCS) - 1
+    await RisingEdge(dut.i_clk)
+    dut.i_rst_n.value = 0
+    await RisingEdge(dut.i_clk)
+    await RisingEdge(dut.i_clk)
+    dut.i_flt_valid.value = 0
+    dut.i_rst_n.value = 1
+    bench.model = FaultModel()
+
+    dut._log.info("read in the first cycle after reset")
+    quota = await bench.transfer_by_hand(REGS["QUOTA"], False, wait=False)
+    if quota != REGS["QUOTA_RESET"]:
+        bench.fail(f"QUOTA read {quota:#x} in the first cycle after reset")
+    await bench.expect(REGS["QUOTA"], REGS["QUOTA_RESET"], "QUOTA")
+    await bench.expect(REGS["SYN_COUNT"], 0, "SYN_COUNT")
+    await bench.expect(REGS["IRQ_STATUS"], 0, "IRQ_STATUS")
+    await bench.check_counters()
+    await ReadOnly()
+    if int(dut.o_irq.value) != 0:
+        bench.fail("interrupt raised after reset")
+    assert bench.errors == 0, f"{bench.errors} mismatches"

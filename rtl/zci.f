@@ -1,0 +1,36 @@
+rtl/zci_pkg.sv
+rtl/zci_trk_pkg.sv
+rtl/zci_ace_port.sv
+rtl/zci_arb.sv
+rtl/zci_lbuf.sv
+rtl/zci_lite_port.sv
+rtl/zci_mem_if.sv
+rtl/zci_ram_1p.sv
+rtl/zci_ram_1r1w.sv
+rtl/zci_regs.sv
+rtl/zci_resp.sv
+rtl/zci_sf.sv
+rtl/zci_snp.sv
+rtl/zci_top.sv
+rtl/zci_trk.sv
+// units add their submodules below
+rtl/zci_ace_snoop.sv
+rtl/zci_arb_mover.sv
+rtl/zci_fifo.sv
+rtl/zci_port_ack.sv
+rtl/zci_port_check.sv
+rtl/zci_port_flt.sv
+rtl/zci_port_rd.sv
+rtl/zci_port_wait.sv
+rtl/zci_port_wr.sv
+rtl/zci_rr_pick.sv
+rtl/zci_sf_ecc_dec.sv
+rtl/zci_sf_ecc_enc.sv
+rtl/zci_sf_plru.sv
+rtl/zci_slot_table.sv
+rtl/zci_trk_decide.sv
+rtl/zci_trk_entry.sv
+rtl/zci_trk_flt.sv
+rtl/zci_trk_issue.sv
+rtl/zci_trk_snoop.sv
+rtl/zci_wbuf.sv
