@@ -240,7 +240,6 @@ module zci_snp
 
   // Choose the CD source for each slice
   always_comb begin
-    lbw_pop = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
       logic found;
 
@@ -265,7 +264,14 @@ module zci_snp
       o_lbw[s].beat  = wr_cnt_r[lbw_port[s]][BEAT_W-1:0];
       o_lbw[s].data  = fifo_data_r[lbw_port[s]][fifo_rd_ptr_r[lbw_port[s]]];
       o_lbw[s].strb  = '1;
-      if (found && i_lbw_ready[s]) begin
+    end
+  end
+
+  // Pop the CD beat the line buffer took
+  always_comb begin
+    lbw_pop = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (o_lbw_valid[s] && i_lbw_ready[s]) begin
         lbw_pop[lbw_port[s]] = 1'b1;
       end
     end
