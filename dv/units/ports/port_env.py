@@ -1,0 +1,956 @@
+"""Master and fabric models shared by the ACE and ACE-Lite port testbenches."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge
+
+# Decoded transaction types
+RNS, RO, RC, RNSD, RS, RU, CU, MU, CS, CI, MI, DVMC, DVMM, RBAR = range(14)
+WNS, WU, WLU, WC, WB, EV, WE, WBAR = 16, 17, 18, 19, 20, 21, 22, 23
+
+SUPPORTED = {RNS, RO, RC, RNSD, RS, RU, WNS, WB, WC, WE, EV}
+HOLDS_LINE = {RC, RNSD, RS, RU, CU, MU, CS, CI, MI, WU, WLU}
+MEM_UPDATE = {WB, WC, WE}
+DATALESS = {CU, MU, CS, CI, MI, DVMC, DVMM, RBAR}
+LINE_SIZED = {RC, RNSD, RS, RU, CU, MU, CS, CI, MI, WLU, WB, WC, WE, EV}
+LOCK_OK = {RNS, RO, RC, RS, CU, WNS, WU}
+LITE_ALLOWED = {RNS, RO, CS, CI, MI, RBAR, WNS, WU, WLU, WBAR}
+
+# Snoop encodings by domain class
+READ_SNOOP = {0b0000: RO, 0b0001: RS, 0b0010: RC, 0b0011: RNSD, 0b0111: RU, 0b1011: CU,
+              0b1100: MU, 0b1110: DVMC, 0b1111: DVMM, 0b1000: CS, 0b1001: CI, 0b1101: MI}
+READ_NON_SHARE = {0b0000: RNS, 0b1000: CS, 0b1001: CI, 0b1101: MI}
+WRITE_SNOOP = {0b000: WU, 0b001: WLU, 0b010: WC, 0b011: WB, 0b100: EV, 0b101: WE}
+WRITE_NON_SHARE = {0b000: WNS, 0b010: WC, 0b011: WB, 0b101: WE}
+
+# Encodings that produce each type on an ordinary domain
+READ_ENC = {RNS: (0b0000, 0b00), RO: (0b0000, 0b01), RS: (0b0001, 0b10), RC: (0b0010, 0b01),
+            RNSD: (0b0011, 0b01), RU: (0b0111, 0b10), CU: (0b1011, 0b01), MU: (0b1100, 0b01),
+            CS: (0b1000, 0b01), CI: (0b1001, 0b10), MI: (0b1101, 0b00), DVMC: (0b1110, 0b01),
+            DVMM: (0b1111, 0b01)}
+WRITE_ENC = {WNS: (0b000, 0b11), WU: (0b000, 0b01), WLU: (0b001, 0b10), WC: (0b010, 0b00),
+             WB: (0b011, 0b01), EV: (0b100, 0b10), WE: (0b101, 0b01)}
+
+OKAY, EXOKAY, SLVERR, DECERR = 0, 1, 2, 3
+FIXED, INCR, WRAP = 0, 1, 2
+
+SYN_ILLEGAL_ENCODING = 1
+SYN_TYPE_NOT_ALLOWED = 2
+SYN_LOCK_NOT_ALLOWED = 3
+SYN_LINE_CROSS = 4
+SYN_BAD_SIZE_LEN = 5
+SYN_FIXED_BURST = 6
+SYN_NARROW_COHERENT = 7
+SYN_WRITE_TOO_LONG = 8
+SYN_NOT_SUPPORTED = 9
+SYN_PORT_DISABLED = 10
+SYN_RACK_TIMEOUT = 11
+SYN_WACK_TIMEOUT = 12
+SYN_R_ACCEPT_TIMEOUT = 16
+SYN_B_ACCEPT_TIMEOUT = 17
+CHAN_AR, CHAN_AW, CHAN_R, CHAN_B = 0, 1, 3, 4
+
+
+class Packed:
+    """Packed struct with fields listed from the most significant."""
+
+    def __init__(self, *fields):
+        self.fields = fields
+        self.width = sum(w for _, w in fields)
+
+    def pack(self, **values):
+        word = 0
+        for name, width in self.fields:
+            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
+        return word
+
+    def unpack(self, word):
+        values = {}
+        for name, width in reversed(self.fields):
+            values[name] = word & ((1 << width) - 1)
+            word >>= width
+        return values
+
+
+REQ = Packed(("txn", 5), ("addr", 40), ("port", 3), ("slot", 5), ("id", 8), ("qos", 4),
+             ("prot", 3), ("excl", 1), ("full_line", 1), ("wbuf_line", 3))
+CPL = Packed(("port", 3), ("slot", 5), ("trk", 6), ("is_write", 1), ("has_data", 1), ("resp", 4))
+LBR = Packed(("slice", 1), ("trk", 6), ("beat", 2))
+TRK_REF = Packed(("slice", 1), ("trk", 6))
+AC = Packed(("addr", 40), ("snoop", 4), ("prot", 3))
+CR = Packed(("resp", 5), ("wpend", 1))
+CD = Packed(("data", 128), ("last", 1))
+FLT = Packed(("code", 5), ("port", 3), ("id", 8), ("addr", 40), ("chan", 3))
+
+
+def decode(write, snoop, domain, bar):
+    """Return the decoded type, or None for an illegal encoding."""
+    if bar & 1:
+        if snoop != 0 or domain == 0b11:
+            return None
+        return WBAR if write else RBAR
+    if write:
+        if domain in (1, 2):
+            return WRITE_SNOOP.get(snoop)
+        table = WRITE_NON_SHARE if domain == 0 else {0b000: WNS}
+        return table.get(snoop)
+    if domain in (1, 2):
+        return READ_SNOOP.get(snoop)
+    table = READ_NON_SHARE if domain == 0 else {0b0000: RNS}
+    return table.get(snoop)
+
+
+def expect_outcome(write, lite, enable, snoop, domain, bar, lock, addr, length, size, burst):
+    """Reference checker: (type, carried, resp, syndrome)."""
+    txn = decode(write, snoop, domain, bar)
+    shown = txn if txn is not None else (WNS if write else RNS)
+    if not enable:
+        return shown, False, SLVERR, SYN_PORT_DISABLED
+    if txn is None:
+        return shown, False, DECERR, SYN_ILLEGAL_ENCODING
+    if lite and txn not in LITE_ALLOWED:
+        return txn, False, DECERR, SYN_TYPE_NOT_ALLOWED
+    if lock and txn not in LOCK_OK:
+        return txn, False, DECERR, SYN_LOCK_NOT_ALLOWED
+    nbytes = 1 << size
+    offset = addr % 64
+    total = (length + 1) * nbytes
+    aligned = offset - offset % nbytes
+    crosses = total > 64 if burst == WRAP else aligned + total > 64
+    burst_checked = txn not in (DVMC, DVMM, RBAR, WBAR)
+    if burst_checked and txn in LINE_SIZED:
+        whole = length == 3 and size == 4 and burst in (INCR, WRAP) and offset % 16 == 0
+        if not whole:
+            return txn, False, DECERR, SYN_BAD_SIZE_LEN
+        if crosses:
+            return txn, False, DECERR, SYN_LINE_CROSS
+    if burst_checked and txn not in LINE_SIZED:
+        bad = burst == 3 or size > 4 or (
+            burst == WRAP and (length not in (1, 3, 7, 15) or offset % nbytes != 0))
+        if bad:
+            return txn, False, DECERR, SYN_BAD_SIZE_LEN
+    if burst_checked and burst == FIXED:
+        return txn, False, SLVERR, SYN_FIXED_BURST
+    if txn in (RO, WU) and size != 4 and length != 0:
+        return txn, False, SLVERR, SYN_NARROW_COHERENT
+    if txn in (RO, WU) and crosses:
+        return txn, False, DECERR, SYN_LINE_CROSS
+    if write and not lite and burst_checked and burst != WRAP and aligned + total > 256:
+        return txn, False, SLVERR, SYN_WRITE_TOO_LONG
+    if txn not in SUPPORTED or lock:
+        return txn, False, SLVERR, SYN_NOT_SUPPORTED
+    if burst_checked and crosses:
+        return txn, False, SLVERR, SYN_NOT_SUPPORTED
+    return txn, True, OKAY, 0
+
+
+def transfer_addresses(addr, length, size, burst):
+    """Byte address of every transfer of a burst, by the AXI formulas."""
+    nbytes = 1 << size
+    count = length + 1
+    aligned = addr - addr % nbytes
+    addrs = [addr]
+    if burst == WRAP:
+        total = nbytes * count
+        lower = addr - addr % total
+        for n in range(1, count):
+            a = aligned + n * nbytes
+            if a >= lower + total:
+                a -= total
+            addrs.append(a)
+    elif burst == FIXED:
+        addrs += [addr] * (count - 1)
+    else:
+        addrs += [aligned + n * nbytes for n in range(1, count)]
+    return addrs
+
+
+def lane_strobe(addr, size):
+    """Write strobe of one transfer on a 16-byte bus."""
+    nbytes = 1 << size
+    low = addr % 16
+    first = low - low % nbytes if nbytes > 1 else low
+    mask = 0
+    for b in range(addr % 16, first + nbytes):
+        mask |= 1 << b
+    return mask
+
+
+class Txn:
+    """One request seen from the master side."""
+
+    def __init__(self, write, **fields):
+        self.write = write
+        self.__dict__.update(fields)
+        self.presented = False
+        self.delivered = False
+        self.cpl_sent = False
+        self.trk = None
+        self.slice = (self.addr >> 6) & 1
+        self.beats_seen = 0
+        self.wbeats_sent = 0
+        self.w_done = False
+        self.cpl_resp = 0
+        self.has_data = 1
+        self.cpl_delay = None
+
+
+class PortEnv:
+    """Drives one port from both sides and checks it against the models."""
+
+    def __init__(self, dut, ace, seed=1, port=0):
+        self.dut = dut
+        self.ace = ace
+        self.port = port
+        self.rng = random.Random(seed)
+        self.id_bits = 6 if ace else 8
+        self.cycle = 0
+        self.errors = []
+        # Handshake probabilities and delays
+        self.p_rready = 0.8
+        self.p_bready = 0.8
+        self.p_ar_req_ready = 0.7
+        self.p_aw_req_ready = 0.7
+        self.p_lbr_ready = 0.8
+        self.p_acready = 0.7
+        self.p_cd_ready = 0.7
+        self.p_ar_gap = 0.2
+        self.p_w_gap = 0.2
+        self.cpl_delay = (1, 20)
+        self.ack_delay = (1, 6)
+        self.cr_delay = (0, 8)
+        self.aw_req_filter = None
+        self.ar_req_filter = None
+        self.hold_rack = False
+        self.hold_wack = False
+        self.enable = 1
+        self.ack_timeout = 0
+        self.resp_timeout = 0
+        # Master queues
+        self.ar_queue = deque()
+        self.aw_queue = deque()
+        self.w_queue = deque()
+        self.ar_cur = None
+        self.aw_cur = None
+        self.w_cur = None
+        self.rd_by_id = {}
+        self.wr_by_id = {}
+        self.rd_unpresented = []
+        self.wr_unpresented = []
+        self.rd_done = []
+        self.wr_done = []
+        self.rack_queue = deque()
+        self.wack_queue = deque()
+        # Fabric side
+        self.trk_free = [list(range(64)), list(range(64))]
+        self.line_data = {}
+        self.cpl_sched = [[], []]
+        self.lbr_pending = None
+        self.mover = deque()
+        self.mover_beat = None
+        self.mover_free = None
+        self.expect_rdone = deque()
+        self.expect_bdone = deque()
+        self.expect_rack = deque()
+        self.expect_wack = deque()
+        self.expect_flt = []
+        self.seen_flt = []
+        self.ar_req_log = []
+        self.aw_req_log = []
+        self.r_last_log = []
+        self.b_log = []
+        # Snoops
+        self.snp_queue = deque()
+        self.snp_cur = None
+        self.snp_open = None
+        self.expect_cr = deque()
+        self.cr_log = []
+        self.cd_log = []
+
+    # Set-up
+
+    async def start(self, init_delay=20):
+        cocotb.start_soon(clock_task(self.dut))
+        self.drive_idle()
+        await self.reset(init_delay)
+
+    def drive_idle(self):
+        dut = self.dut
+        for name in ("i_arvalid", "i_awvalid", "i_wvalid", "i_rready", "i_bready",
+                     "i_ar_req_ready", "i_aw_req_ready", "i_wbuf_rd_valid", "i_wbuf_free_valid",
+                     "i_cpl_valid", "i_lbr_ready", "i_lbr_data_valid", "i_init_done"):
+            getattr(dut, name).value = 0
+        for name in ("i_arid", "i_araddr", "i_arlen", "i_arsize", "i_arburst", "i_arlock",
+                     "i_arcache", "i_arprot", "i_arqos", "i_arsnoop", "i_ardomain", "i_arbar",
+                     "i_awid", "i_awaddr", "i_awlen", "i_awsize", "i_awburst", "i_awlock",
+                     "i_awcache", "i_awprot", "i_awqos", "i_awsnoop", "i_awdomain", "i_awbar",
+                     "i_wdata", "i_wstrb", "i_wlast", "i_wbuf_rd_line", "i_wbuf_rd_beat",
+                     "i_wbuf_free_line", "i_cpl", "i_lbr_data"):
+            getattr(dut, name).value = 0
+        dut.i_enable.value = 1
+        dut.i_resp_timeout.value = 0
+        if self.ace:
+            for name in ("i_rack", "i_wack", "i_acready", "i_crvalid", "i_crresp", "i_cdvalid",
+                         "i_cddata", "i_cdlast", "i_snp_valid", "i_snp", "i_cd_ready",
+                         "i_ack_timeout"):
+                getattr(dut, name).value = 0
+
+    async def reset(self, init_delay):
+        dut = self.dut
+        dut.i_rst_n.value = 0
+        dut.i_init_done.value = 0
+        for n in range(5):
+            await FallingEdge(dut.i_clk)
+            self.check_readies_low("reset")
+            if n > 0:
+                self.check_valids_low("reset")
+        dut.i_rst_n.value = 1
+        for _ in range(init_delay):
+            await FallingEdge(dut.i_clk)
+            self.check_readies_low("init")
+        dut.i_init_done.value = 1
+
+    def readies(self):
+        dut = self.dut
+        names = ["o_arready", "o_awready", "o_wready"]
+        if self.ace:
+            names += ["o_crready", "o_cdready", "o_snp_ready"]
+        return {n: int(getattr(dut, n).value) for n in names}
+
+    def check_valids_low(self, phase):
+        names = ["o_rvalid", "o_bvalid", "o_ar_req_valid", "o_aw_req_valid", "o_lbr_valid",
+                 "o_flt_valid", "o_rdone_valid", "o_bdone_valid"]
+        if self.ace:
+            names += ["o_acvalid", "o_cr_valid", "o_cd_valid", "o_rack_valid", "o_wack_valid"]
+        for name in names:
+            if int(getattr(self.dut, name).value):
+                self.error(f"{name} high during {phase}")
+
+    async def restart(self, init_delay):
+        """Reset the port in mid-traffic and return a fresh environment for it."""
+        env = PortEnv(self.dut, self.ace, seed=self.rng.randrange(1 << 16), port=self.port)
+        env.cycle = self.cycle
+        env.drive_idle()
+        await env.reset(init_delay)
+        return env
+
+    def check_readies_low(self, phase):
+        for name, value in self.readies().items():
+            if value:
+                self.error(f"{name} high during {phase}")
+
+    def error(self, text):
+        msg = f"cycle {self.cycle}: {text}"
+        self.dut._log.error(msg)
+        self.errors.append(msg)
+
+    # Master requests
+
+    def read(self, txn=None, addr=0, length=3, size=4, burst=INCR, rid=0, lock=0, qos=0, prot=0,
+             snoop=None, domain=None, bar=0, cpl_delay=None, has_data=1, cpl_resp=None):
+        if snoop is None:
+            snoop, domain = READ_ENC[txn]
+        kind, carried, resp, syn = expect_outcome(
+            False, not self.ace, self.enable, snoop, domain, bar, lock, addr, length, size, burst)
+        rec = Txn(False, id=rid, addr=addr, len=length, size=size, burst=burst, lock=lock,
+                  qos=qos, prot=prot, snoop=snoop, domain=domain, bar=bar, txn=kind,
+                  carried=carried, resp=resp, syn=syn)
+        rec.cpl_delay = cpl_delay
+        rec.has_data = has_data
+        if cpl_resp is None:
+            cpl_resp = self.rng.choice([0, 0, 0, 0b1000, 0b0100, 0b1100]) if self.ace else 0
+        rec.cpl_resp = cpl_resp
+        self.ar_queue.append(rec)
+        return rec
+
+    def write(self, txn=None, addr=0, length=3, size=4, burst=INCR, wid=0, lock=0, qos=0, prot=0,
+              snoop=None, domain=None, bar=0, strobes=None, cpl_delay=None, cpl_resp=OKAY):
+        if snoop is None:
+            snoop, domain = WRITE_ENC[txn]
+        kind, carried, resp, syn = expect_outcome(
+            True, not self.ace, self.enable, snoop, domain, bar, lock, addr, length, size, burst)
+        rec = Txn(True, id=wid, addr=addr, len=length, size=size, burst=burst, lock=lock,
+                  qos=qos, prot=prot, snoop=snoop, domain=domain, bar=bar, txn=kind,
+                  carried=carried, resp=resp, syn=syn)
+        rec.cpl_delay = cpl_delay
+        rec.cpl_resp = cpl_resp
+        no_data = bool(bar & 1) or decode(True, snoop, domain, bar) == EV
+        rec.beats = []
+        rec.image = [[0] * 16 for _ in range(4)]
+        rec.image_strb = [0] * 4
+        if not no_data:
+            for n, a in enumerate(transfer_addresses(addr, length, size, burst)):
+                data = self.rng.getrandbits(128)
+                strb = lane_strobe(a, size) if strobes is None else strobes[n]
+                last = n == length
+                rec.beats.append((data, strb, last))
+                beat = (a >> 4) & 3
+                for b in range(16):
+                    if strb >> b & 1:
+                        rec.image[beat][b] = (data >> (8 * b)) & 0xFF
+                rec.image_strb[beat] |= strb
+        self.aw_queue.append(rec)
+        return rec
+
+    def snoop(self, addr, snoop=0b0001, prot=0, crresp=0, cd_first=False):
+        self.snp_queue.append(dict(addr=addr, snoop=snoop, prot=prot, crresp=crresp,
+                                   cd_first=cd_first,
+                                   data=[self.rng.getrandbits(128) for _ in range(4)]))
+
+    def idle(self):
+        return (not self.ar_queue and not self.aw_queue and self.ar_cur is None
+                and self.aw_cur is None and all(not q for q in self.rd_by_id.values())
+                and all(not q for q in self.wr_by_id.values()) and not self.rack_queue
+                and not self.wack_queue and not self.snp_queue and self.snp_cur is None
+                and self.snp_open is None and not self.w_queue and self.w_cur is None)
+
+    async def run(self, cycles=None, until_idle=True, limit=20000):
+        count = 0
+        while True:
+            await self.step()
+            count += 1
+            if cycles is not None and count >= cycles and not until_idle:
+                break
+            if until_idle and (cycles is None or count >= cycles) and self.idle():
+                for _ in range(10):
+                    await self.step()
+                break
+            if count > limit:
+                self.error("traffic did not finish")
+                break
+
+    def finish(self):
+        for name, q in (("rdone", self.expect_rdone), ("bdone", self.expect_bdone),
+                        ("rack", self.expect_rack), ("wack", self.expect_wack),
+                        ("cr", self.expect_cr)):
+            if q:
+                self.error(f"missing {name} events: {list(q)[:4]}")
+        missing = list(self.expect_flt)
+        if missing:
+            self.error(f"missing fault events: {missing[:4]}")
+        assert not self.errors, "\n".join(self.errors[:20])
+
+    # One clock cycle
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.i_clk)
+        self.cycle += 1
+        self.check_events()
+        self.master_ar()
+        self.master_aw()
+        # Snoop answers see the AW driven in this cycle and the B not yet taken
+        if self.ace:
+            self.snoop_side()
+        self.master_w()
+        self.master_r()
+        self.master_b()
+        if self.ace:
+            self.master_acks()
+        self.fabric_ar()
+        self.fabric_aw()
+        self.fabric_mover()
+        self.fabric_cpl()
+        self.fabric_lbr()
+        dut.i_enable.value = self.enable
+        dut.i_resp_timeout.value = self.resp_timeout
+        if self.ace:
+            dut.i_ack_timeout.value = self.ack_timeout
+
+    def check_events(self):
+        dut = self.dut
+        if int(dut.o_rdone_valid.value):
+            ref = TRK_REF.unpack(int(dut.o_rdone.value))
+            got = (ref["slice"], ref["trk"])
+            if not self.expect_rdone or self.expect_rdone[0] != got:
+                self.error(f"unexpected rdone {got}, expected {list(self.expect_rdone)[:2]}")
+            else:
+                self.expect_rdone.popleft()
+        if int(dut.o_bdone_valid.value):
+            ref = TRK_REF.unpack(int(dut.o_bdone.value))
+            got = (ref["slice"], ref["trk"])
+            if not self.expect_bdone or self.expect_bdone[0] != got:
+                self.error(f"unexpected bdone {got}, expected {list(self.expect_bdone)[:2]}")
+            else:
+                self.expect_bdone.popleft()
+        if self.ace:
+            for sig, val, q, name in ((dut.o_rack_valid, dut.o_rack, self.expect_rack, "rack"),
+                                      (dut.o_wack_valid, dut.o_wack, self.expect_wack, "wack")):
+                if int(sig.value):
+                    ref = TRK_REF.unpack(int(val.value))
+                    got = (ref["slice"], ref["trk"])
+                    if not q or q[0] != got:
+                        self.error(f"unexpected {name} {got}, expected {list(q)[:2]}")
+                    else:
+                        q.popleft()
+        if int(dut.o_flt_valid.value):
+            flt = FLT.unpack(int(dut.o_flt.value))
+            key = (flt["code"], flt["port"], flt["id"], flt["addr"], flt["chan"])
+            self.seen_flt.append(key)
+            if key in self.expect_flt:
+                self.expect_flt.remove(key)
+            else:
+                self.error(f"unexpected fault event {key}")
+
+    # Master side
+
+    def master_ar(self):
+        dut = self.dut
+        ready = int(dut.o_arready.value)
+        if self.ar_cur is None and self.ar_queue and self.rng.random() >= self.p_ar_gap:
+            self.ar_cur = self.ar_queue.popleft()
+        rec = self.ar_cur
+        if rec is None:
+            dut.i_arvalid.value = 0
+            return
+        dut.i_arvalid.value = 1
+        dut.i_arid.value = rec.id
+        dut.i_araddr.value = rec.addr
+        dut.i_arlen.value = rec.len
+        dut.i_arsize.value = rec.size
+        dut.i_arburst.value = rec.burst
+        dut.i_arlock.value = rec.lock
+        dut.i_arcache.value = 0b0011
+        dut.i_arprot.value = rec.prot
+        dut.i_arqos.value = rec.qos
+        dut.i_arsnoop.value = rec.snoop
+        dut.i_ardomain.value = rec.domain
+        dut.i_arbar.value = rec.bar
+        if ready:
+            self.ar_cur = None
+            rec.accept_cycle = self.cycle
+            self.rd_by_id.setdefault(rec.id, deque()).append(rec)
+            if rec.carried:
+                self.rd_unpresented.append(rec)
+            else:
+                self.expect_flt.append((rec.syn, self.port, rec.id, rec.addr, CHAN_AR))
+
+    def master_aw(self):
+        dut = self.dut
+        ready = int(dut.o_awready.value)
+        if self.aw_cur is None and self.aw_queue and self.rng.random() >= self.p_ar_gap:
+            self.aw_cur = self.aw_queue.popleft()
+            for beat in self.aw_cur.beats:
+                self.w_queue.append((self.aw_cur, beat))
+        rec = self.aw_cur
+        if rec is None:
+            dut.i_awvalid.value = 0
+            return
+        dut.i_awvalid.value = 1
+        dut.i_awid.value = rec.id
+        dut.i_awaddr.value = rec.addr
+        dut.i_awlen.value = rec.len
+        dut.i_awsize.value = rec.size
+        dut.i_awburst.value = rec.burst
+        dut.i_awlock.value = rec.lock
+        dut.i_awcache.value = 0b0011
+        dut.i_awprot.value = rec.prot
+        dut.i_awqos.value = rec.qos
+        dut.i_awsnoop.value = rec.snoop
+        dut.i_awdomain.value = rec.domain
+        dut.i_awbar.value = rec.bar
+        if ready:
+            self.aw_cur = None
+            rec.accept_cycle = self.cycle
+            rec.aw_done = True
+            if not rec.beats:
+                rec.w_done = True
+            self.wr_by_id.setdefault(rec.id, deque()).append(rec)
+            if rec.carried:
+                self.wr_unpresented.append(rec)
+            else:
+                self.expect_flt.append((rec.syn, self.port, rec.id, rec.addr, CHAN_AW))
+
+    def master_w(self):
+        dut = self.dut
+        ready = int(dut.o_wready.value)
+        if self.w_cur is None and self.w_queue and self.rng.random() >= self.p_w_gap:
+            self.w_cur = self.w_queue.popleft()
+        if self.w_cur is None:
+            dut.i_wvalid.value = 0
+            return
+        rec, (data, strb, last) = self.w_cur
+        dut.i_wvalid.value = 1
+        dut.i_wdata.value = data
+        dut.i_wstrb.value = strb
+        dut.i_wlast.value = int(last)
+        if ready:
+            if not getattr(rec, "aw_done", False):
+                self.error("W beat taken before its AW")
+            self.w_cur = None
+            rec.wbeats_sent += 1
+            if rec.wbeats_sent == len(rec.beats):
+                rec.w_done = True
+
+    def master_r(self):
+        dut = self.dut
+        ready = int(self.rng.random() < self.p_rready)
+        dut.i_rready.value = ready
+        if not (ready and int(dut.o_rvalid.value)):
+            return
+        rid = int(dut.o_rid.value)
+        data = int(dut.o_rdata.value)
+        rresp = int(dut.o_rresp.value)
+        rlast = int(dut.o_rlast.value)
+        queue = self.rd_by_id.get(rid)
+        if not queue:
+            self.error(f"R beat for ID {rid} with no read open")
+            return
+        rec = queue[0]
+        nbeats = 1 if rec.txn in DATALESS else rec.len + 1
+        n = rec.beats_seen
+        if rec.carried:
+            if not rec.cpl_sent:
+                self.error(f"R beat of ID {rid} before its completion")
+            exp_resp = rec.cpl_resp if self.ace else rec.cpl_resp & 3
+            if rec.has_data:
+                addrs = transfer_addresses(rec.addr, rec.len, rec.size, rec.burst)
+                beat = (addrs[n] >> 4) & 3
+                exp_data = self.line_data[(rec.slice, rec.trk)][beat]
+            else:
+                exp_data = 0
+        else:
+            exp_resp = rec.resp
+            exp_data = 0
+        if data != exp_data:
+            self.error(f"R data of ID {rid} beat {n} is {data:#x}, expected {exp_data:#x}")
+        if rresp != exp_resp:
+            self.error(f"RRESP of ID {rid} beat {n} is {rresp:#x}, expected {exp_resp:#x}")
+        if rlast != int(n == nbeats - 1):
+            self.error(f"RLAST of ID {rid} beat {n} is {rlast}, burst of {nbeats}")
+        if n == 0:
+            rec.first_cycle = self.cycle
+        rec.beats_seen += 1
+        if rec.beats_seen == nbeats or rlast:
+            queue.popleft()
+            rec.delivered = True
+            rec.last_cycle = self.cycle
+            self.r_last_log.append(rec)
+            self.rd_done.append(rec)
+            if rec.carried:
+                self.expect_rdone.append((rec.slice, rec.trk))
+                if not self.ace or rec.txn not in HOLDS_LINE:
+                    self.trk_free[rec.slice].append(rec.trk)
+            if self.ace:
+                self.rack_queue.append((self.cycle + self.rng.randint(*self.ack_delay), rec))
+
+    def master_b(self):
+        dut = self.dut
+        ready = int(self.rng.random() < self.p_bready)
+        dut.i_bready.value = ready
+        if not (ready and int(dut.o_bvalid.value)):
+            return
+        bid = int(dut.o_bid.value)
+        bresp = int(dut.o_bresp.value)
+        queue = self.wr_by_id.get(bid)
+        if not queue:
+            self.error(f"B for ID {bid} with no write open")
+            return
+        rec = queue.popleft()
+        if not rec.w_done:
+            self.error(f"B of ID {bid} before its W data")
+        exp = rec.cpl_resp if rec.carried else rec.resp
+        if rec.carried and not rec.cpl_sent:
+            self.error(f"B of ID {bid} before its completion")
+        if bresp != exp:
+            self.error(f"BRESP of ID {bid} is {bresp}, expected {exp}")
+        rec.delivered = True
+        rec.last_cycle = self.cycle
+        self.b_log.append(rec)
+        self.wr_done.append(rec)
+        if rec.carried:
+            self.expect_bdone.append((rec.slice, rec.trk))
+            if not self.ace or not (rec.txn in MEM_UPDATE or rec.txn == EV):
+                self.trk_free[rec.slice].append(rec.trk)
+        if self.ace:
+            self.wack_queue.append((self.cycle + self.rng.randint(*self.ack_delay), rec))
+
+    def master_acks(self):
+        dut = self.dut
+        dut.i_rack.value = 0
+        dut.i_wack.value = 0
+        if self.rack_queue and self.rack_queue[0][0] <= self.cycle and not self.hold_rack:
+            _, rec = self.rack_queue.popleft()
+            dut.i_rack.value = 1
+            if rec.carried and rec.txn in HOLDS_LINE:
+                self.expect_rack.append((rec.slice, rec.trk))
+                self.trk_free[rec.slice].append(rec.trk)
+        if self.wack_queue and self.wack_queue[0][0] <= self.cycle and not self.hold_wack:
+            _, rec = self.wack_queue.popleft()
+            dut.i_wack.value = 1
+            if rec.carried and (rec.txn in MEM_UPDATE or rec.txn == EV):
+                self.expect_wack.append((rec.slice, rec.trk))
+                self.trk_free[rec.slice].append(rec.trk)
+
+    # Fabric side
+
+    def take_trk(self, rec):
+        free = self.trk_free[rec.slice]
+        if not free:
+            self.error("model ran out of trackers")
+            return 0
+        return free.pop(self.rng.randrange(len(free)))
+
+    def schedule_cpl(self, rec):
+        delay = rec.cpl_delay if rec.cpl_delay is not None else self.rng.randint(*self.cpl_delay)
+        self.cpl_sched[rec.slice].append((self.cycle + delay, rec))
+
+    def fabric_ar(self):
+        dut = self.dut
+        valid = int(dut.o_ar_req_valid.value)
+        req = REQ.unpack(int(dut.o_ar_req.value)) if valid else None
+        ready = int(self.rng.random() < self.p_ar_req_ready)
+        if req is not None and self.ar_req_filter is not None:
+            ready = int(ready and self.ar_req_filter(req))
+        dut.i_ar_req_ready.value = ready
+        if req is None:
+            return
+        # Line-holding reads wait while an older same-ID read is open in the other slice
+        if self.ace and req["txn"] in HOLDS_LINE:
+            slice_ = (req["addr"] >> 6) & 1
+            for rec in self.rd_by_id.get(req["id"], []):
+                if rec.presented and not rec.delivered and rec.slice != slice_:
+                    self.error(f"read ID {req['id']} presented to slice {slice_} while an "
+                               f"older one is open in the other slice")
+                    break
+        if not ready:
+            return
+        if not self.rd_unpresented:
+            self.error(f"unexpected read request {req}")
+            return
+        rec = self.rd_unpresented.pop(0)
+        if (req["id"], req["addr"], req["txn"]) != (rec.id, rec.addr, rec.txn):
+            self.error(f"read request {req} out of order, expected ID {rec.id} "
+                       f"addr {rec.addr:#x} type {rec.txn}")
+            return
+        if (req["port"], req["qos"], req["prot"], req["excl"]) != (self.port, rec.qos, rec.prot, 0):
+            self.error(f"read request fields wrong: {req}")
+        rec.presented = True
+        rec.present_cycle = self.cycle
+        rec.slot = req["slot"]
+        rec.trk = self.take_trk(rec)
+        self.line_data[(rec.slice, rec.trk)] = [self.rng.getrandbits(128) for _ in range(4)]
+        self.ar_req_log.append(rec)
+        self.schedule_cpl(rec)
+
+    def fabric_aw(self):
+        dut = self.dut
+        valid = int(dut.o_aw_req_valid.value)
+        req = REQ.unpack(int(dut.o_aw_req.value)) if valid else None
+        ready = int(self.rng.random() < self.p_aw_req_ready)
+        if req is not None and self.aw_req_filter is not None:
+            ready = int(ready and self.aw_req_filter(req))
+        dut.i_aw_req_ready.value = ready
+        if req is None or not ready:
+            return
+        match = None
+        for rec in self.wr_unpresented:
+            if (rec.id, rec.addr, rec.txn) == (req["id"], req["addr"], req["txn"]):
+                match = rec
+                break
+        if match is None:
+            self.error(f"unexpected write request {req}")
+            return
+        rec = match
+        index = self.wr_unpresented.index(rec)
+        older = self.wr_unpresented[:index]
+        mu = rec.txn in MEM_UPDATE
+        for old in older:
+            if (old.txn in MEM_UPDATE) == mu:
+                self.error(f"write {rec.txn} ID {rec.id} passed an older write of its class")
+            elif not mu:
+                self.error(f"write {rec.txn} ID {rec.id} passed an older memory-update write")
+            elif old.addr >> 6 == rec.addr >> 6:
+                self.error(f"memory-update write passed an older write to its own line")
+        if not rec.w_done:
+            self.error(f"write ID {rec.id} presented before its W data was in")
+        self.wr_unpresented.remove(rec)
+        full = all(s == 0xFFFF for s in rec.image_strb) and rec.txn != EV
+        if req["full_line"] != int(full):
+            self.error(f"full_line {req['full_line']} for write ID {rec.id}, expected {int(full)}")
+        if (req["port"], req["qos"], req["prot"], req["excl"]) != (self.port, rec.qos, rec.prot, 0):
+            self.error(f"write request fields wrong: {req}")
+        rec.presented = True
+        rec.present_cycle = self.cycle
+        rec.slot = req["slot"]
+        rec.wbuf_line = req["wbuf_line"]
+        rec.trk = self.take_trk(rec)
+        self.aw_req_log.append(rec)
+        if rec.txn == EV:
+            self.schedule_cpl(rec)
+        else:
+            self.mover.append(rec)
+
+    def fabric_mover(self):
+        dut = self.dut
+        dut.i_wbuf_rd_valid.value = 0
+        dut.i_wbuf_free_valid.value = 0
+        if self.mover_beat is not None:
+            rec, beat = self.mover_beat
+            data = int(dut.o_wbuf_rd_data.value)
+            strb = int(dut.o_wbuf_rd_strb.value)
+            if strb != rec.image_strb[beat]:
+                self.error(f"write buffer strobes of ID {rec.id} beat {beat}: {strb:#x}, "
+                           f"expected {rec.image_strb[beat]:#x}")
+            for b in range(16):
+                if strb >> b & 1 and (data >> (8 * b)) & 0xFF != rec.image[beat][b]:
+                    self.error(f"write buffer byte {b} of ID {rec.id} beat {beat} wrong")
+                    break
+            self.mover_beat = None
+            if beat == 3:
+                self.mover_free = rec
+        if self.mover_free is not None:
+            rec = self.mover_free
+            self.mover_free = None
+            dut.i_wbuf_free_valid.value = 1
+            dut.i_wbuf_free_line.value = rec.wbuf_line
+            self.schedule_cpl(rec)
+            return
+        if self.mover and self.rng.random() < 0.8:
+            rec = self.mover[0]
+            beat = getattr(rec, "move_beat", 0)
+            dut.i_wbuf_rd_valid.value = 1
+            dut.i_wbuf_rd_line.value = rec.wbuf_line
+            dut.i_wbuf_rd_beat.value = beat
+            self.mover_beat = (rec, beat)
+            rec.move_beat = beat + 1
+            if beat == 3:
+                self.mover.popleft()
+
+    def fabric_cpl(self):
+        dut = self.dut
+        valid = 0
+        word = 0
+        for s in range(2):
+            due = [item for item in self.cpl_sched[s] if item[0] <= self.cycle]
+            if not due:
+                continue
+            item = min(due, key=lambda it: it[0])
+            self.cpl_sched[s].remove(item)
+            rec = item[1]
+            rec.cpl_sent = True
+            rec.cpl_cycle = self.cycle
+            cpl = CPL.pack(port=self.port, slot=rec.slot, trk=rec.trk, is_write=int(rec.write),
+                           has_data=0 if rec.write else rec.has_data, resp=rec.cpl_resp)
+            valid |= 1 << s
+            word |= cpl << (CPL.width * s)
+        dut.i_cpl_valid.value = valid
+        dut.i_cpl.value = word
+
+    def fabric_lbr(self):
+        dut = self.dut
+        if self.lbr_pending is not None:
+            slice_, trk, beat = self.lbr_pending
+            dut.i_lbr_data_valid.value = 1
+            dut.i_lbr_data.value = self.line_data[(slice_, trk)][beat]
+            self.lbr_pending = None
+        else:
+            dut.i_lbr_data_valid.value = 0
+        ready = int(self.rng.random() < self.p_lbr_ready)
+        dut.i_lbr_ready.value = ready
+        if ready and int(dut.o_lbr_valid.value):
+            ref = LBR.unpack(int(dut.o_lbr.value))
+            key = (ref["slice"], ref["trk"])
+            if key not in self.line_data:
+                self.error(f"line buffer read of unknown tracker {key}")
+                self.line_data[key] = [0] * 4
+            self.lbr_pending = (ref["slice"], ref["trk"], ref["beat"])
+
+    # Snoop engine and master snoop side
+
+    def pending_mu(self, line):
+        """A memory-update write is pending from its AWVALID until its B."""
+        rec = self.aw_cur
+        if rec is not None and rec.carried and rec.txn in MEM_UPDATE and rec.addr >> 6 == line:
+            return 1
+        for queue in self.wr_by_id.values():
+            for rec in queue:
+                if rec.carried and rec.txn in MEM_UPDATE and rec.addr >> 6 == line:
+                    return 1
+        return 0
+
+    def snoop_side(self):
+        dut = self.dut
+        # Engine: offer the next snoop
+        snp_ready = int(dut.o_snp_ready.value)
+        if self.snp_cur is None and self.snp_queue:
+            self.snp_cur = self.snp_queue.popleft()
+        if self.snp_cur is not None:
+            s = self.snp_cur
+            dut.i_snp_valid.value = 1
+            dut.i_snp.value = AC.pack(addr=s["addr"], snoop=s["snoop"], prot=s["prot"])
+            if snp_ready:
+                if self.snp_open is not None:
+                    self.error("port took a snoop while another was open")
+                self.snp_open = dict(s, ac_done=False, cr_at=None, cr_done=False, cd_sent=0,
+                                     cd_seen=0, cr_seen=False)
+                self.snp_cur = None
+        else:
+            dut.i_snp_valid.value = 0
+        # Engine: CR pulses and CD beats
+        if int(dut.o_cr_valid.value):
+            cr = CR.unpack(int(dut.o_cr.value))
+            got = (cr["resp"], cr["wpend"])
+            if not self.expect_cr:
+                self.error(f"unexpected CR {got}")
+            else:
+                exp = self.expect_cr.popleft()
+                if got != exp:
+                    self.error(f"CR {got}, expected {exp}")
+            self.cr_log.append(got)
+            if self.snp_open is not None:
+                self.snp_open["cr_seen"] = True
+                if not self.snp_open["crresp"] & 1:
+                    self.snp_open = None
+        cd_ready = int(self.rng.random() < self.p_cd_ready)
+        dut.i_cd_ready.value = cd_ready
+        if cd_ready and int(dut.o_cd_valid.value):
+            cd = CD.unpack(int(dut.o_cd.value))
+            o = self.snp_open
+            if o is None or not o["cr_seen"]:
+                self.error("CD passed on before its CR")
+            else:
+                n = o["cd_seen"]
+                if cd["data"] != o["data"][n] or cd["last"] != int(n == 3):
+                    self.error(f"CD beat {n} wrong")
+                o["cd_seen"] += 1
+                self.cd_log.append(cd["data"])
+                if n == 3:
+                    self.snp_open = None
+        # Master: AC, CR and CD
+        o = self.snp_open
+        acready = int(self.rng.random() < self.p_acready)
+        dut.i_acready.value = acready
+        if int(dut.o_acvalid.value) and acready:
+            if o is None or o["ac_done"]:
+                self.error("AC with no snoop open")
+            else:
+                got = (int(dut.o_acaddr.value), int(dut.o_acsnoop.value), int(dut.o_acprot.value))
+                if got != (o["addr"], o["snoop"], o["prot"]):
+                    self.error(f"AC {got} does not match the snoop")
+                o["ac_done"] = True
+                o["cr_at"] = self.cycle + self.rng.randint(*self.cr_delay)
+        dut.i_crvalid.value = 0
+        dut.i_cdvalid.value = 0
+        if o is not None and o["ac_done"] and not o["cr_done"] and self.cycle >= o["cr_at"]:
+            if not o["cd_first"] or o["cd_sent"] == 4 or not o["crresp"] & 1:
+                dut.i_crvalid.value = 1
+                dut.i_crresp.value = o["crresp"]
+                if int(dut.o_crready.value):
+                    o["cr_done"] = True
+                    self.expect_cr.append((o["crresp"], self.pending_mu(o["addr"] >> 6)))
+        if (o is not None and o["ac_done"] and o["crresp"] & 1 and o["cd_sent"] < 4
+                and (o["cr_done"] or o["cd_first"])):
+            n = o["cd_sent"]
+            dut.i_cdvalid.value = 1
+            dut.i_cddata.value = o["data"][n]
+            dut.i_cdlast.value = int(n == 3)
+            if int(dut.o_cdready.value):
+                o["cd_sent"] += 1
+
+
+async def clock_task(dut):
+    await Clock(dut.i_clk, 2, unit="ns").start()

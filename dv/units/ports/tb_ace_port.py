@@ -1,0 +1,458 @@
+"""Unit tests of the ACE port against master and fabric models."""
+
+import cocotb
+
+from port_env import (CHAN_B, CHAN_R, CI, CS, CU, DVMM, EV, FIXED, INCR, MI, MU, RC, RNS, RNSD,
+                      RO, RS, RU, SLVERR, SYN_B_ACCEPT_TIMEOUT, SYN_R_ACCEPT_TIMEOUT,
+                      SYN_RACK_TIMEOUT, SYN_WACK_TIMEOUT, WB, WC, WE, WLU, WNS, WRAP, WU, PortEnv)
+
+
+def addr_in(slice_, line, offset=0):
+    """Address of a line in the given slice."""
+    return (line << 7) | (slice_ << 6) | offset
+
+
+async def make_env(dut, seed=1, init_delay=20):
+    env = PortEnv(dut, ace=True, seed=seed)
+    await env.start(init_delay)
+    return env
+
+
+@cocotb.test()
+async def test_reset_and_first_access(dut):
+    """Readies stay low in reset and init, and a read in the first ready cycle completes."""
+    env = PortEnv(dut, ace=True, seed=2)
+    env.p_ar_gap = 0.0
+    await env.start(init_delay=40)
+    env.read(RS, addr=addr_in(0, 5), rid=1)
+    for _ in range(2):
+        await env.step()
+    if not env.dut.o_arready.value:
+        env.error("ARREADY not high two cycles after init done")
+    await env.run()
+    if len(env.rd_done) != 1:
+        env.error("first read did not finish")
+    dut._log.info("reset and first access: %d read finished", len(env.rd_done))
+    env.finish()
+
+
+@cocotb.test()
+async def test_read_types(dut):
+    """Every carried read type returns the right beats, RRESP, rdone and RACK."""
+    env = await make_env(dut, seed=3)
+    for i, txn in enumerate([RS, RU, RC, RNSD, RS, RU]):
+        env.read(txn, addr=addr_in(i % 2, 10 + i), rid=i)
+    env.read(RS, addr=addr_in(1, 20, 0x20), rid=7, burst=WRAP)
+    env.read(RU, addr=addr_in(0, 21, 0x30), rid=8, burst=WRAP)
+    env.read(RNS, addr=addr_in(0, 22, 0x24), rid=9, length=0, size=2)
+    env.read(RNS, addr=addr_in(1, 23, 0x08), rid=9, length=5, size=3)
+    env.read(RNS, addr=addr_in(1, 24, 0x10), rid=10, length=1, size=4, burst=WRAP)
+    env.read(RO, addr=addr_in(0, 25, 0x10), rid=11, length=2)
+    env.read(RO, addr=addr_in(0, 26, 0x05), rid=12, length=0, size=0)
+    env.read(RS, addr=addr_in(1, 27), rid=13, has_data=0, cpl_resp=SLVERR)
+    await env.run()
+    dut._log.info("read types: %d reads finished, %d RACK pulses checked",
+                  len(env.rd_done), sum(1 for r in env.rd_done if r.txn in (RS, RU, RC, RNSD)))
+    env.finish()
+
+
+@cocotb.test()
+async def test_same_id_order(dut):
+    """Same-ID reads and writes return in request order; other IDs may pass."""
+    env = await make_env(dut, seed=4)
+    first = env.read(RS, addr=addr_in(0, 30), rid=3, cpl_delay=60)
+    second = env.read(RS, addr=addr_in(0, 31), rid=3, cpl_delay=1)
+    other = env.read(RS, addr=addr_in(0, 32), rid=4, cpl_delay=1)
+    w_first = env.write(WB, addr=addr_in(1, 33), wid=2, cpl_delay=60)
+    w_second = env.write(WNS, addr=addr_in(1, 34), wid=2, cpl_delay=1)
+    await env.run()
+    if not first.last_cycle < second.last_cycle:
+        env.error("second same-ID read returned before the first")
+    if not other.last_cycle < first.last_cycle:
+        env.error("read of another ID did not pass the slow read")
+    if not w_first.last_cycle < w_second.last_cycle:
+        env.error("second same-ID write answered before the first")
+    dut._log.info("same-ID order: slow read done at %d, fast same-ID read at %d, other ID at %d",
+                  first.last_cycle, second.last_cycle, other.last_cycle)
+    env.finish()
+
+
+@cocotb.test()
+async def test_dr1_stall(dut):
+    """A line-holding read waits while an older same-ID read is open in the other slice."""
+    env = await make_env(dut, seed=5)
+    env.p_rready = 1.0
+    a = env.read(RS, addr=addr_in(0, 40), rid=5, cpl_delay=50)
+    b = env.read(RS, addr=addr_in(1, 41), rid=5, cpl_delay=1)
+    c = env.read(RNS, addr=addr_in(0, 42), rid=6, cpl_delay=50)
+    d = env.read(RNS, addr=addr_in(1, 43), rid=6, cpl_delay=1)
+    e = env.read(RS, addr=addr_in(0, 44), rid=7, cpl_delay=1)
+    await env.run()
+    if not b.present_cycle > a.last_cycle:
+        env.error(f"line-holding read presented at {b.present_cycle}, before the older "
+                  f"read delivered at {a.last_cycle}")
+    if not d.present_cycle < c.last_cycle:
+        env.error("ReadNoSnoop was held although it does not hold its line")
+    if not e.present_cycle > b.present_cycle:
+        env.error("requests left the port out of order")
+    dut._log.info("DR-1: older read delivered at %d, held read presented at %d",
+                  a.last_cycle, b.present_cycle)
+    env.finish()
+
+
+@cocotb.test()
+async def test_read_checker(dut):
+    """Illegal, disallowed and unsupported reads are answered locally with the right beats."""
+    env = await make_env(dut, seed=6)
+    base = addr_in(0, 50)
+    cases = [
+        dict(snoop=0b0100, domain=0b01),            # illegal snoop code
+        dict(snoop=0b0001, domain=0b00),            # ReadShared in non-shareable domain
+        dict(snoop=0b0001, domain=0b11),            # ReadShared in system domain
+        dict(snoop=0b0001, domain=0b01, bar=1),     # barrier with a snoop code
+        dict(txn=RS, lock=0, length=1),             # wrong length
+        dict(txn=RU, size=3, length=7),             # wrong size
+        dict(txn=RC, burst=FIXED),                  # FIXED line-sized
+        dict(txn=RS, addr=base + 0x10),             # INCR line crossing
+        dict(txn=RNSD, lock=1),                     # lock on a type without exclusives
+        dict(txn=RNS, burst=FIXED, length=1),       # FIXED burst
+        dict(txn=RO, size=2, length=3),             # narrow multi-beat coherent
+        dict(txn=RO, addr=base + 0x20, length=3),   # ReadOnce crossing
+        dict(txn=RNS, addr=base + 0x20, length=3),  # non-snooping crossing
+        dict(txn=RNS, size=5, length=0),            # size above the bus
+        dict(txn=RNS, burst=WRAP, length=2),        # WRAP length 3
+        dict(txn=RNS, burst=3),                     # reserved burst
+        dict(txn=RS, lock=1),                       # exclusive not built
+        dict(txn=CU), dict(txn=MU), dict(txn=CS), dict(txn=CI), dict(txn=MI),
+        dict(txn=DVMM, length=0),
+        dict(snoop=0, domain=0b01, bar=1, length=0),  # barrier
+        dict(snoop=0, domain=0b11, bar=1, length=0),  # barrier in the system domain
+    ]
+    recs = []
+    for i, kw in enumerate(cases):
+        kw.setdefault("addr", base)
+        kw.setdefault("rid", i % 8)
+        recs.append(env.read(**kw))
+    env.read(RS, addr=addr_in(1, 51), rid=1)
+    await env.run()
+    for rec in recs:
+        if rec.carried:
+            env.error(f"checker case {rec.snoop:04b}/{rec.domain:02b} was expected local")
+    codes = sorted({r.syn for r in recs})
+    dut._log.info("read checker: %d local answers, syndromes %s", len(recs), codes)
+    env.finish()
+
+
+@cocotb.test()
+async def test_write_checker(dut):
+    """Illegal and unsupported writes drain their W beats and get one B."""
+    env = await make_env(dut, seed=7)
+    base = addr_in(1, 60)
+    cases = [
+        dict(snoop=0b110, domain=0b01),             # illegal snoop code
+        dict(snoop=0b011, domain=0b11),             # WriteBack in system domain
+        dict(snoop=0b001, domain=0b00),             # WriteLineUnique non-shareable
+        dict(txn=WB, length=1),                     # wrong length
+        dict(txn=WC, burst=FIXED),                  # FIXED line-sized
+        dict(txn=WE, addr=base + 0x30),             # line crossing
+        dict(txn=EV, length=0),                     # Evict of the wrong size, no W data
+        dict(txn=WB, lock=1),                       # lock on WriteBack
+        dict(txn=WNS, burst=FIXED, length=2),       # FIXED burst
+        dict(txn=WU, size=2, length=1),             # narrow coherent
+        dict(txn=WU),                               # WriteUnique not carried
+        dict(txn=WLU),                              # WriteLineUnique not carried
+        dict(txn=WNS, length=7),                    # two lines, not split yet
+        dict(txn=WNS, length=63),                   # sixteen lines
+        dict(txn=WNS, lock=1, length=0),            # exclusive not built
+        dict(snoop=0, domain=0b10, bar=1, length=0),  # barrier, no W data
+    ]
+    recs = []
+    for i, kw in enumerate(cases):
+        kw.setdefault("addr", base)
+        kw.setdefault("wid", i % 4)
+        recs.append(env.write(**kw))
+    env.write(WB, addr=addr_in(0, 61), wid=1)
+    await env.run()
+    for rec in recs:
+        if rec.carried:
+            env.error(f"write checker case {rec.snoop:03b}/{rec.domain:02b} was expected local")
+    codes = sorted({r.syn for r in recs})
+    dut._log.info("write checker: %d local answers, syndromes %s", len(recs), codes)
+    env.finish()
+
+
+@cocotb.test()
+async def test_write_buffer(dut):
+    """Write data lands at its beat positions with the right strobes and full-line flag."""
+    env = await make_env(dut, seed=8)
+    env.write(WB, addr=addr_in(0, 70), wid=1)
+    env.write(WC, addr=addr_in(1, 71, 0x20), wid=1, burst=WRAP)
+    env.write(WE, addr=addr_in(0, 72), wid=2)
+    env.write(WB, addr=addr_in(1, 73), wid=2, strobes=[0xFFFF, 0x00FF, 0xFFFF, 0])
+    env.write(WNS, addr=addr_in(0, 74, 0x24), wid=3, length=0, size=2)
+    env.write(WNS, addr=addr_in(1, 75, 0x10), wid=3, length=1, size=4)
+    env.write(WNS, addr=addr_in(0, 76, 0x08), wid=4, length=4, size=3)
+    env.write(WNS, addr=addr_in(1, 77, 0x30), wid=4, length=1, size=4, burst=WRAP)
+    env.write(WNS, addr=addr_in(0, 78), wid=5, length=3, size=4)
+    env.write(EV, addr=addr_in(1, 79), wid=5)
+    await env.run()
+    dut._log.info("write buffer: %d writes moved and answered", len(env.wr_done))
+    env.finish()
+
+
+@cocotb.test()
+async def test_memory_update_bypass(dut):
+    """Memory-update writes pass older writes waiting for the fabric, never to their own line."""
+    env = await make_env(dut, seed=9)
+    env.p_w_gap = 0.0
+    env.aw_req_filter = lambda req: req["txn"] in (WB, WC, WE)
+    normal = env.write(WNS, addr=addr_in(0, 80), wid=1)
+    wb_other = env.write(WB, addr=addr_in(0, 81), wid=2)
+    wb_same_id = env.write(WB, addr=addr_in(1, 82), wid=1)
+    await env.run(200, until_idle=False)
+    if not (wb_other.presented and wb_same_id.presented) or normal.presented:
+        env.error("memory-update writes did not pass the held normal write")
+    env.aw_req_filter = None
+    await env.run()
+    if not normal.last_cycle < wb_same_id.last_cycle:
+        env.error("same-ID B order broken by the bypass")
+    # A write to the line of an older held write must wait for it
+    env.aw_req_filter = lambda req: req["txn"] in (WB, WC, WE)
+    held = env.write(WNS, addr=addr_in(1, 83), wid=3)
+    same_line = env.write(WB, addr=addr_in(1, 83), wid=4)
+    await env.run(150, until_idle=False)
+    if same_line.presented:
+        env.error("memory-update write passed an older write to its own line")
+    env.aw_req_filter = None
+    await env.run()
+    if not held.present_cycle < same_line.present_cycle:
+        env.error("writes to one line left out of order")
+    dut._log.info("bypass: WriteBack presented at %d, held WriteNoSnoop at %d",
+                  wb_other.present_cycle, normal.present_cycle)
+    env.finish()
+
+
+@cocotb.test()
+async def test_snoop_wpend(dut):
+    """CR is marked write-pending only against this port's pending memory-update writes."""
+    env = await make_env(dut, seed=10)
+    env.aw_req_filter = lambda req: False
+    env.write(WB, addr=addr_in(0, 90), wid=1)
+    env.write(WNS, addr=addr_in(0, 91), wid=1)
+    env.write(WB, addr=addr_in(0, 92), wid=2, length=1)
+    await env.run(40, until_idle=False)
+    env.snoop(addr_in(0, 90), snoop=0b0001, crresp=0b01000)
+    env.snoop(addr_in(0, 91), snoop=0b0111, crresp=0b00000)
+    env.snoop(addr_in(0, 92), snoop=0b0111, crresp=0b00000)
+    env.snoop(addr_in(0, 93), snoop=0b0001, crresp=0b11101)
+    await env.run(120, until_idle=False)
+    env.aw_req_filter = None
+    await env.run()
+    env.snoop(addr_in(0, 90), snoop=0b0001, crresp=0b00000)
+    await env.run()
+    marks = [wpend for _, wpend in env.cr_log]
+    if marks != [1, 0, 0, 0, 0]:
+        env.error(f"write-pending marks {marks}, expected [1, 0, 0, 0, 0]")
+    dut._log.info("wpend: CR marks %s", marks)
+    env.finish()
+
+
+@cocotb.test()
+async def test_snoop_data(dut):
+    """One snoop at a time, CD passed on after its CR even when sent first, under backpressure."""
+    env = await make_env(dut, seed=11)
+    env.p_acready = 0.5
+    env.p_cd_ready = 0.4
+    for i in range(12):
+        crresp = env.rng.choice([0b00000, 0b00001, 0b01001, 0b11101, 0b01000, 0b00011])
+        env.snoop(addr_in(i % 2, 100 + i), snoop=env.rng.choice([0b0001, 0b0111, 0b1001]),
+                  prot=i % 8, crresp=crresp, cd_first=bool(i % 3 == 0))
+    await env.run()
+    if len(env.cr_log) != 12:
+        env.error(f"{len(env.cr_log)} CR pulses for 12 snoops")
+    dut._log.info("snoop data: %d CR, %d CD beats", len(env.cr_log), len(env.cd_log))
+    env.finish()
+
+
+@cocotb.test()
+async def test_port_disabled(dut):
+    """A disabled port answers every new request with SLVERR."""
+    env = await make_env(dut, seed=12)
+    env.enable = 0
+    await env.step()
+    env.read(RS, addr=addr_in(0, 110), rid=1)
+    env.write(WB, addr=addr_in(1, 111), wid=1)
+    env.read(RNS, addr=addr_in(1, 112), rid=2, length=0)
+    await env.run()
+    env.enable = 1
+    await env.step()
+    env.read(RS, addr=addr_in(0, 113), rid=1)
+    await env.run()
+    dut._log.info("disabled port: %d reads, %d writes answered", len(env.rd_done),
+                  len(env.wr_done))
+    env.finish()
+
+
+@cocotb.test()
+async def test_timeouts(dut):
+    """Missing RACK or WACK and R or B held off raise one fault event each."""
+    env = await make_env(dut, seed=13)
+    env.ack_timeout = 16
+    env.resp_timeout = 12
+    env.hold_rack = True
+    env.hold_wack = True
+    env.p_rready = 1.0
+    env.p_bready = 1.0
+    rd = env.read(RS, addr=addr_in(0, 120), rid=9)
+    wr = env.write(WB, addr=addr_in(1, 121), wid=9)
+    env.expect_flt.append((SYN_RACK_TIMEOUT, 0, 9, rd.addr, CHAN_R))
+    env.expect_flt.append((SYN_WACK_TIMEOUT, 0, 9, wr.addr, CHAN_B))
+    await env.run(150, until_idle=False)
+    env.hold_rack = False
+    env.hold_wack = False
+    await env.run()
+    env.p_rready = 0.0
+    env.p_bready = 0.0
+    rd2 = env.read(RNS, addr=addr_in(1, 122), rid=3, length=0)
+    wr2 = env.write(WNS, addr=addr_in(0, 123), wid=3, length=0)
+    env.expect_flt.append((SYN_R_ACCEPT_TIMEOUT, 0, 3, rd2.addr, CHAN_R))
+    env.expect_flt.append((SYN_B_ACCEPT_TIMEOUT, 0, 3, wr2.addr, CHAN_B))
+    await env.run(120, until_idle=False)
+    env.p_rready = 1.0
+    env.p_bready = 1.0
+    await env.run()
+    dut._log.info("timeouts: fault events seen %s", [f[0] for f in env.seen_flt])
+    env.finish()
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Random reads, writes and snoops with backpressure on every channel."""
+    env = await make_env(dut, seed=14)
+    rng = env.rng
+    env.p_rready = 0.6
+    env.p_bready = 0.6
+    env.p_ar_req_ready = 0.5
+    env.p_aw_req_ready = 0.5
+    env.p_lbr_ready = 0.6
+    for n in range(400):
+        slice_ = rng.randrange(2)
+        line = rng.randrange(8)
+        choice = rng.random()
+        if choice < 0.45:
+            txn = rng.choice([RS, RU, RC, RNSD, RS, RNS, RO])
+            if txn in (RNS, RO):
+                size = rng.choice([4, 4, 2])
+                length = rng.randrange(4) if size == 4 else 0
+                if size == 4:
+                    offset = rng.randrange(0, 64 - 16 * length, 16)
+                else:
+                    offset = rng.randrange(0, 64, 4)
+                env.read(txn, addr=addr_in(slice_, line, offset), rid=rng.randrange(4),
+                         length=length, size=size)
+            else:
+                burst = rng.choice([INCR, WRAP])
+                offset = rng.randrange(0, 64, 16) if burst == WRAP else 0
+                env.read(txn, addr=addr_in(slice_, line, offset), rid=rng.randrange(4),
+                         burst=burst)
+        elif choice < 0.85:
+            txn = rng.choice([WB, WC, WE, WNS, EV])
+            if txn == WNS:
+                length = rng.randrange(4)
+                offset = rng.randrange(0, 64 - 16 * length, 16)
+                env.write(WNS, addr=addr_in(slice_, line, offset), wid=rng.randrange(4),
+                          length=length)
+            else:
+                env.write(txn, addr=addr_in(slice_, line), wid=rng.randrange(4))
+        elif choice < 0.93:
+            env.snoop(addr_in(slice_, line), snoop=rng.choice([0b0001, 0b0111]),
+                      crresp=rng.choice([0, 0b01000, 0b11101]))
+        elif choice < 0.97:
+            env.read(snoop=rng.choice([0b0100, 0b0001]), domain=rng.choice([0, 3]),
+                     addr=addr_in(slice_, line), rid=rng.randrange(4))
+        else:
+            env.write(WU, addr=addr_in(slice_, line), wid=rng.randrange(4))
+    await env.run(limit=60000)
+    dut._log.info("random traffic: %d reads, %d writes, %d snoops, %d fault events",
+                  len(env.rd_done), len(env.wr_done), len(env.cr_log), len(env.seen_flt))
+    env.finish()
+
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset in mid-traffic clears the port, and the first access after it completes."""
+    env = PortEnv(dut, ace=True, seed=15)
+    await env.start()
+    for i in range(40):
+        env.read(env.rng.choice([RS, RU, RNS]), addr=addr_in(i % 2, 130 + i % 5), rid=i % 4)
+        env.write(env.rng.choice([WB, WNS]), addr=addr_in((i + 1) % 2, 140 + i % 5), wid=i % 4)
+        if i % 8 == 0:
+            env.snoop(addr_in(0, 140 + i % 5), crresp=0b00001)
+    await env.run(120, until_idle=False)
+    busy = sum(len(q) for q in list(env.rd_by_id.values()) + list(env.wr_by_id.values()))
+    assert not env.errors, "\n".join(env.errors[:20])
+    env = await env.restart(init_delay=30)
+    env.p_ar_gap = 0.0
+    env.read(RS, addr=addr_in(1, 150), rid=2)
+    env.write(WB, addr=addr_in(0, 151), wid=2)
+    await env.run()
+    if len(env.rd_done) != 1 or len(env.wr_done) != 1:
+        env.error("accesses after the reset did not finish")
+    dut._log.info("reset in mid-traffic: %d transactions open at reset, "
+                  "first accesses after it done", busy)
+    env.finish()
+
+
+@cocotb.test()
+async def test_write_buffer_reserve(dut):
+    """Normal writes use four lines, the fifth is kept for memory-update writes."""
+    env = await make_env(dut, seed=16)
+    env.p_w_gap = 0.0
+    env.p_ar_gap = 0.0
+    env.aw_req_filter = lambda req: False
+    normal = [env.write(WNS, addr=addr_in(i % 2, 160 + i), wid=i) for i in range(4)]
+    wb = env.write(WB, addr=addr_in(0, 170), wid=5)
+    waiting = env.write(WB, addr=addr_in(1, 171), wid=6)
+    fifth = env.write(WNS, addr=addr_in(0, 172), wid=7)
+    await env.run(80, until_idle=False)
+    if not all(getattr(r, "aw_done", False) for r in normal + [wb]):
+        env.error("four normal writes and one WriteBack were not all accepted")
+    if getattr(waiting, "aw_done", False):
+        env.error("a second WriteBack was accepted with no line free")
+    # The WriteBack waiting on AW already counts as pending for snoops
+    env.snoop(waiting.addr, snoop=0b0111, crresp=0b01000)
+    env.snoop(addr_in(1, 173), snoop=0b0111, crresp=0b00000)
+    await env.run(60, until_idle=False)
+    env.aw_req_filter = lambda req: req["txn"] in (WB, WC, WE)
+    await env.run(120, until_idle=False)
+    if not waiting.presented or getattr(fifth, "aw_done", False):
+        env.error("memory-update writes did not drain through the kept line alone")
+    env.aw_req_filter = None
+    await env.run()
+    marks = [wpend for _, wpend in env.cr_log]
+    if marks != [1, 0]:
+        env.error(f"write-pending marks {marks}, expected [1, 0]")
+    dut._log.info("write buffer reserve: second WriteBack accepted at %d, fifth normal write "
+                  "at %d", waiting.accept_cycle, fifth.accept_cycle)
+    env.finish()
+
+
+@cocotb.test()
+async def test_latency(dut):
+    """On an idle port the request leaves one cycle after AR, R starts three after completion."""
+    env = await make_env(dut, seed=17)
+    env.p_ar_gap = 0.0
+    env.p_rready = 1.0
+    env.p_ar_req_ready = 1.0
+    env.p_lbr_ready = 1.0
+    for i in range(4):
+        rec = env.read(RS, addr=addr_in(i % 2, 180 + i), rid=i, cpl_delay=6)
+        await env.run()
+        to_fabric = rec.present_cycle - rec.accept_cycle
+        to_data = rec.first_cycle - rec.cpl_cycle
+        dut._log.info("latency: AR to request %d cycle, completion to first R beat %d cycles",
+                      to_fabric, to_data)
+        if to_fabric != 1 or to_data != 3:
+            env.error(f"latency {to_fabric} and {to_data}, expected 1 and 3")
+    env.finish()

@@ -1,0 +1,29 @@
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "common"))
+import zci_runner  # noqa: E402
+
+SUBMODULES = ["zci_fifo", "zci_rr_pick", "zci_port_check", "zci_slot_table", "zci_wbuf",
+              "zci_port_flt", "zci_port_wait", "zci_port_ack", "zci_port_rd",
+              "zci_port_wr"]
+
+
+def sources(*tops):
+    rtl = zci_runner.REPO / "rtl"
+    return [rtl / "zci_pkg.sv"] + [rtl / f"{name}.sv" for name in SUBMODULES + list(tops)]
+
+
+def test_ace_port():
+    tests, failures = zci_runner.run("zci_ace_port", sources("zci_ace_snoop", "zci_ace_port"),
+                                     "unit_ace_port", "tb_ace_port", test_dir=HERE)
+    print(f"zci_ace_port: {tests} tests, {failures} failures")
+    assert failures == 0
+
+
+def test_lite_port():
+    tests, failures = zci_runner.run("zci_lite_port", sources("zci_lite_port"),
+                                     "unit_lite_port", "tb_lite_port", test_dir=HERE)
+    print(f"zci_lite_port: {tests} tests, {failures} failures")
+    assert failures == 0

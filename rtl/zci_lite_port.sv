@@ -1,0 +1,259 @@
+// ACE-Lite port
+
+module zci_lite_port
+  import zci_pkg::*;
+#(
+    parameter int PORT = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic                 i_arvalid,
+    output logic                 o_arready,
+    input  logic [LITE_ID_W-1:0] i_arid,
+    input  logic [   ADDR_W-1:0] i_araddr,
+    input  logic [    LEN_W-1:0] i_arlen,
+    input  logic [   SIZE_W-1:0] i_arsize,
+    input  logic [  BURST_W-1:0] i_arburst,
+    input  logic                 i_arlock,
+    // Cache attributes do not change how the fabric handles a request
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [  CACHE_W-1:0] i_arcache,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [   PROT_W-1:0] i_arprot,
+    input  logic [    QOS_W-1:0] i_arqos,
+    input  logic [ARSNOOP_W-1:0] i_arsnoop,
+    input  logic [ DOMAIN_W-1:0] i_ardomain,
+    input  logic [    BAR_W-1:0] i_arbar,
+
+    output logic                 o_rvalid,
+    input  logic                 i_rready,
+    output logic [LITE_ID_W-1:0] o_rid,
+    output logic [   DATA_W-1:0] o_rdata,
+    output logic [   RESP_W-1:0] o_rresp,
+    output logic                 o_rlast,
+
+    input  logic                 i_awvalid,
+    output logic                 o_awready,
+    input  logic [LITE_ID_W-1:0] i_awid,
+    input  logic [   ADDR_W-1:0] i_awaddr,
+    input  logic [    LEN_W-1:0] i_awlen,
+    input  logic [   SIZE_W-1:0] i_awsize,
+    input  logic [  BURST_W-1:0] i_awburst,
+    input  logic                 i_awlock,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [  CACHE_W-1:0] i_awcache,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [   PROT_W-1:0] i_awprot,
+    input  logic [    QOS_W-1:0] i_awqos,
+    input  logic [AWSNOOP_W-1:0] i_awsnoop,
+    input  logic [ DOMAIN_W-1:0] i_awdomain,
+    input  logic [    BAR_W-1:0] i_awbar,
+
+    input  logic              i_wvalid,
+    output logic              o_wready,
+    input  logic [DATA_W-1:0] i_wdata,
+    input  logic [STRB_W-1:0] i_wstrb,
+    // W beats are counted from AWLEN, so WLAST is not needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic              i_wlast,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic                 o_bvalid,
+    input  logic                 i_bready,
+    output logic [LITE_ID_W-1:0] o_bid,
+    output logic [   RESP_W-1:0] o_bresp,
+
+    output logic o_ar_req_valid,
+    output req_t o_ar_req,
+    input  logic i_ar_req_ready,
+    output logic o_aw_req_valid,
+    output req_t o_aw_req,
+    input  logic i_aw_req_ready,
+
+    input  logic               i_wbuf_rd_valid,
+    input  logic  [WBUF_W-1:0] i_wbuf_rd_line,
+    input  beat_t              i_wbuf_rd_beat,
+    output data_t              o_wbuf_rd_data,
+    output strb_t              o_wbuf_rd_strb,
+    input  logic               i_wbuf_free_valid,
+    input  logic  [WBUF_W-1:0] i_wbuf_free_line,
+
+    input  logic      [NUM_SLICES-1:0] i_cpl_valid,
+    input  cpl_t      [NUM_SLICES-1:0] i_cpl,
+    output logic                       o_lbr_valid,
+    output lbuf_ref_t                  o_lbr,
+    input  logic                       i_lbr_ready,
+    input  logic                       i_lbr_data_valid,
+    input  data_t                      i_lbr_data,
+
+    output logic     o_rdone_valid,
+    output trk_ref_t o_rdone,
+    output logic     o_bdone_valid,
+    output trk_ref_t o_bdone,
+
+    input  logic     i_init_done,
+    input  logic     i_enable,
+    input  timeout_t i_resp_timeout,
+    output logic     o_flt_valid,
+    output flt_t     o_flt
+);
+  // Only the checker sources wait for room, because a timeout fires once per wait
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic     [5:0] flt_room;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic     [2:0] rd_flt_valid;
+  flt_t     [2:0] rd_flt;
+  logic     [2:0] wr_flt_valid;
+  flt_t     [2:0] wr_flt;
+  // Nothing snoops an ACE-Lite port, so the write-pending compare is unused
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           wpend;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           rack_valid_unused;
+  trk_ref_t       rack_unused;
+  logic           wack_valid_unused;
+  trk_ref_t       wack_unused;
+
+  // Read channel
+  zci_port_rd #(
+      .PORT      (PORT),
+      .LITE      (1'b1),
+      .ID_BITS   (LITE_ID_W),
+      .SLOTS     (LITE_RD_SLOTS),
+      .RRESP_BITS(RESP_W)
+  ) u_rd (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_init_done     (i_init_done),
+      .i_enable        (i_enable),
+      .i_ack_timeout   ('0),
+      .i_resp_timeout  (i_resp_timeout),
+      .i_flt_room      (flt_room[0]),
+      .i_arvalid       (i_arvalid),
+      .o_arready       (o_arready),
+      .i_arid          (i_arid),
+      .i_araddr        (i_araddr),
+      .i_arlen         (i_arlen),
+      .i_arsize        (i_arsize),
+      .i_arburst       (i_arburst),
+      .i_arlock        (i_arlock),
+      .i_arprot        (i_arprot),
+      .i_arqos         (i_arqos),
+      .i_arsnoop       (i_arsnoop),
+      .i_ardomain      (i_ardomain),
+      .i_arbar         (i_arbar),
+      .o_rvalid        (o_rvalid),
+      .i_rready        (i_rready),
+      .o_rid           (o_rid),
+      .o_rdata         (o_rdata),
+      .o_rresp         (o_rresp),
+      .o_rlast         (o_rlast),
+      .i_rack          (1'b0),
+      .o_req_valid     (o_ar_req_valid),
+      .o_req           (o_ar_req),
+      .i_req_ready     (i_ar_req_ready),
+      .i_cpl_valid     (i_cpl_valid),
+      .i_cpl           (i_cpl),
+      .o_lbr_valid     (o_lbr_valid),
+      .o_lbr           (o_lbr),
+      .i_lbr_ready     (i_lbr_ready),
+      .i_lbr_data_valid(i_lbr_data_valid),
+      .i_lbr_data      (i_lbr_data),
+      .o_rdone_valid   (o_rdone_valid),
+      .o_rdone         (o_rdone),
+      .o_rack_valid    (rack_valid_unused),
+      .o_rack          (rack_unused),
+      .o_flt_valid     (rd_flt_valid),
+      .o_flt           (rd_flt)
+  );
+
+  // Write channel
+  zci_port_wr #(
+      .PORT   (PORT),
+      .LITE   (1'b1),
+      .ID_BITS(LITE_ID_W),
+      .SLOTS  (LITE_WR_SLOTS),
+      .LINES  (LITE_WBUF_LINES),
+      .RESERVE(0)
+  ) u_wr (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_done      (i_init_done),
+      .i_enable         (i_enable),
+      .i_ack_timeout    ('0),
+      .i_resp_timeout   (i_resp_timeout),
+      .i_flt_room       (flt_room[3]),
+      .i_awvalid        (i_awvalid),
+      .o_awready        (o_awready),
+      .i_awid           (i_awid),
+      .i_awaddr         (i_awaddr),
+      .i_awlen          (i_awlen),
+      .i_awsize         (i_awsize),
+      .i_awburst        (i_awburst),
+      .i_awlock         (i_awlock),
+      .i_awprot         (i_awprot),
+      .i_awqos          (i_awqos),
+      .i_awsnoop        (i_awsnoop),
+      .i_awdomain       (i_awdomain),
+      .i_awbar          (i_awbar),
+      .i_wvalid         (i_wvalid),
+      .o_wready         (o_wready),
+      .i_wdata          (i_wdata),
+      .i_wstrb          (i_wstrb),
+      .o_bvalid         (o_bvalid),
+      .i_bready         (i_bready),
+      .o_bid            (o_bid),
+      .o_bresp          (o_bresp),
+      .i_wack           (1'b0),
+      .o_req_valid      (o_aw_req_valid),
+      .o_req            (o_aw_req),
+      .i_req_ready      (i_aw_req_ready),
+      .i_wbuf_rd_valid  (i_wbuf_rd_valid),
+      .i_wbuf_rd_line   (i_wbuf_rd_line),
+      .i_wbuf_rd_beat   (i_wbuf_rd_beat),
+      .o_wbuf_rd_data   (o_wbuf_rd_data),
+      .o_wbuf_rd_strb   (o_wbuf_rd_strb),
+      .i_wbuf_free_valid(i_wbuf_free_valid),
+      .i_wbuf_free_line (i_wbuf_free_line),
+      .i_cpl_valid      (i_cpl_valid),
+      .i_cpl            (i_cpl),
+      .o_bdone_valid    (o_bdone_valid),
+      .o_bdone          (o_bdone),
+      .o_wack_valid     (wack_valid_unused),
+      .o_wack           (wack_unused),
+      .i_snp_line       ('0),
+      .o_wpend          (wpend),
+      .o_flt_valid      (wr_flt_valid),
+      .o_flt            (wr_flt)
+  );
+
+  // Fault events
+  zci_port_flt #(
+      .SRCS(6)
+  ) u_flt (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_valid    ({wr_flt_valid, rd_flt_valid}),
+      .i_flt      ({wr_flt, rd_flt}),
+      .o_room     (flt_room),
+      .o_flt_valid(o_flt_valid),
+      .o_flt      (o_flt)
+  );
+
+`ifndef SYNTHESIS
+  a_req_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_ar_req_valid |-> o_ar_req.port == port_t'(PORT));
+  a_ready_low_in_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !i_init_done |=> !o_arready && !o_awready && !o_wready);
+  a_no_ack_events :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rack_valid_unused && !wack_valid_unused);
+  a_flt_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_flt_valid |-> o_flt.port == port_t'(PORT));
+`endif
+
+endmodule
