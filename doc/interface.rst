@@ -446,6 +446,37 @@ Memory-update writes and the reserved trackers
    port's earlier writes to other lines, so the four trackers kept for them can
    always be reached. Same-ID B order is still kept by the port.
 
+Barriers, DVM and exclusives
+----------------------------
+
+These are not carried in this release and are answered with SLVERR. Once they
+are carried, they behave as follows.
+
+A barrier arrives as an AR half and an AW half, and each half gets its own
+one-beat R or B response. The port holds later requests of that channel until
+the barrier completes, except WriteBack, WriteClean, WriteEvict, Evict and DVM
+Complete, which pass a pending barrier. A memory barrier completes when every
+earlier transaction of the port is observable, and a synchronization barrier
+when every earlier transaction has completed, including the memory B of its
+writes.
+
+A DVM message is sent on AC to every other ACE port that is enabled and not
+quarantined, and the originator gets its R when all of them have answered on
+CR. A DVM Sync is answered the same way. Each target then sends a DVM Complete
+on AR, which is answered at once and needs no read slot. When every target of a
+Sync has completed, the fabric sends a DVM Complete on AC to the originator. A
+port may have one DVM Sync open. The DVM Complete timeout of a target is paused
+while any of the target's own requests waits on another port, so that a dead
+port cannot get a healthy one quarantined.
+
+A CleanUnique exclusive returns EXOKAY when the requester is still present in
+the filter at its serialization, and OKAY with no change of state when it is
+not. An AXI exclusive read sets a monitor for its port, ID and line, and any
+write or unique grant to the line clears every monitor of the line. An
+exclusive write returns EXOKAY and is performed only when its monitor is still
+set, and otherwise returns OKAY and is not performed. An exclusive ReadOnce
+snoops with ReadShared.
+
 Errors
 ------
 
@@ -469,8 +500,8 @@ Type not carried in this release            NOT_SUPPORTED (9)          SLVERR   
 Request to a disabled port                  PORT_DISABLED (10)         SLVERR                           AR, AW log
 RACK missing for the timeout                RACK_TIMEOUT (11)          tracker retired                  R      quarantine
 WACK missing for the timeout                WACK_TIMEOUT (12)          tracker retired                  B      quarantine
-CR missing for the timeout                  SNOOP_TIMEOUT (13)         port counted as not holding,     CR     quarantine
-                                                                       line poisoned if owner-unique
+CR, or CD after DataTransfer, missing for   SNOOP_TIMEOUT (13)         port counted as not holding,     CR, CD quarantine
+the timeout                                                            line poisoned if owner-unique
 CRRESP Error                                CR_ERROR (14)              line poisoned and SLVERR if the  CR     log
                                                                        copy was dirty or owner-unique
 IsShared on an invalidating snoop           SNOOP_PROTOCOL (15)        port removed all the same        CR     log
@@ -490,7 +521,12 @@ Every way of a set poisoned on allocation   ALL_WAYS_POISONED (25)     SLVERR   
 =========================================== ========================== ================================ ====== =========
 
 The channel field uses AR 0, AW 1, W 2, R 3, B 4, AC 5, CR 6 and CD 7. For a
-filter event the port field is 0 and the address is the line address.
+snoop event the ID field holds the slice in bit 6 and the tracker index in
+bits [5:0], and the address is the snooped line. For a filter event the port
+field is 0 and the address is the line address. The snoop timeout counts from
+the AC handshake to the CR and, after a CR with DataTransfer, to the last CD
+beat. A port whose snoop has timed out is not snooped again until reset, and a
+CR or CD that it sends late is dropped.
 
 Quarantine
 ~~~~~~~~~~
