@@ -1,0 +1,668 @@
+// PoC tracker
+
+module zci_trk
+  import zci_pkg::*;
+  import zci_trk_pkg::*;
+#(
+    parameter int SLICE = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Allocation
+    input  logic                 i_alloc_valid,
+    // QoS, exclusive and write buffer fields are for the arbiter and the exclusive monitors
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  req_t                 i_alloc_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output trk_t                 o_alloc_idx,
+    output logic                 o_can_alloc_normal,
+    output logic                 o_can_alloc_mu,
+    output logic [NUM_PORTS-1:0] o_port_ok,
+    input  logic [TRK_CNT_W-1:0] i_quota,
+    input  logic                 i_wdata_done_valid,
+    input  trk_t                 i_wdata_done_trk,
+
+    // Snoop filter
+    output logic        o_lkp_valid,
+    output sf_lkp_req_t o_lkp,
+    input  logic        i_lkp_ready,
+    input  logic        i_lkp_rsp_valid,
+    // Degraded sets are rebuilt by broadcast snoops in a later release, so the flags are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  sf_lkp_rsp_t i_lkp_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        o_upd_valid,
+    output sf_upd_t     o_upd,
+    input  logic        i_upd_ready,
+
+    // Snoop engine
+    output logic     o_snp_valid,
+    output snp_req_t o_snp,
+    input  logic     i_snp_ready,
+    input  logic     i_snp_rsp_valid,
+    input  snp_rsp_t i_snp_rsp,
+
+    // Memory interface
+    output logic       o_mem_rd_valid,
+    output mem_req_t   o_mem_rd,
+    input  logic       i_mem_rd_ready,
+    output logic       o_mem_wr_valid,
+    output mem_req_t   o_mem_wr,
+    input  logic       i_mem_wr_ready,
+    input  logic       i_mem_rbeat_valid,
+    // Beats of one read arrive in order, so only the last flag is needed
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  mem_rbeat_t i_mem_rbeat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       i_mem_b_valid,
+    input  mem_b_t     i_mem_b,
+
+    // Completions and port events
+    output logic                     o_cpl_valid,
+    output cpl_t                     o_cpl,
+    input  logic                     i_cpl_ready,
+    input  logic     [NUM_PORTS-1:0] i_rdone_valid,
+    input  trk_ref_t [NUM_PORTS-1:0] i_rdone,
+    input  logic     [NUM_PORTS-1:0] i_bdone_valid,
+    input  trk_ref_t [NUM_PORTS-1:0] i_bdone,
+    input  logic     [  NUM_ACE-1:0] i_rack_valid,
+    input  trk_ref_t [  NUM_ACE-1:0] i_rack,
+    input  logic     [  NUM_ACE-1:0] i_wack_valid,
+    input  trk_ref_t [  NUM_ACE-1:0] i_wack,
+
+    // Line buffer and faults
+    output logic o_lbuf_clear_valid,
+    output trk_t o_lbuf_clear_trk,
+    output logic o_flt_valid,
+    output flt_t o_flt
+);
+
+  localparam int CNT_W = TRK_CNT_W + 1;
+
+  trk_state_t                st             [ NUM_TRK];
+  trk_vec_t                  valid_vec;
+  trk_vec_t                  holds_vec;
+  trk_vec_t                  tail_vec;
+  trk_vec_t                  wait_pred_vec;
+  trk_vec_t                  write_open_vec;
+  trk_vec_t                  lock_vec;
+  line_addr_t [ NUM_TRK-1:0] line_vec;
+  sf_way_t    [ NUM_TRK-1:0] way_vec;
+  ace_mask_t  [ NUM_TRK-1:0] mu_wb_port;
+  ace_mask_t  [ NUM_TRK-1:0] mu_wc_port;
+  ace_mask_t  [ NUM_TRK-1:0] wpend_port;
+
+  // Per-tracker strobes
+  trk_alloc_t                alloc_info;
+  trk_alloc_t                evict_info;
+  trk_vec_t                  alloc_sel;
+  trk_vec_t                  evict_sel;
+  trk_vec_t                  untail;
+  trk_vec_t                  lkp_rsp_sel;
+  logic       [CMD_SRCS-1:0] cmd_sel        [ NUM_TRK];
+  trk_cmd_t                  cmd            [CMD_SRCS];
+  logic       [CMD_SRCS-1:0] cmd_valid;
+  trk_vec_t                  grant_lkp;
+  trk_vec_t                  grant_snp;
+  trk_vec_t                  grant_rd;
+  trk_vec_t                  grant_wr;
+  trk_vec_t                  grant_upd;
+  trk_vec_t                  grant_cpl;
+  trk_vec_t                  grant_retire;
+  trk_vec_t                  upd_done;
+  trk_vec_t                  cpl_direct_sel;
+  trk_vec_t                  rbeat_sel;
+  trk_vec_t                  mem_b_sel;
+  trk_vec_t                  wdata_sel;
+  trk_vec_t                  rdone_sel;
+  trk_vec_t                  bdone_sel;
+  trk_vec_t                  rack_sel;
+  trk_vec_t                  wack_sel;
+  trk_vec_t                  ahead_sel;
+  ace_mask_t                 ahead_wb;
+  ace_mask_t                 ahead_wc;
+  trk_vec_t                  bypass_start;
+  trk_t                      bypass_target;
+  trk_vec_t                  bydone_sel;
+  ace_mask_t                 bydone_port;
+  logic                      bydone_err;
+  logic                      bydone_keep;
+
+  // Request vectors
+  trk_vec_t                  req_lkp;
+  trk_vec_t                  req_snp;
+  trk_vec_t                  req_rd;
+  trk_vec_t                  req_wr;
+  trk_vec_t                  req_upd;
+  trk_vec_t                  req_cpl;
+  trk_vec_t                  req_retire;
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_entry
+    zci_trk_entry u_entry (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_alloc_valid  (alloc_sel[t]),
+        .i_alloc        (alloc_info),
+        .i_evict_valid  (evict_sel[t]),
+        .i_evict        (evict_info),
+        .i_untail       (untail[t]),
+        .i_holds        (holds_vec),
+        .i_lkp_rsp      (lkp_rsp_sel[t]),
+        .i_cmd_valid    (cmd_sel[t]),
+        .i_cmd          (cmd),
+        .i_grant_lkp    (grant_lkp[t]),
+        .i_grant_snp    (grant_snp[t]),
+        .i_grant_rd     (grant_rd[t]),
+        .i_grant_wr     (grant_wr[t]),
+        .i_grant_upd    (grant_upd[t]),
+        .i_grant_cpl    (grant_cpl[t]),
+        .i_grant_retire (grant_retire[t]),
+        .i_upd_done     (upd_done[t]),
+        .i_cpl_direct   (cpl_direct_sel[t]),
+        .i_rbeat        (rbeat_sel[t]),
+        .i_rbeat_last   (i_mem_rbeat.last),
+        .i_rbeat_err    (i_mem_rbeat.err),
+        .i_mem_b        (mem_b_sel[t]),
+        .i_mem_b_err    (i_mem_b.err),
+        .i_wdata_done   (wdata_sel[t]),
+        .i_rdone        (rdone_sel[t]),
+        .i_bdone        (bdone_sel[t]),
+        .i_rack         (rack_sel[t]),
+        .i_wack         (wack_sel[t]),
+        .i_ahead        (ahead_sel[t]),
+        .i_ahead_wb     (ahead_wb),
+        .i_ahead_wc     (ahead_wc),
+        .i_bypass_start (bypass_start[t]),
+        .i_bypass_target(bypass_target),
+        .i_bydone       (bydone_sel[t]),
+        .i_bydone_port  (bydone_port),
+        .i_bydone_err   (bydone_err),
+        .i_bydone_keep  (bydone_keep),
+        .o_state        (st[t])
+    );
+
+    assign valid_vec[t] = st[t].valid;
+    assign holds_vec[t] = st[t].holds;
+    assign tail_vec[t] = st[t].valid && st[t].tail;
+    assign wait_pred_vec[t] = st[t].wait_pred;
+    assign write_open_vec[t] = st[t].write_open;
+    assign lock_vec[t] = st[t].valid && st[t].lock;
+    assign line_vec[t] = st[t].line;
+    assign way_vec[t] = st[t].lock_way;
+    assign mu_wb_port[t] = (st[t].is_mu && st[t].txn != TXN_WRITE_CLEAN) ? port_mask(
+        st[t].port
+    ) : '0;
+    assign mu_wc_port[t] = (st[t].is_mu && st[t].txn == TXN_WRITE_CLEAN) ? port_mask(
+        st[t].port
+    ) : '0;
+    assign wpend_port[t] = st[t].valid ? st[t].wpend_wait : '0;
+    assign req_lkp[t] = st[t].valid && st[t].req_lkp;
+    assign req_snp[t] = st[t].valid && st[t].req_snp;
+    assign req_rd[t] = st[t].valid && st[t].req_rd;
+    assign req_wr[t] = st[t].valid && st[t].req_wr;
+    assign req_upd[t] = st[t].valid && st[t].req_upd;
+    assign req_cpl[t] = st[t].valid && st[t].req_cpl;
+    assign req_retire[t] = st[t].req_retire;
+
+    for (genvar c = 0; c < CMD_SRCS; c++) begin : g_cmd
+      assign cmd_sel[t][c] = cmd_valid[c] && cmd[c].trk == trk_t'(t);
+    end
+  end
+
+  // Allocation and CAM
+
+  line_addr_t alloc_line;
+  trk_vec_t   alloc_onehot;
+  trk_vec_t   alloc_match;
+  trk_vec_t   alloc_pred;
+  trk_vec_t   alloc_head;
+  logic       alloc_mu;
+  logic       alloc_normal;
+  logic       evict_go;
+  logic       lkp_direct;
+
+  function automatic trk_vec_t wpend_has(ace_mask_t [NUM_TRK-1:0] waits, ace_mask_t port);
+    trk_vec_t hit;
+    for (int i = 0; i < NUM_TRK; i++) hit[i] = (waits[i] & port) != '0;
+    return hit;
+  endfunction
+
+  // Pick the lowest free tracker
+  assign alloc_onehot = trk_lowest(~valid_vec);
+  assign o_alloc_idx = trk_index(alloc_onehot);
+  assign alloc_line = i_alloc_req.addr[ADDR_W-1:LINE_OFS_W];
+  assign alloc_mu = txn_is_mem_update(i_alloc_req.txn) && i_alloc_req.port < PORT_W'(NUM_ACE);
+  assign alloc_normal = i_alloc_valid && !alloc_mu;
+
+  // Compare the new line with every tracker
+  assign alloc_match = line_match(valid_vec, line_vec, alloc_line);
+  assign alloc_pred = alloc_match & tail_vec & holds_vec;
+  assign alloc_head = alloc_mu ? alloc_match & holds_vec & ~wait_pred_vec & wpend_has(
+      wpend_port, port_mask(i_alloc_req.port)
+  ) : '0;
+
+  always_comb begin
+    alloc_info               = '0;
+    alloc_info.txn           = i_alloc_req.txn;
+    alloc_info.line          = alloc_line;
+    alloc_info.port          = i_alloc_req.port;
+    alloc_info.slot          = i_alloc_req.slot;
+    alloc_info.id            = i_alloc_req.id;
+    alloc_info.prot          = i_alloc_req.prot;
+    alloc_info.full_line     = i_alloc_req.full_line;
+    alloc_info.pred_valid    = |alloc_pred;
+    alloc_info.pred          = trk_index(alloc_pred);
+    alloc_info.bypass        = |alloc_head;
+    alloc_info.bypass_target = trk_index(alloc_head);
+    alloc_info.lkp_direct    = lkp_direct;
+  end
+
+  assign alloc_sel = i_alloc_valid ? alloc_onehot : '0;
+  assign untail    = i_alloc_valid ? alloc_match & tail_vec : '0;
+
+  // Allocation accounting
+
+  logic [    CNT_W-1:0]            free_cnt_r;
+  logic [    CNT_W-1:0]            evict_cnt_r;
+  logic [    CNT_W-1:0]            mu_cnt_r;
+  logic [NUM_PORTS-1:0][CNT_W-1:0] port_cnt_r;
+  logic [    CNT_W-1:0]            free_cnt_nxt;
+  logic [    CNT_W-1:0]            evict_cnt_nxt;
+  logic [    CNT_W-1:0]            mu_cnt_nxt;
+  logic [NUM_PORTS-1:0][CNT_W-1:0] port_cnt_nxt;
+  logic                            retire_valid;
+  trk_t                            retire_trk;
+  logic                            victim_pending;
+  int                              free_after;
+  int                              reserve_evict;
+  int                              reserve_mu;
+  int                              mu_after;
+
+  // Keep the eviction and memory-update reserves out of reach of normal requests
+  always_comb begin
+    mu_after = int'(mu_cnt_r) + int'(i_alloc_valid && alloc_mu);
+    free_after = int'(free_cnt_r) - int'(i_alloc_valid) - int'(victim_pending);
+    reserve_evict = (int'(evict_cnt_r) < TRK_RSV_EVICT) ? TRK_RSV_EVICT - int'(evict_cnt_r) : 0;
+    reserve_mu = (mu_after < TRK_RSV_MU) ? TRK_RSV_MU - mu_after : 0;
+    o_can_alloc_normal = free_after > reserve_evict + reserve_mu;
+    o_can_alloc_mu = free_after > reserve_evict;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      o_port_ok[p] = int'(port_cnt_r[p]) + int'(alloc_normal && i_alloc_req.port == port_t'(p))
+          < int'(i_quota);
+    end
+  end
+
+  // Count trackers by class
+  always_comb begin
+    free_cnt_nxt  = free_cnt_r - CNT_W'(i_alloc_valid) - CNT_W'(evict_go);
+    evict_cnt_nxt = evict_cnt_r + CNT_W'(evict_go);
+    mu_cnt_nxt    = mu_cnt_r + CNT_W'(i_alloc_valid && alloc_mu);
+    port_cnt_nxt  = port_cnt_r;
+    if (alloc_normal) port_cnt_nxt[i_alloc_req.port] = port_cnt_r[i_alloc_req.port] + CNT_W'(1);
+    if (retire_valid) begin
+      free_cnt_nxt = free_cnt_nxt + CNT_W'(1);
+      if (st[retire_trk].is_evict) evict_cnt_nxt = evict_cnt_nxt - CNT_W'(1);
+      else if (st[retire_trk].is_mu) mu_cnt_nxt = mu_cnt_nxt - CNT_W'(1);
+      else port_cnt_nxt[st[retire_trk].port] = port_cnt_nxt[st[retire_trk].port] - CNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      free_cnt_r  <= CNT_W'(NUM_TRK);
+      evict_cnt_r <= '0;
+      mu_cnt_r    <= '0;
+      port_cnt_r  <= '0;
+    end else begin
+      free_cnt_r  <= free_cnt_nxt;
+      evict_cnt_r <= evict_cnt_nxt;
+      mu_cnt_r    <= mu_cnt_nxt;
+      port_cnt_r  <= port_cnt_nxt;
+    end
+  end
+
+  // Lookup issue
+
+  lkp_info_t               pick_r;
+  lkp_info_t               pick_nxt;
+  trk_vec_t                lkp_pick_grant;
+  logic                    lkp_load;
+  logic                    pick_load;
+  lkp_info_t               lkp_src;
+  logic      [SF_WAYS-1:0] lkp_src_mask;
+  lkp_info_t               lkp_r;
+  lkp_info_t               lkp_nxt;
+  lkp_info_t               a1_r;
+  lkp_info_t               a2_r;
+  lkp_info_t               a3_r;
+  logic      [SF_WAYS-1:0] a3_locks_r;
+
+  assign lkp_load  = !lkp_r.valid || i_lkp_ready;
+  assign pick_load = !pick_r.valid || lkp_load;
+
+  // Stage a replay or chain-head lookup one cycle ahead of the filter request
+  zci_rr_pick #(
+      .N(NUM_TRK)
+  ) u_pick_lkp (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (req_lkp),
+      .i_advance(pick_load),
+      .o_grant  (lkp_pick_grant)
+  );
+
+  assign grant_lkp = pick_load ? lkp_pick_grant : '0;
+
+  always_comb begin
+    trk_t index;
+    index    = trk_index(lkp_pick_grant);
+    pick_nxt = pick_r;
+    if (pick_load) begin
+      pick_nxt.valid     = |lkp_pick_grant;
+      pick_nxt.trk       = index;
+      pick_nxt.txn       = st[index].txn;
+      pick_nxt.line      = st[index].line;
+      pick_nxt.port      = st[index].port;
+      pick_nxt.full_line = st[index].full_line;
+      pick_nxt.sent_mask = st[index].avoid;
+    end
+  end
+
+  // Send a staged lookup first, else the allocation of this cycle
+  always_comb begin
+    lkp_src    = '0;
+    lkp_direct = 1'b0;
+    if (pick_r.valid) begin
+      lkp_src = pick_r;
+    end else if (i_alloc_valid) begin
+      lkp_src.valid     = 1'b1;
+      lkp_src.trk       = o_alloc_idx;
+      lkp_src.txn       = i_alloc_req.txn;
+      lkp_src.line      = alloc_line;
+      lkp_src.port      = i_alloc_req.port;
+      lkp_src.full_line = i_alloc_req.full_line;
+      lkp_direct        = lkp_load;
+    end
+    lkp_src_mask = lkp_src.sent_mask |
+        set_locks(lock_vec, line_vec, way_vec, line_set(lkp_src.line));
+    lkp_nxt = lkp_r;
+    if (lkp_load) begin
+      lkp_nxt           = lkp_src;
+      lkp_nxt.sent_mask = lkp_src_mask;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_r.valid <= 1'b0;
+      lkp_r.valid  <= 1'b0;
+      a1_r.valid   <= 1'b0;
+      a2_r.valid   <= 1'b0;
+      a3_r.valid   <= 1'b0;
+    end else begin
+      pick_r.valid <= pick_nxt.valid;
+      lkp_r.valid  <= lkp_nxt.valid;
+      a1_r.valid   <= lkp_r.valid && i_lkp_ready;
+      a2_r.valid   <= a1_r.valid;
+      a3_r.valid   <= a2_r.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    {pick_r.trk, pick_r.txn, pick_r.line, pick_r.port, pick_r.full_line, pick_r.sent_mask} <= {
+      pick_nxt.trk,
+      pick_nxt.txn,
+      pick_nxt.line,
+      pick_nxt.port,
+      pick_nxt.full_line,
+      pick_nxt.sent_mask
+    };
+    {lkp_r.trk, lkp_r.txn, lkp_r.line, lkp_r.port, lkp_r.full_line, lkp_r.sent_mask} <= {
+      lkp_nxt.trk, lkp_nxt.txn, lkp_nxt.line, lkp_nxt.port, lkp_nxt.full_line, lkp_nxt.sent_mask
+    };
+    {a1_r.trk, a1_r.txn, a1_r.line, a1_r.port, a1_r.full_line, a1_r.sent_mask} <= {
+      lkp_r.trk, lkp_r.txn, lkp_r.line, lkp_r.port, lkp_r.full_line, lkp_r.sent_mask
+    };
+    {a2_r.trk, a2_r.txn, a2_r.line, a2_r.port, a2_r.full_line, a2_r.sent_mask} <= {
+      a1_r.trk, a1_r.txn, a1_r.line, a1_r.port, a1_r.full_line, a1_r.sent_mask
+    };
+    {a3_r.trk, a3_r.txn, a3_r.line, a3_r.port, a3_r.full_line, a3_r.sent_mask} <= {
+      a2_r.trk, a2_r.txn, a2_r.line, a2_r.port, a2_r.full_line, a2_r.sent_mask
+    };
+    a3_locks_r <= set_locks(lock_vec, line_vec, way_vec, line_set(a2_r.line));
+  end
+
+  assign o_lkp_valid     = lkp_r.valid;
+  assign o_lkp.trk       = lkp_r.trk;
+  assign o_lkp.line      = lkp_r.line;
+  assign o_lkp.lock_mask = lkp_r.sent_mask;
+
+  // Lookup decision and victim check
+  trk_vec_t  evict_onehot;
+  logic      evict_room;
+  logic      lkp_dropped;
+  logic      rd_direct_ok;
+  logic      snp_direct_ok;
+  logic      cpl_direct_ok;
+  flt_note_t flt_lkp;
+  flt_note_t flt_snp;
+
+  assign lkp_rsp_sel = i_lkp_rsp_valid ? trk_vec_t'(1) << i_lkp_rsp.trk : '0;
+  assign lkp_dropped = st[a3_r.trk].wait_pred || st[a3_r.trk].bypass;
+
+  // Take a second free tracker for the eviction, leaving the memory-update reserve alone
+  always_comb begin
+    trk_vec_t free_left;
+    int       reserve;
+    free_left    = ~valid_vec & ~(i_alloc_valid ? alloc_onehot : '0);
+    evict_onehot = trk_highest(free_left);
+    reserve      = (mu_after < TRK_RSV_MU) ? TRK_RSV_MU - mu_after : 0;
+    evict_room   = int'(free_cnt_r) - int'(i_alloc_valid) > reserve && |free_left;
+  end
+
+  assign evict_sel = evict_go ? evict_onehot : '0;
+
+  zci_trk_decide #(
+      .SLICE(SLICE)
+  ) u_decide (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_lkp_rsp_valid   (i_lkp_rsp_valid),
+      .i_lkp_rsp         (i_lkp_rsp),
+      .i_lkp             (a3_r),
+      .i_locks           (a3_locks_r),
+      .i_dropped         (lkp_dropped),
+      .i_valid           (valid_vec),
+      .i_lines           (line_vec),
+      .i_lock            (lock_vec),
+      .i_ways            (way_vec),
+      .i_alloc_valid     (i_alloc_valid),
+      .i_alloc_line      (alloc_line),
+      .i_evict_room      (evict_room),
+      .i_rd_direct_ok    (rd_direct_ok),
+      .i_snp_direct_ok   (snp_direct_ok),
+      .o_lkp_cmd_valid   (cmd_valid[CMD_LKP]),
+      .o_lkp_cmd         (cmd[CMD_LKP]),
+      .o_victim_cmd_valid(cmd_valid[CMD_VICTIM]),
+      .o_victim_cmd      (cmd[CMD_VICTIM]),
+      .o_victim_pending  (victim_pending),
+      .o_evict_go        (evict_go),
+      .o_evict           (evict_info),
+      .o_flt             (flt_lkp)
+  );
+
+  // Snoop results
+  zci_trk_snoop u_snoop (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_snp_rsp_valid(i_snp_rsp_valid),
+      .i_snp_rsp      (i_snp_rsp),
+      .i_state        (st),
+      .i_cpl_direct_ok(cpl_direct_ok),
+      .o_cmd_valid    (cmd_valid[CMD_SNOOP]),
+      .o_cmd          (cmd[CMD_SNOOP]),
+      .o_flt          (flt_snp),
+      .o_bypass_start (bypass_start),
+      .o_bypass_target(bypass_target),
+      .o_bydone_sel   (bydone_sel),
+      .o_bydone_port  (bydone_port),
+      .o_bydone_err   (bydone_err),
+      .o_bydone_keep  (bydone_keep)
+  );
+
+  // Requests towards the other units
+  zci_trk_issue u_issue (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_state           (st),
+      .i_req_snp         (req_snp),
+      .i_req_rd          (req_rd),
+      .i_req_wr          (req_wr),
+      .i_req_upd         (req_upd),
+      .i_req_cpl         (req_cpl),
+      .i_req_retire      (req_retire),
+      .o_grant_snp       (grant_snp),
+      .o_grant_rd        (grant_rd),
+      .o_grant_wr        (grant_wr),
+      .o_grant_upd       (grant_upd),
+      .o_grant_cpl       (grant_cpl),
+      .o_grant_retire    (grant_retire),
+      .o_retire_valid    (retire_valid),
+      .o_retire_trk      (retire_trk),
+      .o_upd_done        (upd_done),
+      .i_lkp_cmd_valid   (cmd_valid[CMD_LKP]),
+      .i_lkp_cmd         (cmd[CMD_LKP]),
+      .i_lkp             (a3_r),
+      .i_snp_cmd_valid   (cmd_valid[CMD_SNOOP]),
+      .i_snp_cmd         (cmd[CMD_SNOOP]),
+      .i_mem_rbeat_valid (i_mem_rbeat_valid),
+      .i_mem_rbeat       (i_mem_rbeat),
+      .o_rd_direct_ok    (rd_direct_ok),
+      .o_snp_direct_ok   (snp_direct_ok),
+      .o_cpl_direct_ok   (cpl_direct_ok),
+      .o_cpl_direct_sel  (cpl_direct_sel),
+      .o_snp_valid       (o_snp_valid),
+      .o_snp             (o_snp),
+      .i_snp_ready       (i_snp_ready),
+      .o_mem_rd_valid    (o_mem_rd_valid),
+      .o_mem_rd          (o_mem_rd),
+      .i_mem_rd_ready    (i_mem_rd_ready),
+      .o_mem_wr_valid    (o_mem_wr_valid),
+      .o_mem_wr          (o_mem_wr),
+      .i_mem_wr_ready    (i_mem_wr_ready),
+      .o_upd_valid       (o_upd_valid),
+      .o_upd             (o_upd),
+      .i_upd_ready       (i_upd_ready),
+      .o_cpl_valid       (o_cpl_valid),
+      .o_cpl             (o_cpl),
+      .i_cpl_ready       (i_cpl_ready),
+      .o_lbuf_clear_valid(o_lbuf_clear_valid),
+      .o_lbuf_clear_trk  (o_lbuf_clear_trk)
+  );
+
+  // Note the write-backs of the snooped line that were released ahead of the snooping
+  // tracker and whose B the port has not yet taken. A write-pending answer for such a
+  // port refers to a write that is already in memory, so the tracker must not wait on it.
+  always_comb begin
+    trk_vec_t ahead;
+    ahead = line_match(valid_vec, line_vec, o_snp.addr[ADDR_W-1:LINE_OFS_W]) & ~holds_vec &
+        write_open_vec;
+    ahead_wb = '0;
+    ahead_wc = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (ahead[t]) begin
+        ahead_wb = ahead_wb | mu_wb_port[t];
+        ahead_wc = ahead_wc | mu_wc_port[t];
+      end
+    end
+    ahead_sel = (o_snp_valid && i_snp_ready) ? trk_vec_t'(1) << o_snp.trk : '0;
+  end
+
+
+  // Fault events
+  zci_trk_flt u_flt (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_lkp            (flt_lkp),
+      .i_snp            (flt_snp),
+      .i_mem_rbeat_valid(i_mem_rbeat_valid),
+      .i_mem_rbeat      (i_mem_rbeat),
+      .i_mem_b_valid    (i_mem_b_valid),
+      .i_mem_b          (i_mem_b),
+      .i_state          (st),
+      .o_flt_valid      (o_flt_valid),
+      .o_flt            (o_flt)
+  );
+
+  // Events from the other units
+
+  always_comb begin
+    rbeat_sel = i_mem_rbeat_valid ? trk_vec_t'(1) << i_mem_rbeat.trk : '0;
+    mem_b_sel = i_mem_b_valid ? trk_vec_t'(1) << i_mem_b.trk : '0;
+    wdata_sel = i_wdata_done_valid ? trk_vec_t'(1) << i_wdata_done_trk : '0;
+    rdone_sel = '0;
+    bdone_sel = '0;
+    rack_sel  = '0;
+    wack_sel  = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (i_rdone_valid[p] && i_rdone[p].slice == 1'(SLICE)) rdone_sel[i_rdone[p].trk] = 1'b1;
+      if (i_bdone_valid[p] && i_bdone[p].slice == 1'(SLICE)) bdone_sel[i_bdone[p].trk] = 1'b1;
+    end
+    for (int p = 0; p < NUM_ACE; p++) begin
+      if (i_rack_valid[p] && i_rack[p].slice == 1'(SLICE)) rack_sel[i_rack[p].trk] = 1'b1;
+      if (i_wack_valid[p] && i_wack[p].slice == 1'(SLICE)) wack_sel[i_wack[p].trk] = 1'b1;
+    end
+  end
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  // Every tracker retires within this many cycles, which covers the default snoop and
+  // RACK/WACK timeouts of 4,096 cycles several times over.
+  localparam int AGE_LIMIT = 100000;
+
+  logic [NUM_TRK-1:0][$clog2(AGE_LIMIT+1)-1:0] age_r;
+  logic                                        lkp_sent;
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (!i_rst_n || !valid_vec[t]) age_r[t] <= '0;
+      else if (age_r[t] != '1) age_r[t] <= age_r[t] + 1'b1;
+    end
+  end
+
+  assign lkp_sent = lkp_r.valid && i_lkp_ready;
+
+  a_one_tail :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> $onehot0(
+      alloc_match & tail_vec
+  ));
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> valid_vec != '1);
+  a_alloc_normal_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_can_alloc_normal == 1'b0 |=> !alloc_normal);
+  a_alloc_mu_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_can_alloc_mu == 1'b0 |=> !(i_alloc_valid && alloc_mu));
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_age
+    a_retire_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(age_r[t]) < AGE_LIMIT);
+  end
+  a_lkp_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_lkp_rsp_valid == a3_r.valid && (!i_lkp_rsp_valid || i_lkp_rsp.trk == a3_r.trk));
+  a_lkp_three_cycles :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lkp_sent |-> ##3 i_lkp_rsp_valid);
+  a_one_cpl_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {|grant_cpl, |cpl_direct_sel, cmd_valid[CMD_SNOOP] && cmd[CMD_SNOOP].cpl_direct}
+  ));
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_cnt_r) == NUM_TRK - $countones(
+      valid_vec
+  ));
+`endif
+
+endmodule

@@ -1,0 +1,344 @@
+// Lookup decision and victim check
+
+module zci_trk_decide
+  import zci_pkg::*;
+  import zci_trk_pkg::*;
+#(
+    parameter int SLICE = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Filter answer and the lookup it belongs to
+    input logic                      i_lkp_rsp_valid,
+    // Degraded sets are rebuilt by broadcast snoops in a later release, so their flags are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input sf_lkp_rsp_t               i_lkp_rsp,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input lkp_info_t                 i_lkp,
+    input logic        [SF_WAYS-1:0] i_locks,
+    input logic                      i_dropped,
+
+    // Trackers
+    input trk_vec_t                 i_valid,
+    input line_addr_t [NUM_TRK-1:0] i_lines,
+    input trk_vec_t                 i_lock,
+    input sf_way_t    [NUM_TRK-1:0] i_ways,
+    input logic                     i_alloc_valid,
+    input line_addr_t               i_alloc_line,
+    input logic                     i_evict_room,
+    input logic                     i_rd_direct_ok,
+    input logic                     i_snp_direct_ok,
+
+    // Decisions
+    output logic       o_lkp_cmd_valid,
+    output trk_cmd_t   o_lkp_cmd,
+    output logic       o_victim_cmd_valid,
+    output trk_cmd_t   o_victim_cmd,
+    output logic       o_victim_pending,
+    output logic       o_evict_go,
+    output trk_alloc_t o_evict,
+    output flt_note_t  o_flt
+);
+
+  lock_note_t               note_lkp_r;
+  lock_note_t               note_victim_r;
+  lock_note_t               note_lkp_nxt;
+  lock_note_t               note_victim_nxt;
+  logic       [SF_WAYS-1:0] locks_now;
+  victim_t                  v1_r;
+  victim_t                  v2_r;
+  victim_t                  v1_nxt;
+  logic                     v2_conflict_r;
+  logic       [SF_WAYS-1:0] v2_locks_r;
+
+  function automatic logic [SF_WAYS-1:0] note_mask(lock_note_t note, sf_set_t set);
+    return (note.valid && note.set == set) ? SF_WAYS'(1) << note.way : '0;
+  endfunction
+
+  function automatic snp_e snoop_for(txn_e txn);
+    case (txn)
+      TXN_READ_SHARED:           return SNP_READ_SHARED;
+      TXN_READ_CLEAN:            return SNP_READ_CLEAN;
+      TXN_READ_NOT_SHARED_DIRTY: return SNP_READ_NOT_SHARED_DIRTY;
+      TXN_READ_UNIQUE:           return SNP_READ_UNIQUE;
+      default:                   return SNP_READ_ONCE;
+    endcase
+  endfunction
+
+  always_comb begin
+    ace_mask_t hit_presence;
+    logic      hit_owner_unique;
+    logic      hit_poison;
+    ace_mask_t requester;
+    ace_mask_t others;
+    sf_set_t   set;
+    txn_e      txn;
+    logic      dropped;
+    logic      wants_way;
+    logic      free_ok;
+    logic      victim_ok;
+    logic      all_poisoned;
+    logic      writer_known;
+
+    writer_known = 1'b0;
+    hit_presence = i_lkp_rsp.hit_entry.presence;
+    hit_owner_unique = i_lkp_rsp.hit_entry.owner_unique;
+    hit_poison = i_lkp_rsp.hit_entry.poison;
+    txn = i_lkp.txn;
+    set = line_set(i_lkp.line);
+    requester = port_mask(i_lkp.port);
+    others = hit_presence & ~requester;
+    dropped = i_dropped;
+    locks_now = i_locks | note_mask(note_lkp_r, set) | note_mask(note_victim_r, set);
+    wants_way = (txn_is_read_shared(txn) || txn == TXN_READ_UNIQUE) && !i_lkp_rsp.hit;
+    free_ok = i_lkp_rsp.free_valid && !locks_now[i_lkp_rsp.free_way];
+    victim_ok = !i_lkp_rsp.free_valid && i_lkp_rsp.victim_valid && !locks_now[i_lkp_rsp.victim_way];
+    all_poisoned = !i_lkp_rsp.free_valid && !i_lkp_rsp.victim_valid && i_lkp_rsp.no_way
+                   && i_lkp.sent_mask == '0;
+
+    o_lkp_cmd = '0;
+    o_lkp_cmd.trk = i_lkp.trk;
+    o_lkp_cmd_valid = i_lkp_rsp_valid && i_lkp.valid && !dropped;
+    v1_nxt = '0;
+    note_lkp_nxt = '0;
+    o_flt = '0;
+    o_flt.trk = i_lkp.trk;
+    o_flt.chan = CHAN_AR;
+
+    if (i_lkp_rsp.stale || i_lkp_rsp.ecc_corrected
+        || (wants_way && !free_ok && !victim_ok && !all_poisoned)) begin
+      o_lkp_cmd.replay      = 1'b1;
+      o_lkp_cmd.avoid_clear = i_lkp_rsp.no_way;
+    end else begin
+      o_lkp_cmd.lkp_done = 1'b1;
+      o_lkp_cmd.resp     = {2'b00, RESP_OKAY};
+
+      if (!txn_is_write(txn) && i_lkp_rsp.hit && hit_poison) begin
+        // Poisoned line
+        o_lkp_cmd.cpl  = 1'b1;
+        o_lkp_cmd.resp = {2'b00, RESP_SLVERR};
+        o_lkp_cmd.done = 1'b1;
+        o_flt.valid    = o_lkp_cmd_valid;
+        o_flt.code     = SYN_POISON_READ;
+      end else begin
+        case (txn)
+          TXN_READ_NO_SNOOP: begin
+            o_lkp_cmd.mem_rd      = 1'b1;
+            o_lkp_cmd.cpl_on_data = 1'b1;
+            o_lkp_cmd.has_data    = 1'b1;
+            o_lkp_cmd.done        = 1'b1;
+          end
+
+          TXN_READ_ONCE, TXN_READ_CLEAN, TXN_READ_NOT_SHARED_DIRTY, TXN_READ_SHARED,
+          TXN_READ_UNIQUE: begin
+            if (i_lkp_rsp.hit && others != '0) begin
+              // Snoop the other holders
+              o_lkp_cmd.lock             = 1'b1;
+              o_lkp_cmd.way              = i_lkp_rsp.hit_way;
+              o_lkp_cmd.snoop            = 1'b1;
+              o_lkp_cmd.snoop_type       = snoop_for(txn);
+              o_lkp_cmd.targets          = others;
+              o_lkp_cmd.hit_presence     = hit_presence;
+              o_lkp_cmd.hit_owner_unique = hit_owner_unique;
+            end else if (wants_way && victim_ok) begin
+              // Hold until the victim check
+              o_lkp_cmd.lkp_done = 1'b0;
+              o_lkp_cmd.hold     = 1'b1;
+              v1_nxt.valid       = o_lkp_cmd_valid;
+              v1_nxt.trk         = i_lkp.trk;
+              v1_nxt.line        = i_lkp.line;
+              v1_nxt.port        = i_lkp.port;
+              v1_nxt.way         = i_lkp_rsp.victim_way;
+              v1_nxt.victim      = i_lkp_rsp.victim_entry;
+            end else if (wants_way && all_poisoned) begin
+              o_lkp_cmd.cpl  = 1'b1;
+              o_lkp_cmd.resp = {2'b00, RESP_SLVERR};
+              o_lkp_cmd.done = 1'b1;
+              o_flt.valid    = o_lkp_cmd_valid;
+              o_flt.code     = SYN_ALL_WAYS_POISONED;
+            end else begin
+              // Read memory, and enter the requester as the only holder
+              if (txn != TXN_READ_ONCE) begin
+                o_lkp_cmd.lock         = 1'b1;
+                o_lkp_cmd.way          = i_lkp_rsp.hit ? i_lkp_rsp.hit_way : i_lkp_rsp.free_way;
+                o_lkp_cmd.upd          = 1'b1;
+                o_lkp_cmd.presence     = requester;
+                o_lkp_cmd.owner_unique = 1'b1;
+                o_lkp_cmd.touch        = 1'b1;
+              end
+              o_lkp_cmd.mem_rd      = 1'b1;
+              o_lkp_cmd.cpl_on_data = 1'b1;
+              o_lkp_cmd.has_data    = 1'b1;
+              o_lkp_cmd.done        = 1'b1;
+            end
+          end
+
+          TXN_WRITE_NO_SNOOP: begin
+            if (i_lkp_rsp.hit && hit_poison && i_lkp.full_line) begin
+              o_lkp_cmd.lock         = 1'b1;
+              o_lkp_cmd.way          = i_lkp_rsp.hit_way;
+              o_lkp_cmd.upd          = 1'b1;
+              o_lkp_cmd.upd_after_wr = 1'b1;
+              o_lkp_cmd.presence     = hit_presence;
+              o_lkp_cmd.owner_unique = hit_owner_unique;
+            end
+            o_lkp_cmd.mem_wr      = 1'b1;
+            o_lkp_cmd.cpl         = 1'b1;
+            o_lkp_cmd.cpl_hold_io = 1'b1;
+            o_lkp_cmd.done        = 1'b1;
+          end
+
+          // A writer that the filter no longer names lost its line to a timeout, so its
+          // data is stale and is dropped rather than written over newer data.
+          TXN_WRITE_BACK, TXN_WRITE_CLEAN, TXN_WRITE_EVICT, TXN_EVICT: begin
+            writer_known = i_lkp_rsp.hit && (hit_presence & requester) != '0;
+            if (writer_known) begin
+              o_lkp_cmd.lock         = 1'b1;
+              o_lkp_cmd.way          = i_lkp_rsp.hit_way;
+              o_lkp_cmd.upd          = 1'b1;
+              o_lkp_cmd.upd_after_wr = txn != TXN_EVICT;
+              o_lkp_cmd.poison       = hit_poison;
+              if (txn == TXN_WRITE_CLEAN) begin
+                o_lkp_cmd.presence     = hit_presence;
+                o_lkp_cmd.owner_unique = hit_owner_unique;
+              end else begin
+                o_lkp_cmd.presence     = others;
+                o_lkp_cmd.owner_unique = hit_owner_unique && others != '0;
+              end
+            end
+            o_lkp_cmd.mem_wr      = writer_known && txn != TXN_EVICT;
+            o_lkp_cmd.cpl         = 1'b1;
+            o_lkp_cmd.cpl_hold_io = o_lkp_cmd.mem_wr;
+            o_lkp_cmd.done        = 1'b1;
+          end
+
+          default: begin
+            o_lkp_cmd.cpl  = 1'b1;
+            o_lkp_cmd.resp = {2'b00, RESP_SLVERR};
+            o_lkp_cmd.done = 1'b1;
+          end
+        endcase
+      end
+    end
+
+    // Issue the first request straight from the decision when its queue is idle
+    o_lkp_cmd.mem_rd_direct = o_lkp_cmd.mem_rd && i_rd_direct_ok;
+    o_lkp_cmd.snoop_direct  = o_lkp_cmd.snoop && i_snp_direct_ok;
+
+    if (o_lkp_cmd_valid && o_lkp_cmd.lock) begin
+      note_lkp_nxt.valid = 1'b1;
+      note_lkp_nxt.set   = set;
+      note_lkp_nxt.way   = o_lkp_cmd.way;
+    end
+  end
+
+  // Victim check and back-invalidation
+
+  line_addr_t v1_line;
+  line_addr_t v2_line;
+  logic       victim_clash;
+  logic       victim_locked;
+
+  assign v1_line          = {v1_r.victim.tag, line_set(v1_r.line), 1'b0} | LINE_ADDR_W'(SLICE);
+  assign v2_line          = {v2_r.victim.tag, line_set(v2_r.line), 1'b0} | LINE_ADDR_W'(SLICE);
+  assign o_victim_pending = v2_r.valid;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      v1_r.valid <= 1'b0;
+      v2_r.valid <= 1'b0;
+    end else begin
+      v1_r.valid <= v1_nxt.valid;
+      v2_r.valid <= v1_r.valid;
+    end
+  end
+
+  // Compare the victim line with every tracker, one cycle ahead of the decision
+  always_ff @(posedge i_clk) begin
+    {v1_r.trk, v1_r.line, v1_r.port, v1_r.way, v1_r.victim} <= {
+      v1_nxt.trk, v1_nxt.line, v1_nxt.port, v1_nxt.way, v1_nxt.victim
+    };
+    {v2_r.trk, v2_r.line, v2_r.port, v2_r.way, v2_r.victim} <= {
+      v1_r.trk, v1_r.line, v1_r.port, v1_r.way, v1_r.victim
+    };
+    v2_conflict_r <= |line_match(
+        i_valid, i_lines, v1_line
+    ) || (i_alloc_valid && i_alloc_line == v1_line);
+    v2_locks_r <= set_locks(i_lock, i_lines, i_ways, line_set(v1_r.line));
+  end
+
+  always_comb begin
+    sf_set_t set;
+    set = line_set(v2_r.line);
+    victim_clash = v2_conflict_r || (i_alloc_valid && i_alloc_line == v2_line);
+    victim_locked = v2_locks_r[v2_r.way] || note_mask(note_lkp_r, set) [v2_r.way] ||
+        note_mask(note_victim_r, set) [v2_r.way];
+    o_evict_go = v2_r.valid && !victim_clash && !victim_locked && i_evict_room;
+
+    o_victim_cmd_valid = v2_r.valid;
+    o_victim_cmd = '0;
+    o_victim_cmd.trk = v2_r.trk;
+    note_victim_nxt = '0;
+    if (!o_evict_go) begin
+      o_victim_cmd.replay = 1'b1;
+      o_victim_cmd.avoid  = victim_clash;
+      o_victim_cmd.way    = v2_r.way;
+    end else begin
+      o_victim_cmd.lkp_done     = 1'b1;
+      o_victim_cmd.lock         = 1'b1;
+      o_victim_cmd.way          = v2_r.way;
+      o_victim_cmd.upd          = 1'b1;
+      o_victim_cmd.presence     = port_mask(v2_r.port);
+      o_victim_cmd.owner_unique = 1'b1;
+      o_victim_cmd.touch        = 1'b1;
+      o_victim_cmd.mem_rd       = 1'b1;
+      o_victim_cmd.cpl_on_data  = 1'b1;
+      o_victim_cmd.has_data     = 1'b1;
+      o_victim_cmd.resp         = {2'b00, RESP_OKAY};
+      o_victim_cmd.done         = 1'b1;
+      note_victim_nxt.valid     = 1'b1;
+      note_victim_nxt.set       = set;
+      note_victim_nxt.way       = v2_r.way;
+    end
+
+    o_evict              = '0;
+    o_evict.txn          = TXN_BACK_INVAL;
+    o_evict.line         = v2_line;
+    o_evict.port         = PORT_W'(NUM_ACE);
+    o_evict.targets      = v2_r.victim.presence;
+    o_evict.owner_unique = v2_r.victim.owner_unique;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      note_lkp_r.valid    <= 1'b0;
+      note_victim_r.valid <= 1'b0;
+    end else begin
+      note_lkp_r.valid    <= note_lkp_nxt.valid;
+      note_victim_r.valid <= note_victim_nxt.valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    {note_lkp_r.set, note_lkp_r.way}       <= {note_lkp_nxt.set, note_lkp_nxt.way};
+    {note_victim_r.set, note_victim_r.way} <= {note_victim_nxt.set, note_victim_nxt.way};
+  end
+
+`ifndef SYNTHESIS
+  a_victim_untracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evict_go |-> line_match(
+      i_valid, i_lines, v2_line
+  ) == '0);
+  a_victim_not_locked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evict_go |-> !set_locks(
+      i_lock, i_lines, i_ways, line_set(v2_r.line)
+  ) [v2_r.way]);
+  a_answer_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_rsp_valid |-> i_lkp.valid);
+  a_distinct_trackers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_lkp_cmd_valid && o_victim_cmd_valid |-> o_lkp_cmd.trk != o_victim_cmd.trk);
+`endif
+
+endmodule

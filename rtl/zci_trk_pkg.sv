@@ -1,0 +1,227 @@
+// Tracker internal types
+
+package zci_trk_pkg;
+  import zci_pkg::*;
+
+  // Number of decision sources that can address a tracker
+  localparam int CMD_SRCS = 3;
+  localparam int CMD_LKP = 0;
+  localparam int CMD_VICTIM = 1;
+  localparam int CMD_SNOOP = 2;
+
+  typedef logic [NUM_TRK-1:0] trk_vec_t;
+
+  // Lookup in flight, aligned with the filter pipeline
+  typedef struct packed {
+    logic               valid;
+    trk_t               trk;
+    txn_e               txn;
+    line_addr_t         line;
+    port_t              port;
+    logic               full_line;
+    logic [SF_WAYS-1:0] sent_mask;
+  } lkp_info_t;
+
+  // Recent lock taken by a decision
+  typedef struct packed {
+    logic    valid;
+    sf_set_t set;
+    sf_way_t way;
+  } lock_note_t;
+
+  // Miss waiting for its victim check
+  typedef struct packed {
+    logic       valid;
+    trk_t       trk;
+    line_addr_t line;
+    port_t      port;
+    sf_way_t    way;
+    sf_entry_t  victim;
+  } victim_t;
+
+  // Fault before it is expanded into a syndrome; a snoop fault names the snooped port
+  typedef struct packed {
+    logic  valid;
+    syn_e  code;
+    chan_e chan;
+    trk_t  trk;
+    logic  snooped;
+    port_t port;
+  } flt_note_t;
+
+  // Allocation of one tracker, by the arbiter or by a back-invalidation
+  typedef struct packed {
+    txn_e              txn;
+    line_addr_t        line;
+    port_t             port;
+    slot_t             slot;
+    id_t               id;
+    logic [PROT_W-1:0] prot;
+    logic              full_line;
+    logic              pred_valid;
+    trk_t              pred;
+    logic              bypass;
+    trk_t              bypass_target;
+    logic              lkp_direct;
+    ace_mask_t         targets;
+    logic              owner_unique;
+  } trk_alloc_t;
+
+  // Outcome of a decision for one tracker
+  typedef struct packed {
+    trk_t                   trk;
+    logic                   replay;
+    logic                   avoid;
+    logic                   avoid_clear;
+    logic                   hold;
+    logic                   lkp_done;
+    logic                   snp_done;
+    logic                   lock;
+    sf_way_t                way;
+    logic                   unlock;
+    logic                   snoop;
+    logic                   snoop_direct;
+    snp_e                   snoop_type;
+    ace_mask_t              targets;
+    ace_mask_t              hit_presence;
+    logic                   hit_owner_unique;
+    logic                   mem_rd;
+    logic                   mem_rd_direct;
+    logic                   mem_wr;
+    logic                   upd;
+    logic                   upd_after_wr;
+    ace_mask_t              presence;
+    logic                   owner_unique;
+    logic                   poison;
+    logic                   touch;
+    logic                   cpl;
+    logic                   cpl_direct;
+    logic                   cpl_hold_io;
+    logic                   cpl_on_data;
+    logic                   cpl_at_last;
+    logic                   cpl_shared_dyn;
+    logic [RRESP_ACE_W-1:0] resp;
+    logic                   has_data;
+    ace_mask_t              wpend_wait;
+    logic                   done;
+  } trk_cmd_t;
+
+  // State of one tracker as seen by the shared logic
+  typedef struct packed {
+    logic                   valid;
+    txn_e                   txn;
+    line_addr_t             line;
+    port_t                  port;
+    slot_t                  slot;
+    id_t                    id;
+    logic [PROT_W-1:0]      prot;
+    logic                   full_line;
+    logic                   is_mu;
+    logic                   is_evict;
+    logic                   write_open;
+    logic                   tail;
+    logic                   holds;
+    logic                   wait_pred;
+    logic                   bypass;
+    logic                   lock;
+    sf_way_t                lock_way;
+    logic [SF_WAYS-1:0]     avoid;
+    ace_mask_t              wpend_wait;
+    ace_mask_t              ahead_wb;
+    ace_mask_t              ahead_wc;
+    snp_e                   snoop_type;
+    ace_mask_t              targets;
+    ace_mask_t              hit_presence;
+    logic                   hit_owner_unique;
+    ace_mask_t              upd_presence;
+    logic                   upd_owner_unique;
+    logic                   upd_poison;
+    logic                   upd_touch;
+    logic                   cpl_on_data;
+    logic                   cpl_at_last;
+    logic [RRESP_ACE_W-1:0] cpl_resp;
+    logic                   cpl_has_data;
+    logic                   req_lkp;
+    logic                   req_snp;
+    logic                   req_rd;
+    logic                   req_wr;
+    logic                   req_upd;
+    logic                   req_cpl;
+    logic                   req_retire;
+    logic                   bydone;
+    trk_t                   bydone_target;
+    logic                   bydone_err;
+    logic                   bydone_keep;
+  } trk_state_t;
+
+  // Port bit of an ACE requester, zero for ACE-Lite
+  function automatic ace_mask_t port_mask(port_t port);
+    return (port < PORT_W'(NUM_ACE)) ? ace_mask_t'(1) << port[1:0] : '0;
+  endfunction
+
+  // Field extractors read part of their argument
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic sf_set_t line_set(line_addr_t line);
+    return line[SF_SET_W:1];
+  endfunction
+
+  function automatic sf_tag_t line_tag(line_addr_t line);
+    return line[LINE_ADDR_W-1-:SF_TAG_W];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Reads that add the requester to the filter
+  function automatic logic txn_is_read_shared(txn_e txn);
+    return txn inside {TXN_READ_CLEAN, TXN_READ_NOT_SHARED_DIRTY, TXN_READ_SHARED};
+  endfunction
+
+  // Types whose data comes from a port write buffer
+  function automatic logic txn_has_wdata(txn_e txn);
+    return txn inside {TXN_WRITE_NO_SNOOP, TXN_WRITE_BACK, TXN_WRITE_CLEAN, TXN_WRITE_EVICT};
+  endfunction
+
+  // Index of the single set bit of a tracker vector
+  function automatic trk_t trk_index(logic [NUM_TRK-1:0] onehot);
+    trk_t index;
+    index = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (onehot[i]) index = index | trk_t'(i);
+    end
+    return index;
+  endfunction
+
+  // Lowest and highest set bit of a tracker vector
+  function automatic logic [NUM_TRK-1:0] trk_lowest(logic [NUM_TRK-1:0] vector);
+    return vector & (~vector + NUM_TRK'(1));
+  endfunction
+
+  function automatic logic [NUM_TRK-1:0] trk_highest(logic [NUM_TRK-1:0] vector);
+    logic [NUM_TRK-1:0] first;
+    first = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (vector[i]) first = NUM_TRK'(1) << i;
+    end
+    return first;
+  endfunction
+
+  // Trackers of one line
+  function automatic logic [NUM_TRK-1:0] line_match(
+      logic [NUM_TRK-1:0] valid, line_addr_t [NUM_TRK-1:0] lines, line_addr_t query);
+    logic [NUM_TRK-1:0] match;
+    for (int i = 0; i < NUM_TRK; i++) match[i] = valid[i] && lines[i] == query;
+    return match;
+  endfunction
+
+  // Ways of one set locked by trackers
+  function automatic logic [SF_WAYS-1:0] set_locks(logic [NUM_TRK-1:0] lock,
+                                                   line_addr_t [NUM_TRK-1:0] lines,
+                                                   sf_way_t [NUM_TRK-1:0] ways, sf_set_t set);
+    logic [SF_WAYS-1:0] mask;
+    mask = '0;
+    for (int i = 0; i < NUM_TRK; i++) begin
+      if (lock[i] && line_set(lines[i]) == set) mask = mask | (SF_WAYS'(1) << ways[i]);
+    end
+    return mask;
+  endfunction
+
+endpackage

@@ -1,0 +1,209 @@
+// Snoop result decision
+
+module zci_trk_snoop
+  import zci_pkg::*;
+  import zci_trk_pkg::*;
+(
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       i_snp_rsp_valid,
+    input snp_rsp_t   i_snp_rsp,
+    // A whole tracker state is passed in and only the fields of the step are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input trk_state_t i_state        [NUM_TRK],
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       i_cpl_direct_ok,
+
+    // Decision
+    output logic      o_cmd_valid,
+    output trk_cmd_t  o_cmd,
+    output flt_note_t o_flt,
+
+    // Write-pending bypass
+    output trk_vec_t  o_bypass_start,
+    output trk_t      o_bypass_target,
+    output trk_vec_t  o_bydone_sel,
+    output ace_mask_t o_bydone_port,
+    output logic      o_bydone_err,
+    output logic      o_bydone_keep
+);
+
+  logic       s1_valid_r;
+  snp_rsp_t   s1_r;
+  logic       bs_valid_r;
+  line_addr_t bs_line_r;
+  ace_mask_t  bs_ports_r;
+  trk_t       bs_target_r;
+  logic       bs_valid_nxt;
+  ace_mask_t  bs_ports_nxt;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s1_valid_r <= 1'b0;
+    else s1_valid_r <= i_snp_rsp_valid;
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_r <= i_snp_rsp;
+  end
+
+  // A whole tracker state is selected and only the fields of the step are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  always_comb begin
+    trk_state_t entry;
+    ace_mask_t  requester;
+    ace_mask_t  timed_out;
+    ace_mask_t  failed;
+    ace_mask_t  pending;
+    ace_mask_t  good;
+    ace_mask_t  owner;
+    ace_mask_t  good_data;
+    ace_mask_t  dirty;
+    ace_mask_t  kept;
+    ace_mask_t  wait_ports;
+    ace_mask_t  rogue;
+    logic       invalidating;
+    logic       shared_read;
+    logic       poison;
+    logic       use_data;
+    logic       write_back;
+
+    entry = i_state[s1_r.trk];
+    requester = port_mask(entry.port);
+    invalidating = entry.txn inside {TXN_READ_UNIQUE, TXN_BACK_INVAL};
+    shared_read = txn_is_read_shared(entry.txn);
+    timed_out = s1_r.timeout & entry.targets;
+    failed = s1_r.error & entry.targets & ~timed_out;
+    pending = s1_r.wpend & entry.targets & ~timed_out & ~failed;
+    good = entry.targets & ~timed_out & ~failed & ~pending;
+    owner = entry.hit_owner_unique ? entry.hit_presence : '0;
+    good_data = s1_r.data & good;
+    dirty = s1_r.pass_dirty & good_data;
+    rogue = invalidating ? s1_r.kept & good : '0;
+
+    // Ports that time out on an owned line, or fail with dirty data, poison it
+    poison = ((timed_out & owner) != '0) || ((failed & (s1_r.pass_dirty | owner)) != '0);
+    kept = invalidating ? '0 : (s1_r.kept & good) | failed | (pending & entry.ahead_wc);
+    wait_ports = poison ? '0 : pending & ~entry.ahead_wb & ~entry.ahead_wc;
+    use_data = good_data != '0 && !poison && wait_ports == '0;
+    write_back   = use_data && (dirty != '0 || (shared_read
+                   && (s1_r.was_unique & s1_r.kept & good_data) != '0));
+    if (entry.txn == TXN_READ_UNIQUE) write_back = 1'b0;
+
+    o_cmd_valid      = s1_valid_r;
+    o_cmd            = '0;
+    o_cmd.trk        = s1_r.trk;
+    o_cmd.snp_done   = 1'b1;
+    o_cmd.done       = 1'b1;
+    o_cmd.has_data   = 1'b1;
+    o_cmd.mem_wr     = write_back;
+    o_cmd.wpend_wait = wait_ports;
+
+    // Requester response
+    if (entry.txn == TXN_READ_UNIQUE) begin
+      o_cmd.resp[RRESP_PASS_DIRTY] = dirty != '0;
+    end
+    o_cmd.cpl_shared_dyn = shared_read;
+    if (entry.txn != TXN_BACK_INVAL) begin
+      if (poison) begin
+        o_cmd.cpl      = 1'b1;
+        o_cmd.resp     = {2'b00, RESP_SLVERR};
+        o_cmd.has_data = 1'b0;
+      end else if (use_data) begin
+        o_cmd.cpl = 1'b1;
+      end else begin
+        o_cmd.cpl_on_data = 1'b1;
+        o_cmd.cpl_at_last = s1_r.data != '0;
+      end
+    end
+    if (!use_data && !poison) o_cmd.mem_rd = 1'b1;
+
+    // Filter update
+    o_cmd.upd_after_wr = write_back;
+    o_cmd.touch        = 1'b1;
+    o_cmd.poison       = poison;
+    if (shared_read) begin
+      o_cmd.upd          = 1'b1;
+      o_cmd.presence     = kept | (poison ? '0 : requester);
+      o_cmd.owner_unique = !poison && kept == '0;
+    end else if (entry.txn == TXN_READ_UNIQUE) begin
+      o_cmd.upd          = 1'b1;
+      o_cmd.presence     = poison ? '0 : requester;
+      o_cmd.owner_unique = !poison;
+    end else if (entry.txn == TXN_READ_ONCE && poison) begin
+      o_cmd.upd      = 1'b1;
+      o_cmd.presence = entry.hit_presence & ~timed_out;
+    end else if (entry.txn == TXN_READ_ONCE && pending != '0) begin
+      // Leave a writer in the state its pending write produces
+      o_cmd.upd = 1'b1;
+      o_cmd.touch = 1'b0;
+      o_cmd.presence = (entry.hit_presence & ~timed_out & ~pending) | (pending & entry.ahead_wc);
+      o_cmd.owner_unique = entry.hit_owner_unique && pending == '0;
+    end else if (entry.txn == TXN_READ_ONCE && !write_back) begin
+      o_cmd.unlock = 1'b1;
+    end
+
+    o_cmd.cpl_direct = o_cmd.cpl && i_cpl_direct_ok;
+
+    o_flt            = '0;
+    o_flt.valid      = s1_valid_r && rogue != '0;
+    o_flt.code       = SYN_SNOOP_PROTOCOL;
+    o_flt.chan       = CHAN_CR;
+    o_flt.trk        = s1_r.trk;
+    o_flt.snooped    = 1'b1;
+    for (int p = NUM_ACE - 1; p >= 0; p--) begin
+      if (rogue[p]) o_flt.port = port_t'(p);
+    end
+
+    // Look for the pending writes among the trackers chained on this line
+    bs_valid_nxt = s1_valid_r && wait_ports != '0;
+    bs_ports_nxt = wait_ports;
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) bs_valid_r <= 1'b0;
+    else bs_valid_r <= bs_valid_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    bs_line_r   <= i_state[s1_r.trk].line;
+    bs_ports_r  <= bs_ports_nxt;
+    bs_target_r <= s1_r.trk;
+  end
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_bypass
+    assign o_bypass_start[t] = bs_valid_r && i_state[t].is_mu && i_state[t].wait_pred && !i_state[t].bypass
+        && i_state[t].line == bs_line_r && (port_mask(
+        i_state[t].port
+    ) & bs_ports_r) != '0;
+  end
+  assign o_bypass_target = bs_target_r;
+
+  // Route the memory response of a bypassing write to the tracker waiting on it
+  always_comb begin
+    o_bydone_sel  = '0;
+    o_bydone_port = '0;
+    o_bydone_err  = 1'b0;
+    o_bydone_keep = 1'b0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (i_state[t].bydone) begin
+        o_bydone_sel  = o_bydone_sel | (trk_vec_t'(1) << i_state[t].bydone_target);
+        o_bydone_port = o_bydone_port | port_mask(i_state[t].port);
+        o_bydone_err  = o_bydone_err | i_state[t].bydone_err;
+        o_bydone_keep = o_bydone_keep | i_state[t].bydone_keep;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_one_bydone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_bydone_sel));
+  a_result_for_snooper :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s1_valid_r |-> i_state[s1_r.trk].valid && i_state[s1_r.trk].targets != '0);
+  a_bypass_mu :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   bs_valid_r |-> i_state[bs_target_r].wpend_wait != '0);
+`endif
+
+endmodule
