@@ -20,9 +20,10 @@ SIM_SOURCES   := -f dv/sim.f
 SYNTH_SOURCES := -f dv/synth_sim.f
 YOSYS_SOURCES := -f rtl/zci.f $(MACROS)
 else
-SIM_SOURCES   := rtl/zci_pkg.sv rtl/$(TOP).sv -y rtl
-SYNTH_SOURCES := +define+SYNTHESIS rtl/zci_pkg.sv rtl/$(TOP).sv -y rtl -y dv/macros
-YOSYS_SOURCES := rtl/zci_pkg.sv rtl/$(TOP).sv -y rtl -y dv/macros
+UNIT_PKGS     := $(filter-out rtl/zci_pkg.sv,$(sort $(wildcard rtl/zci_*_pkg.sv)))
+SIM_SOURCES   := rtl/zci_pkg.sv $(UNIT_PKGS) rtl/$(TOP).sv -y rtl
+SYNTH_SOURCES := +define+SYNTHESIS rtl/zci_pkg.sv $(UNIT_PKGS) rtl/$(TOP).sv -y rtl -y dv/macros
+YOSYS_SOURCES := rtl/zci_pkg.sv $(UNIT_PKGS) rtl/$(TOP).sv -y rtl -y dv/macros
 endif
 
 BLACKBOXES := $(foreach m,$(MACROS),--blackboxed-module $(basename $(notdir $(m))))
