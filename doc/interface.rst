@@ -29,6 +29,7 @@ Trackers per slice                    64, of which 4 are kept for memory-update
 Port write buffer                     ACE 4 lines plus 1 kept for memory-update
                                       writes, ACE-Lite 8 lines
 Snoops open per ACE port              one
+Request acceptance per port           one AR per cycle, one AW every other cycle
 Timeouts after reset                  4,096 cycles
 ===================================== ============================================
 
@@ -108,7 +109,7 @@ o_ace_acvalid       out   1      AC valid
 i_ace_acready       in    1      AC ready
 o_ace_acaddr        out   40     ACADDR, line aligned
 o_ace_acsnoop       out   4      ACSNOOP
-o_ace_acprot        out   3      ACPROT
+o_ace_acprot        out   3      ACPROT, driven 0
 i_ace_crvalid       in    1      CR valid
 o_ace_crready       out   1      CR ready
 i_ace_crresp        in    5      CRRESP, [4] WasUnique, [3] IsShared, [2] PassDirty,
@@ -220,14 +221,101 @@ count and logs ``NOT_SUPPORTED``, and so it does for an exclusive access
 (AxLOCK set) and for a non-snooping burst that crosses a line. Such a request
 never enters the fabric. The README lists these types as known issues.
 
+Checks and local answers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every AR and AW is checked in the order below, and the first check that fails
+decides the answer and the syndrome code. A request that fails a check is
+answered by the port itself and never enters the fabric.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 58 14 22
+
+   * - Order
+     - Check
+     - Response
+     - Code
+   * - 1
+     - the port is disabled in PORT_ENABLE
+     - SLVERR
+     - PORT_DISABLED
+   * - 2
+     - AxSNOOP, AxDOMAIN and AxBAR are not a legal encoding
+     - DECERR
+     - ILLEGAL_ENCODING
+   * - 3
+     - the type is not allowed on this kind of port
+     - DECERR
+     - TYPE_NOT_ALLOWED
+   * - 4
+     - AxLOCK is set on a type other than ReadNoSnoop, ReadOnce, ReadClean,
+       ReadShared, CleanUnique, WriteNoSnoop and WriteUnique
+     - DECERR
+     - LOCK_NOT_ALLOWED
+   * - 5
+     - a line-sized type is not four beats of 16 bytes, INCR or WRAP, from a
+       16-byte aligned address
+     - DECERR
+     - BAD_SIZE_LEN
+   * - 6
+     - a line-sized type crosses a line
+     - DECERR
+     - LINE_CROSS
+   * - 7
+     - another type has AxSIZE over 4, AxBURST = 11, or a WRAP burst whose length
+       is not 2, 4, 8 or 16 beats or whose address is not size aligned
+     - DECERR
+     - BAD_SIZE_LEN
+   * - 8
+     - the burst is FIXED
+     - SLVERR
+     - FIXED_BURST
+   * - 9
+     - a ReadOnce or WriteUnique has more than one beat of less than 16 bytes
+     - SLVERR
+     - NARROW_COHERENT
+   * - 10
+     - a ReadOnce or WriteUnique crosses a line
+     - DECERR
+     - LINE_CROSS
+   * - 11
+     - a non-snooping write on an ACE port reaches past four lines (not for
+       WRAP)
+     - SLVERR
+     - WRITE_TOO_LONG
+   * - 12
+     - the type is not carried in this release, or AxLOCK is set
+     - SLVERR
+     - NOT_SUPPORTED
+   * - 13
+     - a non-snooping burst crosses a line
+     - SLVERR
+     - NOT_SUPPORTED
+
+Barriers and DVM transactions skip the burst checks (5 to 8, 11 and 13). The
+line-sized types are ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique,
+CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid,
+WriteLineUnique, WriteBack, WriteClean, WriteEvict and Evict.
+
+A local answer has the beat count the master expects. A read with a legal
+encoding of a dataless type (CleanUnique, MakeUnique, CleanShared,
+CleanInvalid, MakeInvalid, DVM, read barrier) gets one R beat, and any other
+read gets ARLEN + 1 beats, an illegal encoding included. A locally answered
+write takes its AWLEN + 1 W beats, drops them and returns one B. A write with
+AWBAR[0] set, or a legal Evict, takes no W beats. The port counts W beats from
+AWLEN and does not check WLAST.
+
 Outcome at the ports
 ~~~~~~~~~~~~~~~~~~~~
 
-The requester is never snooped, and neither is a port that is disabled.
-"Holders" are the ACE ports whose presence bit is set in the filter. "Kept" means
-that a snooped port answered IsShared. A read returns ARLEN + 1 beats and a
-dataless transaction returns one R beat with zero data. Data comes from CD when
-any holder transfers data, otherwise from memory.
+The requester is never snooped, and neither is a port whose snoop has timed
+out. "Holders" are the ACE ports whose presence bit is set in the filter. "Kept"
+means that a snooped port stays in the filter entry after the snoop, because it
+answered IsShared, answered CRRESP Error on a snoop that does not invalidate, or
+keeps a clean copy after its pending WriteClean. A read returns ARLEN + 1 beats
+and a dataless transaction returns one R beat with zero data. Data comes from CD
+when any holder transfers data, otherwise from memory.
 
 .. list-table:: Reads and cache maintenance
    :header-rows: 1
@@ -250,7 +338,7 @@ any holder transfers data, otherwise from memory.
      - unchanged
    * - ReadClean, ReadNotSharedDirty, ReadShared
      - same type
-     - IsShared = any kept, PassDirty = 0
+     - IsShared = any other holder kept, PassDirty = 0
      - PassDirty data, and the data of a kept WasUnique copy
      - requester added, owner-unique set when no other holder remains
    * - ReadUnique
@@ -314,7 +402,7 @@ any holder transfers data, otherwise from memory.
      - writer kept
    * - WriteEvict
      - none
-     - W data
+     - none
      - writer removed
    * - Evict
      - none
@@ -327,11 +415,38 @@ BRESP are OKAY unless an error case below applies. ACE-Lite ports return
 RRESP[1:0] only. Exclusive accesses, once carried, return EXOKAY as described
 under Barriers, DVM and exclusives.
 
-A snooped port whose WriteBack or WriteClean of the same line is pending (AW
-handshaken, B not yet handshaken) must answer IsShared = 1 and PassDirty = 0
-without data. The fabric then waits for that write's memory B and reads the
-line from memory, and the writer is left in the state its write produces. Any
-other IsShared = 1 answer to an invalidating snoop is a snoop protocol error.
+A WriteBack, WriteClean, WriteEvict or Evict clears only the writer's presence
+bit. Owner-unique is cleared only when no holder is left, so an Evict serialized
+after another port's ReadUnique leaves that port owner-unique. A WriteBack,
+WriteClean, WriteEvict or Evict whose writer is no longer present in the filter
+when it is serialized (its port lost the line to a snoop timeout or to
+quarantine) is answered OKAY, writes nothing to memory and leaves the filter
+unchanged. Its data is older than what has been written to the line since.
+
+Write-pending snoops
+~~~~~~~~~~~~~~~~~~~~
+
+A snooped port whose WriteBack, WriteClean or WriteEvict of the same line is
+pending must answer IsShared = 1 and PassDirty = 0 without data. The write
+counts as pending from the first cycle in which its AWVALID is high until its B
+handshake, because the master answers in this way while its AW still waits. A
+write that the port answers locally is never pending.
+
+The fabric then completes the pending write first, even when it was accepted
+after the snooping request, and reads the line from memory once that write has
+its memory B. It does not wait for the write's WACK. The B of the write is given
+only after the writer's CR for the snoop has arrived. The writer is left in the
+state its write produces, whatever the type of the snooping request. A WriteBack
+or WriteEvict leaves it invalid. A WriteClean leaves it holding a clean copy,
+not owner-unique, unless the snoop invalidates. If the pending write gets a
+memory error, the snooping request is answered SLVERR and the line is poisoned.
+
+Only one pending write per port is taken ahead in this way. A second WriteBack
+of the same line from the same port is serialized behind the snooping request
+like any other request.
+
+Any other IsShared = 1 answer to an invalidating snoop is a snoop protocol
+error.
 
 Beat order and bursts
 ~~~~~~~~~~~~~~~~~~~~~
@@ -353,6 +468,37 @@ and W are never ordered against each other except by barriers. RACK and WACK
 must be sent once per R transaction and once per B, in the order of the last R
 beat and B handshakes.
 
+Acceptance
+~~~~~~~~~~
+
+A port can take one AR per cycle and one AW every other cycle. AWREADY is
+registered and is high only when a slot and write buffer room are certain for
+the AW being offered. An ACE port takes an AW only when its write buffer has room
+for the whole burst, and it keeps the fifth buffer line for WriteBack, WriteClean
+and WriteEvict, so a memory-update write can be taken while four normal writes
+wait. An ACE-Lite port takes an AW when one buffer line is free. Once an AW has
+been taken, its W beats never wait for the fabric.
+
+Rules for ACE masters
+~~~~~~~~~~~~~~~~~~~~~
+
+The fabric is specified and verified for ACE masters that keep the following
+rules.
+
+* A master has at most one open transaction to a line, across AR and AW, until
+  it has sent RACK or WACK for it.
+* A master does not store to a line while its WriteClean of that line is
+  pending.
+* A master issues WriteBack and WriteClean only for a dirty line, Evict only for
+  a clean line, and CleanUnique only from SharedClean or SharedDirty.
+* A master makes the store of a CleanUnique or MakeUnique before it sends RACK.
+* A snooped master with a dirty line returns data, except on MakeInvalid.
+* A master answers snoops without waiting for its own open requests. A master
+  that waits is caught by the snoop timeout.
+* After a write-pending answer for a WriteClean, the master holds the line
+  SharedClean after a ReadShared or ReadClean snoop, unchanged after a ReadOnce
+  snoop and invalid after an invalidating snoop.
+
 Ordering
 --------
 
@@ -373,23 +519,25 @@ WriteNoSnoop, any write or cache            when its memory writes have their B 
 maintenance from an ACE-Lite port           are complete
 WriteBack, WriteClean, WriteEvict, Evict    when its memory write has its B and its filter update
                                             is done
-Back-invalidation                           when its memory write has its B
+Back-invalidation                           when its dirty-data write has its memory B, not
+                                            when its snoops complete
 =========================================== ======================================================
 
 Where requests meet, the outcome is as follows.
 
 Two writers to one line
    The write allocated first in the home slice is performed first. Which port
-   wins is free; the later write's bytes overwrite the earlier write's bytes
+   wins is free. The later write's bytes overwrite the earlier write's bytes
    where both strobes are set.
 
 CleanUnique race
    When two ports holding a line Shared issue CleanUnique at once, the one
    allocated first snoops the other with CleanInvalid and completes. The loser's
    snoop invalidates its copy, its own CleanUnique then completes with OKAY, and
-   the master must reissue a ReadUnique. That read sees the winner's store,
-   because the line is released only after the winner's dirty data has its
-   memory B.
+   the master must reissue a ReadUnique. The loser is entered in the filter as
+   the owner-unique holder although it has no copy, until its ReadUnique.
+   That read sees the winner's store, because the line is released only after
+   the winner's dirty data has its memory B.
 
 Read against a WriteBack from the snooped port
    Either the WriteBack is allocated first, removes the writer from the filter
@@ -433,7 +581,10 @@ Quarantine against in-flight work
    responses are dropped, trackers waiting for its RACK or WACK or its CR go on
    as if it had answered without a copy, and its incomplete writes are reported
    failed to any tracker waiting on them, which answers SLVERR and poisons the
-   line.
+   line. A request of the port that completes after the quarantine writes its
+   entry as usual, and the mask then turns an owner-unique entry naming the
+   port into poison. A WriteBack or WriteClean of the port that is serialized
+   later finds its port gone from the entry and writes nothing to memory.
 
 Same-ID requests across the slices
    An ACE port does not send a request that holds its line to one slice while an
@@ -460,7 +611,7 @@ earlier transaction of the port is observable, and a synchronization barrier
 when every earlier transaction has completed, including the memory B of its
 writes.
 
-A DVM message is sent on AC to every other ACE port that is enabled and not
+A DVM message is sent on AC to every other ACE port that is not
 quarantined, and the originator gets its R when all of them have answered on
 CR. A DVM Sync is answered the same way. Each target then sends a DVM Complete
 on AR, which is answered at once and needs no read slot. When every target of a
@@ -482,8 +633,10 @@ Errors
 
 Every error writes a syndrome (code, port, ID, address, channel) into the
 syndrome log, increments the port's fault counter and sets IRQ_STATUS.SYNDROME.
-The default policy is taken from the POLICY register: a set bit makes that code
-quarantine the port.
+The POLICY register decides the outcome for the port, and a set bit makes that
+code quarantine the port. No fault event is lost inside the fabric. A source
+whose event queue is full stops taking requests on that channel until the event
+has been passed to the log.
 
 =========================================== ========================== ================================ ====== =========
 Event                                       Code                       Response                         Chan   Policy
@@ -520,13 +673,23 @@ Filter uncorrectable ECC error              ECC_UNCORRECTABLE (24)     set degra
 Every way of a set poisoned on allocation   ALL_WAYS_POISONED (25)     SLVERR                           AR     log
 =========================================== ========================== ================================ ====== =========
 
-The channel field uses AR 0, AW 1, W 2, R 3, B 4, AC 5, CR 6 and CD 7. For a
-snoop event the ID field holds the slice in bit 6 and the tracker index in
-bits [5:0], and the address is the snooped line. For a filter event the port
-field is 0 and the address is the line address. The snoop timeout counts from
-the AC handshake to the CR and, after a CR with DataTransfer, to the last CD
-beat. A port whose snoop has timed out is not snooped again until reset, and a
-CR or CD that it sends late is dropped.
+The channel field uses AR 0, AW 1, W 2, R 3, B 4, AC 5, CR 6 and CD 7. A snoop
+event (SNOOP_TIMEOUT, CR_ERROR, SNOOP_PROTOCOL) names the snooped port, not the
+requester. Its ID field holds the slice in bit 6 and the tracker index in bits
+[5:0], and its address is the snooped line. Any other event names the port and
+ID of the request and its address. For a filter event the port field is 0 and
+the address is the line address.
+
+The snoop timeout counts from the AC handshake to the CR and, after a CR with
+DataTransfer, to the last CD beat. A CR or last CD beat that arrives exactly
+SNOOP_TIMEOUT cycles after the AC handshake is on time, and one cycle later is
+a timeout. The event names channel CR when the CR is missing and CD when the
+data is. A port whose snoop has timed out is not snooped again until reset.
+Later requests count it as not holding the line at once, and a CR or CD that it
+sends late is dropped.
+
+A RACK or WACK that arrives when nothing waits for it is ignored. CD beats sent
+under a CR without DataTransfer are dropped without a syndrome.
 
 Quarantine
 ~~~~~~~~~~
@@ -536,7 +699,8 @@ beat count, takes and drops CR and CD, receives no snoops or DVM messages and
 has its open responses dropped. Its owner-unique lines are poisoned, and a
 poisoned line returns SLVERR to reads until a full-line write
 (WriteLineUnique, WriteUnique or WriteNoSnoop with every strobe set) or a
-MakeUnique clears it.
+MakeUnique clears it. A partial write to a poisoned line is performed, and the
+line stays poisoned.
 
 To release a quarantined port, you must first reset the master behind it, then
 write its bit to RELEASE. The release takes effect once the port is drained and
@@ -560,9 +724,10 @@ Offset Name              Access Reset        Fields
 0x004  STATUS            RO     0            [0] INIT_DONE, [1] DEGRADED (any set degraded),
                                              [15:8] QUARANTINE (copy of QUARANTINE)
 0x008  PORT_ENABLE       RW     0xFF         [7:0] one bit per port, 0 answers new requests
-                                             with SLVERR (PORT_DISABLED) and stops snoops
+                                             with SLVERR (PORT_DISABLED), snoops continue
 0x00C  QUOTA             RW     32           [6:0] trackers a port may hold in one slice
-0x010  SNOOP_TIMEOUT     RW     4096         [15:0] cycles from AC to CR, 0 disables
+0x010  SNOOP_TIMEOUT     RW     4096         [15:0] cycles from the AC handshake to the CR
+                                             and the last CD beat, 0 disables
 0x014  ACK_TIMEOUT       RW     4096         [15:0] cycles from the last R beat or the B to
                                              RACK or WACK, 0 disables
 0x018  RESP_TIMEOUT      RW     4096         [15:0] cycles an R or B may wait for ready,
@@ -572,7 +737,8 @@ Offset Name              Access Reset        Fields
 0x020  WDATA_TIMEOUT     RW     4096         [15:0] cycles from AW to the last W beat,
                                              0 disables
 0x030  IRQ_STATUS        W1C    0            [0] SYNDROME, [1] OVERFLOW, [2] QUARANTINE,
-                                             [3] ECC_UNCORRECTABLE
+                                             [3] ECC_UNCORRECTABLE, SYNDROME is 1 while
+                                             the log holds an entry, W1C on [3:1]
 0x034  IRQ_ENABLE        RW     0            same bits as IRQ_STATUS
 0x040  POLICY            RW     0x0047_3800  bit n set: syndrome code n quarantines the port
 0x044  QUARANTINE        RO     0            [7:0] quarantined ports
@@ -594,8 +760,34 @@ Offset Name              Access Reset        Fields
 
 The log holds 16 entries. When it is full, a new event is dropped and
 IRQ_STATUS.OVERFLOW is set, but the port's fault counter still counts it. To read
-the log, you read SYN_INFO, SYN_ADDR_LO and SYN_ADDR_HI, then write SYN_POP. The
-software header ``sw/zci_regs.h`` has every offset, field and reset value.
+the log, you read SYN_INFO, SYN_ADDR_LO and SYN_ADDR_HI, then write SYN_POP.
+IRQ_STATUS.SYNDROME clears when the last entry is popped. The software header
+``sw/zci_regs.h`` has every offset, field and reset value.
+
+A port that is disabled in PORT_ENABLE is still snooped, because its master may
+still hold lines that the filter names. To stop snoops to a port, it must be
+quarantined.
+
+Not in this release
+-------------------
+
+The hardware of this release does not yet do the following, although the
+sections above specify it. The README lists each item as a known issue.
+
+* No port is quarantined. QUARANTINE, STATUS.QUARANTINE, STATUS.DEGRADED,
+  ECC_CORRECTED and ECC_UNCORRECTABLE read 0, and IRQ_STATUS bits 2 and 3 are
+  never set.
+* POLICY, DVM_TIMEOUT and WDATA_TIMEOUT are stored with no effect, and RELEASE
+  and DEGRADED_CLEAR are accepted with no effect.
+* A RACK, WACK, R or B timeout logs its event, but the waiting tracker is not
+  retired and responses to the port are not dropped.
+* A miss in a degraded set reads memory instead of being rebuilt by broadcast
+  snoops.
+* A non-snooping burst that crosses a line is answered SLVERR (NOT_SUPPORTED)
+  instead of being split into line pieces.
+* ARQOS and AWQOS are ignored, and requests are granted round robin.
+* Barriers, DVM, exclusives and the types listed under Types carried in this
+  release are answered locally.
 
 Reset and initialization
 ------------------------

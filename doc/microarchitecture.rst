@@ -1,11 +1,13 @@
 Zander-CI microarchitecture
 ===========================
 
-Zander-CI is built from eleven kinds of unit, joined in ``zci_top``. Every line
-has one home slice, chosen by address bit 6, and each slice has its own
-tracker, snoop filter, line buffer and memory interface. The ports, the arbiter,
-the snoop engine, response return and the registers are shared by both slices.
-All types and widths come from ``zci_pkg``.
+Zander-CI is built from ten kinds of unit, joined in ``zci_top``. Every line has
+one home slice, chosen by address bit 6, and each slice has its own tracker,
+snoop filter, line buffer and memory interface. The two slices meet only in
+the ports, the arbiter, the snoop engine, response return and the registers.
+The whole block runs on ``i_clk`` with the synchronous active-low reset
+``i_rst_n``. All shared types and widths come from ``zci_pkg``, and the
+tracker's internal types from ``zci_trk_pkg``.
 
 .. code-block:: text
 
@@ -21,64 +23,85 @@ Units
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 10 70
+   :widths: 22 10 68
 
    * - Module
      - Instances
      - Job
    * - zci_ace_port
      - 4
-     - ACE channel buffers, checker and decode, slot table, write buffer, R and B return in ID order, RACK and WACK, AC/CR/CD
+     - ACE channel buffers, checker and decode, slot tables, write buffer, R and
+       B return in ID order, RACK and WACK, AC/CR/CD with write-pending marking
    * - zci_lite_port
      - 4
-     - ACE-Lite channel buffers, checker and decode, ID compression, slot table, write buffer, R and B return in ID order
+     - ACE-Lite channel buffers, checker and decode, ID compression, slot
+       tables, write buffer, R and B return in ID order
    * - zci_arb
      - 1
-     - per-slice arbitration over 16 request sources, tracker classes and quotas, write data moves into the line buffers
+     - per-slice arbitration over 16 request sources, tracker classes and
+       quotas, one write data mover per slice
    * - zci_trk
      - 2
-     - 64 trackers, same-line CAM chain, flows, way locks, filter updates, memory and snoop requests, completions
+     - 64 trackers, same-line chain, flows of every carried type, way locks,
+       victim compare, filter updates, memory and snoop requests, completions
    * - zci_sf
      - 2
-     - 16 way macros and the side array, init engine, lookup pipeline, victim choice, SECDED, update writes
+     - 16 way macros and the side array, init engine, lookup pipeline, victim
+       choice, SECDED with scrub, update writes
    * - zci_lbuf
      - 2
-     - 64 lines of four beats in register-file macros, three write sources and two read sources, beat valid bits
+     - 64 lines of four beats, three write sources and two read sources,
+       beat valid bits and byte strobes
    * - zci_mem_if
      - 2
-     - AXI4 master, write staging, R beats into the line buffer
+     - AXI4 master, two-line write staging, R beats into the line buffer
    * - zci_snp
      - 1
-     - multicast snoops, one outstanding per ACE port, CR and CD collection, CD into line buffers, snoop timeout
+     - multicast snoops, one open per ACE port, CR and CD collection, CD into
+       the line buffers, snoop timeout
    * - zci_resp
      - 1
      - completion routing to the ports, line buffer beat reads for R
    * - zci_regs
      - 1
-     - APB register file, timeouts, enables, quota, syndrome log
+     - APB register file, timeouts, enables, quota, syndrome log and counters
    * - zci_ram_1p, zci_ram_1r1w
      - per RAM
-     - RAM wrappers with a behavioral model in simulation and the ASAP7 macros in synthesis
+     - RAM wrappers with a behavioral model in simulation and the ASAP7 macros
+       in synthesis
+
+The tracker is split into ``zci_trk_entry`` (the state of one tracker, 64
+instances), ``zci_trk_decide`` (lookup decisions and the victim compare),
+``zci_trk_snoop`` (snoop results and the write-pending bypass),
+``zci_trk_issue`` (request queues towards the other units) and
+``zci_trk_flt`` (fault events). The barrier and DVM unit, the exclusive
+monitors and the quarantine walker are not built in this release. The section
+"Not built in this release" lists what that leaves out.
 
 Conventions between units
 -------------------------
 
 Every transfer between units uses valid and ready unless the text says
-*pulse*. A pulse is valid for one cycle and is always taken. Structs are
-``zci_pkg`` types. Trackers are named by slice and index (``trk_ref_t``), and a
-tracker index is also the memory AXI ID and the line buffer line.
+*pulse*. A pulse is valid for one cycle and is always taken. Trackers are named
+by slice and index (``trk_ref_t``). A tracker index is also the memory AXI ID
+and the line of the line buffer that the tracker owns.
 
 Port to arbiter
 ~~~~~~~~~~~~~~~
 
 Each port offers one read request (``o_ar_req``) and one write request
 (``o_aw_req``), each a registered ``req_t``. The slice is ``addr[6]``. A request
-is taken in the cycle ``i_*_req_ready`` is high. A port presents requests of one
-channel in the order it accepted them, except that an ACE port may present a
-memory-update write (WriteBack, WriteClean, WriteEvict) ahead of its own
-earlier writes to other lines. A write request is presented only when its whole
-line of W data is in the port write buffer; ``wbuf_line`` names that buffer
-line and ``full_line`` is set when all 64 strobes are set.
+is taken in the cycle ``i_*_req_ready`` is high. A port presents the requests of
+one channel in the order it accepted them, with one exception. An ACE port may
+present a memory-update write (WriteBack, WriteClean, WriteEvict) ahead of its
+own earlier writes to other lines, so that the trackers reserved for such writes
+can always be reached. A write request is presented only when its whole line of
+W data is in the port write buffer. ``wbuf_line`` names that buffer line and
+``full_line`` is set when all 64 strobes are set.
+
+An ACE port holds a line-holding request (``txn_holds_line``) while an earlier
+request with the same ID on the same channel is open in the other slice. This
+keeps two ports with crossed same-ID pairs from deadlocking across the slices.
 
 Arbiter to tracker
 ~~~~~~~~~~~~~~~~~~
@@ -87,124 +110,749 @@ Arbiter to tracker
 tracker returns the chosen index on ``o_alloc_idx`` combinationally in the same
 cycle. ``o_can_alloc_normal`` and ``o_can_alloc_mu`` say whether a request of
 that class may be presented in the next cycle, already counting an allocation
-presented in this cycle. Memory-update writes from ACE ports are of class
-*mu* and may use the four trackers reserved for them or any unreserved one.
-``o_port_ok[p]`` says the same for the per-port quota (register QUOTA). After a
-write is allocated, the arbiter moves its four beats from the port write buffer
-into line buffer line ``trk`` and then pulses ``o_wdata_done_valid``; it then
-frees the port buffer line with ``i_wbuf_free_valid``.
+presented in this cycle and an eviction that may be taken. Memory-update
+writes from ACE ports are of class *mu* and may use the four trackers reserved
+for them or any unreserved one. ``o_port_ok[p]`` does the same for the per-port
+quota (register QUOTA). The quota counts normal trackers only, and the arbiter
+lets memory-update writes past a full quota.
+
+The arbiter grants one source per slice per cycle, round robin over the sources
+that are eligible by slice, class, quota and mover room. A write is granted in
+cycle N and allocated in N+1. Its mover reads the port write buffer from N+2,
+writes the four beats into line buffer line ``trk`` in N+4 to N+7, pulses
+``o_wdata_done_valid`` in N+8 and frees the port buffer line with
+``i_wbuf_free_valid`` in N+9. A request that stays eligible is granted within 16
+cycles.
 
 Port write buffer read
 ~~~~~~~~~~~~~~~~~~~~~~
 
 ``i_wbuf_rd_valid`` with line and beat returns ``o_wbuf_rd_data`` and
-``o_wbuf_rd_strb`` in the next cycle. There is no ready: the port serves one
-read every cycle.
+``o_wbuf_rd_strb`` in the next cycle. There is no ready, because the port serves
+one read every cycle.
 
 Tracker to response return to port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A tracker sends one ``cpl_t`` per transaction. A read completion is sent once
 its first data beat is valid in the line buffer, or at once when it has no data
-(``has_data`` clear). A write completion is sent when the B response may be
-given. ``resp`` carries RRESP[3:0] for reads (RRESP[3:2] as decided by the
+(``has_data`` clear). When CD beats that the tracker did not use already sit in
+its line, the completion waits for the last memory beat instead. This is needed
+because the beat valid bits are already set by the CD beats, and response
+return would otherwise send them. A write completion is sent when the B
+response may be given, which is after the memory B for every type that writes
+memory. ``resp`` carries RRESP[3:0] for reads (RRESP[3:2] as decided by the
 tracker) and BRESP in ``resp[1:0]`` for writes. Response return passes the
-completion to the port in the next cycle as a pulse (``i_cpl_valid[slice]``); a
-port takes one completion from each slice in a cycle.
+completion to the port in the next cycle as a pulse (``i_cpl_valid[slice]``),
+and a port takes one completion from each slice in a cycle.
 
 The port returns R beats in ID order. For each beat it reads line buffer beat
-``{slice, trk, beat}`` through response return (``o_lbr``): a request is
+``{slice, trk, beat}`` through response return (``o_lbr``). A request is
 accepted when ``i_lbr_ready`` is high, and the data comes back in the next cycle
 on ``i_lbr_data`` with ``i_lbr_data_valid``. Response return grants a beat read
-only when that beat is valid in the line buffer, so the port may ask for later
-beats before they arrive from memory. Data is returned in request order.
+only when that beat is valid in the line buffer, so a port may ask for later
+beats before they arrive from memory. Per slice it grants one beat read per
+cycle among the ports whose beat is valid. The first R beat is valid at the port
+three cycles after the completion pulse, and a stream runs at one beat per
+cycle.
 
 When the last R beat or the B of a transaction has been handshaken, the port
 pulses ``o_rdone`` or ``o_bdone`` with the tracker. An ACE port pulses
 ``o_rack`` or ``o_wack`` with the tracker of the oldest read or write that has
-completed its handshake and is waiting for RACK or WACK. Every completion gets
-exactly one done pulse. ACE port completions of types that hold their line
-(``txn_holds_line``) and of memory-update writes and Evict also get exactly one
-RACK or WACK pulse; other ACE port types get a RACK or WACK from the master too,
-which the port consumes without a pulse.
+completed its handshake and waits for RACK or WACK. Every completion gets one
+done pulse. ACE port completions of line-holding types, memory-update writes and
+Evict also get one RACK or WACK pulse. Other ACE port types get a RACK or WACK
+from the master too, which the port consumes without a pulse.
 
 Tracker and filter
 ~~~~~~~~~~~~~~~~~~
 
-A lookup (``sf_lkp_req_t``) names the line and carries the ways of that set
-locked by trackers in the cycle it is issued. The filter answers every lookup
-exactly three cycles after it was accepted, in order, with ``sf_lkp_rsp_t``:
-hit and hit way with the entry, a free way (an invalid entry, not locked), a
-victim way with its entry when no free way exists (pseudo-LRU among ways that
-are neither locked nor poisoned), ``no_way`` when every way is locked or
-poisoned, and ``stale`` when an update to the same set was written after the
-lookup read the array. A stale answer must be replayed. An update
-(``sf_upd_t``) writes one way and, with ``touch``, marks it most recently used.
-Updates take priority over lookups at the macro port. Way locks and the
-decision to replay belong to the tracker.
+A lookup (``sf_lkp_req_t``) names the line and carries the ways of its set that
+are locked by trackers in the cycle it is issued. The filter accepts a lookup
+only in a cycle with no array write, so updates and repairs take priority at the
+macro port. It answers every lookup three cycles after accepting it, in order,
+with ``sf_lkp_rsp_t``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - Meaning
+   * - ``hit``, ``hit_way``, ``hit_entry``
+     - a valid entry with the tag of the line and no uncorrectable error
+   * - ``free_valid``, ``free_way``
+     - the lowest way that is invalid or uncorrectable, not locked and whose
+       poison copy is clear
+   * - ``victim_valid``, ``victim_way``, ``victim_entry``
+     - only when no free way exists, the pseudo-LRU way among valid ways that
+       are neither locked nor poisoned (entry bit or poison copy)
+   * - ``no_way``
+     - neither a free way nor a victim exists
+   * - ``stale``
+     - an update to the set was accepted in the cycle the lookup was accepted
+       or in the two cycles after, or a correctable error was found
+   * - ``degraded``, ``ecc_corrected``, ``ecc_uncorrectable``
+     - the set is degraded or has an uncorrectable word, and the error flags
+       of this read
+
+A stale answer must be replayed. An update (``sf_upd_t``) writes one way and,
+with ``touch``, marks it most recently used. It also writes the way's poison
+copy in the side array through the bit mask. A correctable error is scrubbed by
+a repair write of the lowest corrected way, which is dropped if an update to the
+set was accepted in the cycle of the lookup or the next. An uncorrectable word
+is never a hit, and the degraded flag of its set is written once. Way locks and
+the decision to replay belong to the tracker.
 
 Tracker and snoop engine
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A snoop request names the tracker, the line, the snoop type and the target
-ACE ports. The engine sends the AC to each target when that port has no snoop
-outstanding, collects one CR from each, writes every CD beat into line buffer
+A snoop request names the tracker, the line, the snoop type and the target ACE
+ports. The engine holds eight requests per slice. Each idle ACE port gets the
+oldest request not yet sent to it, and a port has one snoop open at a time. The
+engine collects one CR from each target, writes every CD beat into line buffer
 line ``trk`` of the requesting slice, and then pulses one ``snp_rsp_t`` with a
-mask per CR bit. The result is sent only after every target has answered and
-all CD data announced by DataTransfer is in the line buffer. A target that does
-not answer within the snoop timeout is reported in ``timeout`` and counted as
-not holding the line.
+mask per CR bit and a mask of write-pending answers. The result is sent only
+after every target has answered and all CD data announced by DataTransfer is in
+the line buffer. A target that does not answer within the snoop timeout is
+reported in ``timeout`` and counted as not holding the line. After a timeout the
+port is not snooped again until reset, and later requests report it as timed out
+at once.
 
 Tracker and memory interface
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Memory reads and writes are always whole lines of four beats with AXI ID equal
-to the tracker index. For a read, each R beat is written into line buffer line
-``trk`` and then pulsed to the tracker as ``mem_rbeat_t``. For a write, the
-memory interface reads the four beats and their strobes from line buffer line
-``trk`` and sends them with those strobes. A B response is pulsed as
-``mem_b_t``.
+Memory reads and writes are whole lines of four beats with the tracker index as
+AXI ID. A read accepted in cycle N has ARVALID in N+1, and one AR can issue per
+cycle. Each R beat is written into line buffer line ``trk`` and pulsed to the
+tracker as ``mem_rbeat_t`` one cycle after its handshake. For a write, the
+memory interface stages the line from the line buffer (two lines at a time) and
+sends W beats only after the line's AW, with the stored strobes. A B response is
+pulsed as ``mem_b_t``.
 
 Line buffer
 ~~~~~~~~~~~
 
-The line buffer holds 64 lines of four 128-bit beats with byte strobes. A
-write stores the bytes whose strobe is set, ORs the strobes into the stored
-ones and sets the beat's valid bit. Three sources write it (snoop engine, memory
-interface, arbiter) and two read it (response return, memory interface), each
-with valid and ready. Read data appears in the cycle after the read is accepted.
-``o_beat_valid`` gives the valid bit of every beat. ``i_clear_valid`` clears the
-valid bits and strobes of one line, and the tracker pulses it when the tracker
-retires.
+A write stores the bytes whose strobe is set, ORs the strobes into the stored
+ones and sets the beat's valid bit. The three write sources (memory interface,
+snoop engine, arbiter) share one write per cycle, and the two read sources
+(response return, memory interface) share one read per cycle, round robin. Read
+data appears in the cycle after the read is accepted, and a read and a write of
+one beat in one cycle return the old beat. ``o_beat_valid`` gives the valid bit
+of every beat. The tracker pulses ``i_clear_valid`` when it retires, and a clear
+and a write to one line in one cycle keep the write.
 
 Registers
 ~~~~~~~~~
 
-The register file drives the port enables, the three timeouts and the quota.
-Fault events are pulses of ``flt_t`` from every port, the snoop engine and both
+The register file drives the port enables, the timeouts and the quota. Fault
+events are pulses of ``flt_t`` from every port, the snoop engine and both
 trackers, at most one per source per cycle.
 
-Latency budget
+Pipelines and cycle budget
+--------------------------
+
+Cycle 0 is the AR handshake at the port. The table gives the cycle in which
+each step is valid on an idle fabric, with L the memory latency from the memory
+AR handshake to the first memory R beat and d the snooped master's delay from
+its AC handshake to the later of its CR and first CD beat.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Step
+   * - 1
+     - checker, decode and slot, request register valid at the arbiter, grant
+   * - 2
+     - allocation register valid at the tracker, CAM compare and tracker
+       allocation in the same cycle
+   * - 3
+     - lookup valid at the filter, macro read
+   * - 4, 5
+     - macro output, per-way tag compare and SECDED check, per-way flags
+       registered, hit, free and victim selection
+   * - 6
+     - filter answer and tracker decision
+   * - 7
+     - memory read or snoop request valid at its unit
+   * - 8
+     - memory AR valid at the memory port (miss)
+   * - 8 + L
+     - first memory R beat
+   * - 9 + L
+     - beat written into the line buffer and pulsed to the tracker
+   * - 10 + L
+     - completion to response return
+   * - 11 + L
+     - completion at the port
+   * - 14 + L
+     - first R beat valid at the requesting port
+   * - 9
+     - AC valid at the snooped port (hit in another cache)
+   * - 9 + d
+     - CR and first CD beat
+   * - 12 + d
+     - last CD beat at the snooped port
+   * - 22 + d
+     - first R beat valid at the requesting port, after the CD line is in the
+       line buffer, the snoop result, the completion and the beat read
+
+The miss takes 14 cycles plus L against the 18-cycle target. The dirty hit
+takes 22 cycles plus d, which is the target with no margin, because the tracker
+completes only after the whole line of CD is in the line buffer. Any stage added
+on that path misses the target. A replayed lookup adds six cycles, outside these
+budgets.
+
+Request path
+~~~~~~~~~~~~
+
+An accepted AR or AW is checked and decoded in the port, takes a slot and is
+presented to the arbiter one cycle later. Requests answered locally never leave
+the port. The arbiter registers the grant, and the tracker allocates in the
+cycle the allocation register is valid. Tracker allocation does not wait for the
+CAM, so write data always has a line buffer line to move into.
+
+Lookup pipeline
+~~~~~~~~~~~~~~~
+
+A tracker sends its lookup in its allocation cycle when the lookup register is
+free, else through a staging register that also carries replays and chain heads.
+The lookup carries the locks of its set at issue and the ways that the tracker
+has marked to avoid. Because locks taken after issue are missing from that
+mask, the decision adds the locks registered one cycle before the answer and the
+lock taken by each decision of the previous cycle. A free or victim way that is
+locked by then is not taken, and the lookup replays. A stale answer, a
+correctable error or a miss with no usable way also replays. The answer of a
+tracker that waits on its predecessor, or has entered the write-pending bypass,
+is dropped, and that tracker sends its lookup again once it may start.
+
+Memory and snoop paths
+~~~~~~~~~~~~~~~~~~~~~~
+
+A decision may issue its memory read or snoop straight from the decision cycle
+when that queue is empty. Otherwise the tracker raises a request, and a round
+robin picker per queue (snoop, memory read, memory write, filter update,
+completion, retirement) serves one tracker per cycle. Memory writes wait until
+the write data is in the line buffer. A filter update that must follow a memory
+write waits for that write's B.
+
+Response return
+~~~~~~~~~~~~~~~
+
+A completion comes from the completion queue, straight from a snoop result, or
+straight from a memory R beat, one per cycle per slice. Data is never copied.
+The port reads each beat from the line buffer of the tracker that holds it.
+
+RAMs and flops
 --------------
 
-Cycle 0 is the AR handshake. Each unit must keep to its cycles so that the
-miss latency stays under 18 cycles plus L and the dirty hit under 22 cycles
-plus d.
+All arrays over 4,096 bits sit behind ``zci_ram_1p`` or ``zci_ram_1r1w``.
 
-===== =========================================================================
-Cycle Stage
-===== =========================================================================
-1     port decode and slot; request register valid, arbiter grant
-2     allocation register valid at the tracker; CAM compare, tracker allocated
-3     lookup request valid at the filter, macro read
-4..6  macro output, per-way compare and ECC, response valid at cycle 6
-7     tracker decision; memory AR or snoop request valid at its unit
-8     memory AR valid at the memory port; AC valid at the ACE port at cycle 9
-8+L   first memory R beat at the memory port
-9+L   beat written into the line buffer and pulsed to the tracker
-10+L  completion to response return
-11+L  completion at the port
-12+L  line buffer beat read
-13+L  data at the port, R registered
-14+L  first R beat valid at the requesting port
-===== =========================================================================
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 30 26
+
+   * - Array (per slice)
+     - Words
+     - Macros
+     - Port use
+   * - Filter ways
+     - 16 x 2,048 x 39 bits
+     - 16 ``fakeram7_2048x39``, one per way
+     - one port, shared by lookups, updates, repairs and init
+   * - Filter side array
+     - 2,048 x 32 bits
+     - 16 ``fakeregfile_128x64`` in one column, bits [63:32] unused
+     - one read for lookups, one masked write
+   * - Line buffer data
+     - 256 x 128 bits, address ``{trk, beat}``
+     - 4 ``fakeregfile_128x64``, two rows of two
+     - one read and one masked write per cycle
+
+.. list-table:: Filter way word
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Field
+   * - [27:6]
+     - tag (address bits [39:18])
+   * - [5:2]
+     - presence, one bit per ACE port
+   * - [1]
+     - owner-unique
+   * - [0]
+     - poison
+   * - [33:28]
+     - Hamming check bits p1, p2, p4, p8, p16, p32
+   * - [34]
+     - overall parity
+   * - [38:35]
+     - zero
+
+An entry is valid when any presence bit or its poison bit is set.
+
+.. list-table:: Filter side word
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Field
+   * - [14:0]
+     - pseudo-LRU tree of the 16 ways
+   * - [15]
+     - degraded flag of the set
+   * - [31:16]
+     - poison copy of way n in bit 16 + n
+
+Every side-array write carries a bit mask. An update writes its way's poison
+copy and, with ``touch``, only the tree bits on the path to its way. A repair
+writes only the degraded flag. Two trackers working in one set therefore never
+overwrite each other's bits.
+
+The init engine writes one set of every way and side word per cycle after reset,
+2,048 cycles in all, and the filter takes no lookup or update until it has
+finished.
+
+The following state sits in flops: the port write buffers (five lines on an ACE
+port, eight on an ACE-Lite port), the slot tables, the tracker state, the line
+buffer strobes (256 x 16 bits) and beat valid bits, the snoop engine's request
+table and two-beat CD queue per ACE port, a one-line CD buffer in each ACE port,
+the memory interface's two staged lines, and the 16-entry syndrome log.
+
+Trackers
+--------
+
+Classes and quotas
+~~~~~~~~~~~~~~~~~~
+
+Each slice has 64 trackers. Four are kept for memory-update writes from ACE
+ports and four for back-invalidations. A normal request is allocated only while
+the free trackers exceed the unused part of both reserves, so at most 56 normal
+trackers are in use. A memory-update write may take any tracker except the
+unused eviction reserve, and an eviction any tracker except the unused
+memory-update reserve. Normal requests take the lowest free index and evictions
+the highest. The per-port quota (register QUOTA, 32 after reset) limits the
+normal trackers one port holds in one slice.
+
+Flow of a tracker
+~~~~~~~~~~~~~~~~~
+
+A tracker is allocated, links into its line's chain, looks up the filter once it
+heads the chain, and acts on the answer. The decision locks the way it will
+write, then issues any snoop, memory read, memory write and filter update, and
+its completion. The flows by type, and what the filter holds afterwards, are
+given in the interface specification, section "Outcome at the ports". The
+tracker holds the line until its release point, then retires once its
+completion has been delivered and RACK or WACK, where owed, has arrived. A way
+lock is dropped when the tracker's filter update has been written, at its
+memory B when it has no update, or with its snoop result when it needs
+neither.
+
+Line release points
+~~~~~~~~~~~~~~~~~~~
+
+A tracker releases its line only when every request it issued is finished. That
+means its snoop result has arrived, its memory read has returned the last beat,
+each memory write it issued has its B, its filter update is written and no
+write-pending wait is open. The types below add a condition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Tracker
+     - Releases the line
+   * - ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique, CleanUnique,
+       MakeUnique, cache maintenance, WriteUnique and WriteLineUnique from an
+       ACE port
+     - on RACK or WACK, and not before the memory B of every write it issued
+       (clean-on-share data, PassDirty data, dirty data taken by a CleanUnique)
+   * - ReadNoSnoop, ReadOnce, any read from an ACE-Lite port
+     - when its data is in the line buffer and its memory writes have their B
+   * - WriteNoSnoop, any write or cache maintenance from an ACE-Lite port
+     - when its memory writes have their B and its snoops are complete
+   * - WriteBack, WriteClean, WriteEvict, Evict
+     - when its memory write has its B and its filter update is written, not
+       on WACK
+   * - Back-invalidation
+     - when the memory B of its dirty-data write has arrived, not when its
+       snoops complete
+
+A line released on RACK alone returns stale data when the memory port lets a
+later read pass the write, so the B condition in the first row is required
+(see Protocol models, counterexamples M1, M2 and M4). The same holds for the
+eviction tracker (rule 8 below).
+
+Same-line chain
+---------------
+
+Per line, the serialization order is the order of tracker allocation in the
+home slice. At allocation the new line is compared with every valid tracker, as
+registered in the previous cycle. If the youngest tracker of the line (the tail)
+still holds the line, the new tracker is linked behind it and waits. Otherwise
+it starts at once. The new tracker becomes the tail. A chained tracker starts
+in the cycle after its predecessor releases, and only then is its lookup
+answered. Every transaction type that enters a slice, a WriteNoSnoop included,
+takes part in the chain, so a tracker is the only one working on its line.
+
+An eviction tracker enters the chain of the victim line. A request allocated in
+the same cycle as an eviction tracker does not see it in the CAM compare, and
+the eviction tracker does not see the request. The victim compare below covers
+this case.
+
+Write-pending bypass
+--------------------
+
+The ACE port marks a CR as write-pending by comparing the snooped line with its
+memory-update writes that are not answered locally, over the window given in the
+interface specification, section "Write-pending snoops". The mark reaches the
+tracker in the ``wpend`` mask of the snoop result.
+
+The tracker sorts each write-pending answer from port p into one of two cases.
+
+* The write was allocated ahead of the snooping tracker and has already
+  released the line, but its B has not been taken. Its data is in memory, so the
+  tracker does not wait. A WriteClean in this case counts as keeping a copy.
+* Otherwise the tracker records port p in its wait mask. It reads memory and
+  sends its completion and filter update only after the write's memory B has
+  been passed to it.
+
+The write that the tracker waits for is started ahead of it. This happens when a
+memory-update write from port p to the line is allocated while a holding tracker
+of the line waits for port p, or when the write is already chained on the line
+when the snoop result arrives. The bypassing write does no lookup and no filter
+update. It writes memory, and its B is given to the port after its memory B.
+That memory B, with its error bit, is passed to the waiting tracker, which then
+clears port p from its wait mask. The following rules apply.
+
+Rule 4
+   The bypass is one-shot. Once the bypassing write's memory B has been passed
+   on, port p is no longer in the wait mask. A later WriteBack from the same
+   port is chained behind the waiting tracker like any other request.
+
+Rule 5
+   The waiting tracker applies the writer's end state in its own filter
+   update, even for a type that otherwise leaves the filter unchanged
+   (ReadOnce). A WriteBack or WriteEvict removes the writer. A WriteClean keeps
+   it, as a sharer without owner-unique, unless the snoop invalidates.
+
+Rule 7
+   A write that enters the bypass leaves its chain. Its successors are relinked
+   to its predecessor, and if it was the tail, the tail mark moves back to its
+   predecessor. A request whose CAM compare matched the bypassing write as tail
+   in the same cycle is linked behind that predecessor. Without this, a request
+   that arrives after the bypassing write retires would start while the waiting
+   tracker still holds the line (counterexample P3).
+
+If the passed B carries an error, the waiting tracker answers SLVERR, poisons
+the line and removes the requester from the entry. It does not read memory.
+
+Back-invalidation and the victim compare
+----------------------------------------
+
+A ReadClean, ReadNotSharedDirty, ReadShared or ReadUnique that misses takes the
+free way when there is one. Otherwise it takes the filter's victim, after a
+two-cycle victim compare. The decision holds the miss, reconstructs the victim
+line from the victim tag and the set, and compares it with every valid tracker
+and with the allocation of each of those two cycles. It also checks that no
+tracker has locked the victim way since the lookup.
+
+If the compare is clear and an eviction tracker can be taken, the eviction
+tracker is allocated with the victim's presence and owner-unique bit. The miss
+locks the way, queues the write of its new entry (its tag, the requester
+present, owner-unique) and reads memory. The new tag therefore replaces the
+victim in the array before the eviction tracker can retire, and the lock
+protects the way until that write lands. The eviction tracker does no lookup. It
+sends CleanInvalid to every holder of the victim, writes dirty data from CD to
+memory, and does not update the filter.
+
+Rule 6
+   Before a way is replaced, the victim line is compared with every active
+   tracker and with the request being allocated in the same cycle. Both halves
+   are needed (counterexamples P1 and P2). On a match the way is marked to
+   avoid and the lookup is replayed, so another way that qualifies is taken.
+   When the victim way was locked or no eviction tracker was free, the lookup
+   is replayed unmarked.
+
+Rule 8
+   The eviction tracker releases the victim line only after the memory B of
+   its dirty-data write, not when its snoops complete.
+
+Rule 9
+   A lookup accepted in cycle N is stale for updates to its set accepted in N,
+   N+1 and N+2. An update accepted in the answer cycle or later is not
+   covered, and the answer may then name a way that another tracker has just
+   locked. The answer is still safe because of rule 6, since a way that another
+   tracker is replacing can no longer hold a line with an active tracker.
+
+An eviction that meets a pending WriteBack of the victim line waits for it
+through the bypass, as a read does. When every way of the set is poisoned, the
+miss completes with SLVERR and logs ALL_WAYS_POISONED. When every remaining way
+is locked, the lookup is replayed with the avoid marks cleared. When a holder
+times out on the eviction's CleanInvalid and the victim was owner-unique, the
+victim line must be left poisoned, as for any other snoop timeout on an owner.
+
+Faults inside a slice
+---------------------
+
+The tracker raises POISON_READ, ALL_WAYS_POISONED, SNOOP_PROTOCOL,
+MEM_READ_ERROR and MEM_WRITE_ERROR, and the snoop engine raises SNOOP_TIMEOUT
+and CR_ERROR. The three snoop events name the snooped port, with the ID field
+set to ``{slice, tracker}``. Poison is written by the
+tracker's filter update in the following cases.
+
+* A snoop times out on a port named owner-unique, or a port answers CRRESP
+  Error with PassDirty or while named owner-unique.
+* A memory write of dirty data (WriteBack, WriteClean, clean-on-share or
+  PassDirty data) gets an error response.
+* A bypassing write passes a memory error to its waiting tracker.
+
+A port that answers CRRESP Error is kept in the entry as a holder, except on an
+invalidating snoop. Every fault event must reach the syndrome log. A source whose
+event queue is full stops taking work for that channel until the event is
+logged.
+
+Deadlock rules
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Rule
+     - Where it is enforced
+   * - 1. W beats of an accepted AW never wait for a tracker.
+     - ``zci_port_wr`` and ``zci_wbuf``. An ACE port takes an AW only when its
+       write buffer has room for the whole burst, and keeps the fifth line for
+       memory-update writes. AWREADY rises only when the slot and the buffer
+       line are certain for the AW being offered. Non-snooping ACE bursts over
+       four lines are answered SLVERR (WRITE_TOO_LONG). Local answers drain W
+       without storing it.
+   * - 2. Four trackers per slice are reserved for memory-update writes and
+       four for evictions, and a per-port quota applies.
+     - ``zci_trk`` (``o_can_alloc_normal``, ``o_can_alloc_mu``,
+       ``o_port_ok``), ``zci_arb`` (memory-update writes pass a full quota),
+       ``zci_port_wr`` (memory-update writes pass earlier writes to other
+       lines).
+   * - 3. Trackers are allocated at arbitration even when they wait in the
+       chain.
+     - ``zci_trk`` allocation, with the mover in ``zci_arb_mover`` moving W
+       data into the line buffer at once.
+   * - 4. Every tracker owns its line buffer line.
+     - ``zci_lbuf`` is indexed by tracker, so CD and memory R beats always have
+       a destination and wait only for the shared write port.
+   * - 5. Snoop answers of a master must not depend on its own requests.
+     - A master that breaks this is caught by the snoop timeout in ``zci_snp``.
+   * - 6. Every wait on an outside master is bounded.
+     - Snoop timeout in ``zci_snp``, RACK, WACK, R and B acceptance timeouts in
+       ``zci_port_ack`` and ``zci_port_wait``. The DVM Complete and W data
+       timeouts belong to units not built in this release.
+   * - 7. One snoop is open per ACE port.
+     - ``zci_snp`` sends a port its next AC only when the port is idle, and
+       ``zci_ace_snoop`` takes a snoop only when the previous one has finished,
+       CD included.
+
+Two more rules close the deadlock cycles DR-1 and DR-2 of the design review. A
+tracker waits for a write-pending write's memory B and never for its WACK. An
+ACE port holds a line-holding request while an earlier same-ID request of that
+channel is open in the other slice.
+
+Protocol models
+---------------
+
+Two rumur models in ``dv/murphi`` check the protocol at the smallest size at
+which requests collide. ``make model`` builds and runs both, with a limit of
+five minutes each. Each fix found by the models has a constant at the top of its
+model, and setting it to false reproduces the counterexample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - States
+     - Time
+   * - ``zci_msg``, defaults
+     - 208,780
+     - 8 s with ``make model`` (5 to 8 s seen)
+   * - ``zci_msg``, FIX_RELEASE_ON_B = false
+     - fails (M1)
+     - under 2 s
+   * - ``zci_msg``, FIX_DROP_QUARANTINED_WB = false
+     - fails (M3)
+     - under 2 s
+   * - ``zci_pipe``, defaults
+     - 164,776
+     - 120 s with ``make model`` at a load average of 47 on eight threads
+       (68 to 125 s seen)
+   * - ``zci_pipe``, FIX_VICTIM_ACTIVE and FIX_VICTIM_ALLOC = false
+     - fails (P1)
+     - under 1 s
+   * - ``zci_pipe``, FIX_VICTIM_ACTIVE = false
+     - fails (P2)
+     - under 2 s
+   * - ``zci_pipe``, FIX_VICTIM_ALLOC = false
+     - fails (P1)
+     - under 2 s
+   * - ``zci_pipe``, FIX_BYPASS_UNLINK = false
+     - fails (P3)
+     - under 20 s
+
+The state search of the pipeline model takes about 13 s on an idle machine and
+its liveness pass the rest. Without symmetry reduction it explores about 2.5
+million states and the liveness pass does not finish within five minutes, so
+its lines and masters are scalarsets. For readable traces of a failing run, use
+``--symmetry-reduction off``.
+
+Message model
+~~~~~~~~~~~~~
+
+``zci_msg`` holds two ACE masters with caches, one ACE-Lite master, the point
+of coherency, memory and one line. Every message between them is explicit,
+except that the AR request and its tracker allocation are one step. A message
+that a state does not expect fails an assertion. Data is tracked by age (latest
+store, one behind, older) rather than by value.
+
+It covers ReadShared, ReadClean, ReadUnique, CleanUnique, MakeUnique, ReadOnce
+and partial WriteUnique and WriteLineUnique from the ACE-Lite master,
+WriteBack, WriteClean, Evict, RACK and WACK. It includes the CleanUnique race
+with the loser's ReadUnique, MakeUnique against a dirty copy, the write-pending
+race in both orders, the bypass, a snoop timeout with quarantine and poison, and
+a memory port that lands writes in any order and lets reads pass writes whose B
+is outstanding.
+
+It checks single writer, that every valid copy holds the latest store, filter
+inclusion, owner-unique consistency, that memory is current when no dirty copy
+exists, that a ReadOnce returns a value that was the latest at some point of its
+window, that no snoop reaches a master before its RACK, and liveness. Its covers
+confirm the CleanUnique loser's reissue, the write-pending answer before and
+after the WriteBack's allocation, a MakeInvalid snoop on a dirty copy, a partial
+WriteUnique merged over dirty data, and poison after a snoop timeout.
+
+It leaves out more than one line, so DR-1 and the same-ID part of DR-2 are not
+covered. It also leaves out ReadNotSharedDirty, ReadNoSnoop, WriteNoSnoop,
+WriteEvict, CleanShared, CleanInvalid, MakeInvalid, barriers, DVM, exclusives,
+CRRESP Error, memory error responses (DR-8), ECC, ReadOnce and WriteUnique from
+an ACE master, and more than one open transaction per master.
+
+The following was decided for the model where no earlier rule applied.
+
+* A master has at most one open transaction to the line, across AR and AW,
+  until it sends RACK or WACK, and does not store while a WriteClean of the
+  line is pending.
+* A master issues WriteBack or WriteClean only from a dirty state, Evict only
+  from a clean state, and CleanUnique only from SharedClean or SharedDirty.
+* A master makes its CleanUnique or MakeUnique store before it sends RACK,
+  which keeps the store atomic with the transaction.
+* The CleanUnique loser ends invalid, is still written into the entry as
+  owner-unique, sends RACK, and must reissue ReadUnique.
+* A snooped master with a dirty line always returns data, except on
+  MakeInvalid. A clean holder may or may not return data on ReadShared,
+  ReadClean and ReadUnique snoops, and both choices are explored.
+* A write-pending answer for a WriteClean leaves the writer SharedClean after a
+  ReadShared or ReadClean snoop, unchanged after a ReadOnce snoop and invalid
+  after an invalidating snoop.
+* A partial WriteUnique to a poisoned line is written and the poison is kept.
+* A request of a quarantined port that completes writes its entry as usual,
+  and the quarantine mask then turns an owner-unique entry naming that port
+  into poison.
+* A master stops answering only while a snoop is open to it, at most once per
+  run. Its cache is then lost, its missing RACK or WACK times out, and its AW
+  already accepted still enters the fabric.
+
+The message model gave rules 1 to 5.
+
+Rule 1
+   A coherent read or CleanUnique from an ACE port releases its line on RACK
+   and only after the memory B of every write its tracker issued.
+
+Rule 2
+   A WriteBack or WriteClean that heads its chain after a snoop timeout has
+   removed its port from the entry is answered and retired without a memory
+   write, because it would overwrite newer data (M3). The tracker applies this
+   to every memory-update write and Evict whose writer the entry no longer
+   names.
+
+Rule 3
+   A WriteBack, WriteClean or Evict clears only the writer's presence bit, and
+   owner-unique is cleared only when no holder is left. An Evict serialized
+   after another port's ReadUnique must not clear that port's owner-unique bit,
+   or a later snoop timeout on that port would not poison the line.
+
+Rules 4 and 5 are given under Write-pending bypass.
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+``zci_pipe`` models one slice cycle by cycle. It has two request trackers and
+one eviction tracker, a filter set of two ways, three lines mapping to it, and
+two ACE masters with ReadShared, ReadUnique, WriteBack and stores. Each rule
+firing is one clock. It contains the chain with tail marking, allocation and
+CAM compare against registered state, way locks, the lookup pipeline (accepted
+in cycle N, answered in N+3 with the lock mask sampled at N, stale when an
+update lands in N+1 or N+2), one update per cycle with priority over lookups
+(tag writes first), pseudo-LRU victim choice, the eviction tracker, the release
+points and the write-pending bypass. Snoops and memory are abstract. A request
+issued to them completes in any later cycle, at most one completion per cycle,
+in any order.
+
+It checks single writer, that every read returns the latest store, that the
+filter or the eviction tracker covers every valid copy, at most one tail per
+line, at most one valid entry per line, no way locked by two trackers, that
+memory is current when the slice is idle and no copy is dirty, and liveness. Its
+covers confirm stale lookup answers, an eviction tracker snooping a dirty copy,
+an eviction tracker waiting for a bypassing WriteBack, and a request chained
+behind an eviction tracker.
+
+It leaves out poison, so a victim is never skipped for poison and the case of
+every way poisoned is not covered. It also leaves out ECC, the degraded flag and
+the side-array poison copies, and its pseudo-LRU is one bit. The two reserved
+pools are one eviction tracker, and a decision that needs it while it is busy
+replays. Arbitration among ready trackers is fixed priority. RACK is taken in
+the cycle of the response. WriteClean, ReadOnce and the ACE-Lite types are not
+in this model, and two external completions never land in one cycle.
+
+The following was decided for the model where no earlier rule applied.
+
+* A lookup carries its lock mask from cycle N, and the decision in N+3 reads
+  the array as it stood before that cycle's update write.
+* A decision's updates are written in the next cycle at the earliest.
+* A new tracker issues its lookup in the cycle after allocation at the
+  earliest, and a chained tracker issues it only after its predecessor has
+  released.
+* The tag written at once into a replaced way has no presence bit, so the
+  entry counts as invalid until the tracker's own update, and the lock protects
+  the way in the meantime.
+* A tracker allocated in the same cycle as an eviction tracker does not see it
+  in its CAM compare, and the eviction tracker does not see the new tracker.
+* The eviction tracker does no lookup. It takes the victim's presence bits and
+  snoops every holder with CleanInvalid.
+* A WriteBack at the head of its chain always hits in the filter. An eviction
+  or invalidating snoop that meets a pending WriteBack waits for it through the
+  bypass, so the entry cannot be gone first.
+
+The pipeline model gave rules 6 to 9, which are given under Write-pending
+bypass and Back-invalidation and the victim compare. Each counterexample is a
+case of the test plan.
+
+Not built in this release
+-------------------------
+
+The following parts of the design are specified but not built. Requests that
+need them are answered locally by the ports, as the interface specification
+describes.
+
+* Barriers, DVM messages and the DVM Complete timeout.
+* CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, WriteUnique
+  and WriteLineUnique.
+* Exclusive accesses and the exclusive monitors.
+* Splitting of non-snooping bursts that cross a line into line pieces.
+* Quarantine (policy, masking of lookups and entry writes, the walker,
+  release), the W data timeout, and retiring trackers or dropping responses on
+  a RACK, WACK, R or B timeout.
+* Rebuilding degraded sets by broadcast snoops, the degraded clear, and the ECC
+  events and counters.
+* QoS weighting in the arbiter, which grants round robin.

@@ -1,0 +1,487 @@
+Zander-CI test plan
+===================
+
+Zander-CI is verified at two levels. Each hard unit has a cocotb testbench of
+its own under ``dv/units``, and the fabric as a whole is tested under
+``dv/tests`` with ACE master models that hold caches, ACE-Lite and memory models
+from cocotbext-axi, and a transaction-level reference model that holds golden
+memory and the line state of every cache. The two rumur models check the
+protocol before the RTL. ``make test`` runs every unit and top-level test, and
+``make model`` runs the protocol models.
+
+A unit test is named by its cocotb module and test (``tb_trk.same_line_chain``),
+and a top-level test by its class (``ReadSharedTest``). The status column says
+"covered" only where the named test does what the row asks. "Partly covered"
+says what is missing. "Not written yet" means that the hardware exists and the
+test does not. "Not built yet" means that the hardware is not in this release,
+and a request that needs it is answered locally by the port.
+
+Targets and properties
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 30 22
+
+   * - ID
+     - Case
+     - Test
+     - Status
+   * - T-1
+     - A ReadShared that misses every cache returns its first beat within 18
+       cycles of the AR handshake plus L, on every ACE port and both slices
+     - ``LatencyTest``
+     - covered
+   * - T-2
+     - A ReadShared that hits a dirty line in another cluster returns its first
+       beat within 22 cycles plus d
+     - ``LatencyTest``
+     - covered
+   * - T-3
+     - ReadNoSnoop and ReadOnce streams from the four ACE-Lite ports keep both
+       memory R channels busy 90% of 20,000 cycles with L = 100
+     - none (``tb_lite_port.test_read_stream`` checks one port's R stream only)
+     - not written yet
+   * - T-4
+     - One port driven by a fault-injecting master, the other seven finish with
+       no mismatch or hang, 95% of faults logged with the right syndrome, misses
+       printed as a list
+     - none
+     - not written yet, the fault-injecting master does not exist and
+       quarantine is not built
+   * - P-1
+     - Single writer: a unique copy never coexists with another valid copy
+     - reference model check on every fill and store in every top-level test,
+       both protocol models
+     - covered
+   * - P-2
+     - Data value: every load returns the latest store in the line's
+       serialization order
+     - ``RandomTest``, ``LiteTest``, ``HeldMemoryWriteTest`` (reference model
+       read windows), ``tb_trk`` harness history
+     - covered
+   * - P-3
+     - Inclusion: the filter covers every valid cached line
+     - quiescent check at the end of every top-level test, both protocol models
+     - covered at quiescent points
+   * - P-4
+     - Progress: every tracker retires within a bound
+     - test watchdogs, assertion ``a_retire_bound`` in ``zci_trk``
+       (100,000 cycles), liveness in both protocol models
+     - partly covered, the SymbiYosys proof of hazard and retirement is not
+       written yet
+   * - P-5
+     - Reset alone, in mid-traffic, and an access in the first cycle after
+       reset and init
+     - ``ResetTest`` and the reset test of every unit testbench
+     - covered
+
+Flows and interface rules
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 30 22
+
+   * - ID
+     - Case
+     - Test
+     - Status
+   * - F-1
+     - ReadShared miss, clean hit and dirty hit, with IsShared and the filter
+       entry afterwards
+     - ``ReadSharedTest``, ``tb_trk.read_shared_miss``,
+       ``tb_trk.read_shared_hit``
+     - covered
+   * - F-2
+     - ReadUnique against sharers and against a dirty owner, PassDirty passed on
+     - ``ReadUniqueTest``, ``tb_trk.read_unique``
+     - covered
+   * - F-3
+     - WriteBack, WriteClean, WriteEvict and Evict, memory and filter afterwards
+     - ``WriteBackTest``, ``tb_trk.write_back_flows``
+     - covered
+   * - F-4
+     - ReadNoSnoop, ReadOnce and WriteNoSnoop, partial and full lines
+     - ``LiteTest``, ``tb_trk.non_coherent_flows``
+     - covered
+   * - F-5
+     - A poisoned line answers SLVERR until a full-line write clears it
+     - ``tb_trk.non_coherent_flows``
+     - covered
+   * - F-6
+     - Memory read error answers SLVERR, memory write error of a WriteBack
+       poisons the line
+     - ``tb_trk.memory_errors``
+     - covered
+   * - F-7
+     - CRRESP Error from a clean holder, memory data used and no syndrome other
+       than CR_ERROR
+     - ``tb_trk.snoop_faults``
+     - covered
+   * - F-8
+     - IsShared = 1 on an invalidating snoop with no pending write logs
+       SNOOP_PROTOCOL for the snooped port and removes it from the entry
+     - ``tb_trk.snoop_faults`` (last case)
+     - covered
+   * - F-9
+     - Checker order, response, beat count and syndrome of every local answer,
+       W beats drained
+     - ``ErrorResponseTest``, ``tb_ace_port.test_read_checker``,
+       ``tb_ace_port.test_write_checker``, ``tb_lite_port.test_checker``
+     - covered
+   * - F-10
+     - Same-ID responses in request order, other IDs free to pass
+     - ``tb_ace_port.test_same_id_order``,
+       ``tb_lite_port.test_many_outstanding``
+     - covered
+   * - F-11
+     - Requests to one line served in allocation order
+     - ``tb_trk.same_line_chain``
+     - covered
+   * - F-12
+     - Write-pending marking from AWVALID, only for the port's own
+       memory-update writes
+     - ``tb_ace_port.test_write_buffer_reserve``,
+       ``tb_ace_port.test_snoop_wpend``
+     - covered
+   * - F-13
+     - A WriteBack whose port was removed by a snoop timeout writes nothing and
+       gets OKAY (rule 2)
+     - ``tb_trk.snoop_faults``
+     - covered
+   * - F-14
+     - An Evict serialized after another port's ReadUnique leaves that port
+       owner-unique (rule 3)
+     - none
+     - not written yet
+   * - F-15
+     - A write-pending WriteClean already in memory does not stall the reader,
+       and the writer stays a sharer
+     - ``tb_trk.write_clean_ahead``
+     - covered
+   * - F-16
+     - A ReadOnce that waits on a WriteBack removes the writer from the filter
+       (rule 5)
+     - ``tb_trk.write_pending_read_once``
+     - covered
+   * - F-17
+     - A second WriteBack from the same port after the bypass is chained
+       normally (rule 4)
+     - none
+     - not written yet
+   * - F-18
+     - Snoop timeout boundary, CR at exactly SNOOP_TIMEOUT on time, one cycle
+       later a timeout, timed-out port no longer snooped
+     - ``tb_snp.timeout_boundary``,
+       ``tb_snp.quarantined_port_answers_at_once``
+     - covered
+   * - F-19
+     - AW taken at most every other cycle, AR every cycle
+     - none
+     - not written yet
+   * - F-20
+     - Filter stale window, SECDED correct and scrub, degraded flag written
+       once
+     - ``tb_sf.test_stale``, ``tb_sf.test_ecc_single``,
+       ``tb_sf.test_ecc_double``
+     - covered
+   * - F-21
+     - Syndrome log order, overflow, counters and interrupt
+     - ``tb_regs.test_log_fill_and_overflow``, ``tb_regs.test_counters``,
+       ``tb_regs.test_pop_when_full``
+     - covered
+   * - F-22
+     - Barriers, DVM messages and Sync, exclusives, CleanUnique, MakeUnique,
+       cache maintenance, WriteUnique and WriteLineUnique
+     - ``ErrorResponseTest`` checks only that they are answered locally
+     - not built yet
+   * - F-23
+     - Quarantine, release, the walker and the degraded-set rebuild
+     - none
+     - not built yet
+
+Corner cases of the requirements
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 30 22
+
+   * - ID
+     - Case
+     - Test
+     - Status
+   * - C-1
+     - Two clusters issue CleanUnique on one Shared line at once, the loser is
+       invalidated, completes and reissues ReadUnique
+     - message model cover only
+     - not built yet, CleanUnique is answered locally
+   * - C-2
+     - A back-invalidation victim races the owner's own WriteBack of that line
+     - ``tb_trk.back_invalidation_races`` (last case)
+     - covered at unit level, top-level test not written yet
+   * - C-3
+     - MakeUnique meets a dirty copy elsewhere, which is dropped
+     - message model cover only
+     - not built yet, MakeUnique is answered locally
+   * - C-4
+     - A snoop times out on the only dirty copy, then another port reads that
+       line
+     - ``tb_trk.snoop_faults``
+     - partly covered, the timed-out read gets SLVERR and the line is poisoned,
+       but no second read follows
+   * - C-5
+     - A synchronization barrier arrives while one memory port is held by
+       backpressure
+     - none
+     - not built yet, barriers are answered locally
+
+Deadlock rules
+--------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 30 22
+
+   * - ID
+     - Case
+     - Test
+     - Status
+   * - D-1
+     - W beats of an accepted AW never wait for a tracker, the fifth ACE buffer
+       line is kept for memory-update writes, local answers drain W
+     - ``tb_ace_port.test_write_buffer_reserve``,
+       ``tb_ace_port.test_write_checker``, ``tb_lite_port.test_writes``
+     - covered
+   * - D-2
+     - Reserved trackers for memory-update writes and evictions, per-port quota
+     - ``tb_trk.allocation_limits``
+     - covered
+   * - D-3
+     - Trackers allocated at arbitration while they wait in the chain
+     - ``tb_trk.same_line_chain``
+     - partly covered, the test does not check the allocation cycles
+   * - D-4
+     - CD and memory R beats always have a line buffer line
+     - ``tb_lbuf.test_random_busy``, ``tb_mem_if.reordered_responses``
+     - covered
+   * - D-5
+     - A master whose snoop answers wait on its own requests is caught by the
+       snoop timeout
+     - ``tb_snp.errors_and_timeouts``
+     - covered at unit level
+   * - D-6
+     - Every wait on an outside master is bounded
+     - ``tb_snp.timeout_boundary``, ``tb_ace_port.test_timeouts``
+     - partly covered, a RACK, WACK, R or B timeout only logs its event, and
+       the DVM Complete and W data timeouts are not built
+   * - D-7
+     - One snoop open per ACE port
+     - ``tb_snp.random_traffic`` with the assertion ``a_one_snoop``,
+       ``tb_ace_port.test_snoop_data``
+     - covered
+
+Design review findings
+----------------------
+
+The identifiers are those of the design review document, which records each
+failing case and its fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 30 22
+
+   * - ID
+     - Case
+     - Test
+     - Status
+   * - DR-1
+     - Crossed same-ID pairs across the slices, on reads with RACK and on
+       writes with WACK
+     - ``CrossedIdTest``, ``tb_ace_port.test_dr1_stall``
+     - covered
+   * - DR-2
+     - A write and a WriteBack on one AWID, with another master's ReadShared
+       meeting the pending WriteBack
+     - ``WriteBackSnoopTest``
+     - partly covered, a WriteNoSnoop stands in for the WriteUnique and the
+       other master's read of the first line is not issued
+   * - DR-3
+     - A 16-line WriteNoSnoop from an ACE-Lite port
+     - ``tb_lite_port.test_checker``, ``tb_ace_port.test_write_checker``
+     - partly covered, the burst is answered SLVERR with its W beats drained
+       because splitting is not built yet
+   * - DR-4
+     - WriteUnique, memory barrier, WriteUnique from one port
+     - none
+     - not built yet, barriers and WriteUnique are answered locally
+   * - DR-5
+     - Exclusive ReadOnce against a unique holder
+     - none
+     - not built yet, exclusives are answered locally
+   * - DR-6
+     - Read of a quarantined owner's line before the walker reaches its set
+     - none
+     - not built yet, quarantine is not in this release
+   * - DR-7
+     - A DVM Sync target that never sends DVM Complete
+     - none
+     - not built yet, DVM is answered locally
+   * - DR-8
+     - A bypassing WriteBack gets a memory error, the waiting read answers
+       SLVERR and poisons the line
+     - none
+     - not written yet
+   * - DR-9
+     - A poisoned entry with a double-bit error is rebuilt poisoned
+     - ``tb_sf.test_ecc_double``
+     - partly covered, the way with its poison copy set is not offered free,
+       but the rebuild is not built yet
+   * - DR-10
+     - A master drops one CR and answers the next AC with data
+     - ``tb_snp.errors_and_timeouts``
+     - covered at unit level
+   * - DR-11
+     - Two updates in one set keep each other's side-array bits
+     - ``tb_sf.test_side_mask``
+     - covered
+   * - SR-1
+     - A dirty line shared while memory writes are held, then a read of memory
+     - ``HeldMemoryWriteTest``
+     - covered
+   * - SR-2
+     - The victim line is requested while the miss is in the lookup pipeline
+     - ``tb_trk.back_invalidation_races``
+     - covered
+   * - SR-3
+     - Two ports each hold a WriteBack behind a synchronization barrier
+     - none
+     - not built yet, barriers are answered locally
+   * - SR-4
+     - A memory-update write passes the port's earlier writes to reach a
+       reserved tracker
+     - ``tb_ace_port.test_memory_update_bypass``, ``tb_trk.allocation_limits``
+     - covered
+   * - SR-5
+     - A WriteBack AW whose W data never arrives
+     - none
+     - not built yet, the W data timeout is not in this release
+   * - SR-6
+     - A healthy port with its reads stuck behind a dead port owes a DVM
+       Complete
+     - none
+     - not built yet, DVM is answered locally
+
+Model counterexamples
+---------------------
+
+Each counterexample of the protocol models (Zander-CI microarchitecture,
+section "Protocol models") is a directed case at the top level. Cases M1 to M3,
+P1 and P2 need a memory model that holds write responses while reads proceed,
+which the top-level memory model provides (``hold_writes``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 30 22
+
+   * - ID
+     - Case
+     - Test
+     - Status
+   * - M1
+     - Release on RACK after clean-on-share, then a read of memory passes the
+       write
+     - ``HeldMemoryWriteTest``
+     - covered, with a ReadNoSnoop in place of the ReadOnce
+   * - M2
+     - The CleanUnique loser reissues ReadUnique ahead of the winner's write
+     - none
+     - not built yet, CleanUnique and MakeUnique are answered locally
+   * - M3
+     - WriteBack of a port that lost its line to a snoop timeout overwrites
+       newer data
+     - ``tb_trk.snoop_faults``
+     - partly covered, the WriteBack writes nothing, but the full case needs
+       WriteLineUnique and quarantine
+   * - M4
+     - A clean-on-share write and a later WriteBack land in memory out of
+       order
+     - none
+     - not built yet, the case needs CleanUnique
+   * - P1
+     - A request of the victim line allocated in the cycle of the eviction
+       decision
+     - none
+     - not written yet
+   * - P2
+     - A request of the victim line already in the lookup pipeline when the
+       miss takes its way
+     - ``tb_trk.back_invalidation_races``
+     - covered
+   * - P3
+     - A bypassing WriteBack retires, then the same port reads the line while
+       the waiting tracker still holds it
+     - none
+     - not written yet
+
+Cover points of the random tests
+--------------------------------
+
+``RandomTest`` runs all eight ports on a few lines with random backpressure,
+snoop delays and snoop answers, and ``tb_trk.random_few_lines``,
+``tb_trk.random_evictions`` and ``tb_trk.random_backpressure`` do the same for
+one slice. Each run must reach every cover point below, and a run that misses
+one fails. ``RandomTest`` logs only the count of each operation and
+``tb_trk.random_run`` the number of write-pending results and evictions, so
+none of these checks is written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Cover point
+     - Random test
+   * - every carried type from each kind of port, with OKAY and with SLVERR
+     - ``RandomTest``
+   * - ReadShared answered with IsShared = 0 and with IsShared = 1
+     - ``RandomTest``, ``tb_trk`` random tests
+   * - PassDirty or WasUnique data written to memory on a shared read
+     - ``RandomTest``, ``tb_trk`` random tests
+   * - write-pending answer before and after the WriteBack's allocation
+     - ``RandomTest``, ``tb_trk`` random tests
+   * - bypassing write retired before the waiting tracker
+     - ``tb_trk`` random tests
+   * - back-invalidation of a dirty victim
+     - ``tb_trk.random_evictions``
+   * - victim compare refusing a way, lookup replayed
+     - ``tb_trk.random_evictions``
+   * - stale lookup answer replayed
+     - ``tb_trk`` random tests
+   * - three or more trackers chained on one line
+     - ``RandomTest``, ``tb_trk`` random tests
+   * - line-holding request held by the cross-slice same-ID rule
+     - ``RandomTest``
+   * - memory-update write on a reserved tracker
+     - ``tb_trk.random_backpressure``
+   * - R beats of two IDs interleaved at one port
+     - ``RandomTest``
+   * - CD sent before its CR
+     - ``RandomTest``
+
+What was run
+------------
+
+``make model`` passes. The message model explores 208,780 states in 8 s and the
+pipeline model 164,776 states in 120 s, at a load average of 47 on eight
+threads.
+
+``LatencyTest`` passes with a memory latency L of 20 cycles and a snooped delay
+d of 10 cycles. On every ACE port and both slices the miss takes 34 cycles
+(14 + L, limit 38) and the dirty hit 32 cycles (22 + d, limit 32).
+
+The eleven top-level tests and the 21 tests of ``tb_trk`` pass. ``RandomTest``
+finished 244 loads, 207 stores, 64 cleans and 85 evictions on the ACE ports and
+157 ReadOnce, 73 ReadNoSnoop and 90 WriteNoSnoop on the ACE-Lite ports. The
+other unit tests are listed from their source, and their results are those of
+the latest ``make test``.
