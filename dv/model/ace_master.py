@@ -1,0 +1,579 @@
+"""ACE master model with a cache"""
+
+import collections
+import contextlib
+import dataclasses
+import logging
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, Event, Lock, RisingEdge
+from cocotb.utils import get_sim_time
+from cocotbext.axi.stream import define_stream
+
+from ace_cache import DIRTY, UNIQUE, AceCache, ProtocolError, State
+from ace_defs import (
+    BEAT_BYTES, DATALESS, LINE_BEATS, LINE_BYTES, READ_ENCODING, WRITE_ENCODING, Snoop, Txn, line_of,
+)
+
+AceArBus, AceArTransaction, AceArSource, AceArSink, AceArMonitor = define_stream(
+    "AceAr",
+    signals=["arid", "araddr", "arlen", "arsize", "arburst", "arlock", "arcache", "arprot", "arqos",
+             "arsnoop", "ardomain", "arbar", "arvalid", "arready"],
+)
+AceRBus, AceRTransaction, AceRSource, AceRSink, AceRMonitor = define_stream(
+    "AceR", signals=["rid", "rdata", "rresp", "rlast", "rvalid", "rready"],
+)
+AceAwBus, AceAwTransaction, AceAwSource, AceAwSink, AceAwMonitor = define_stream(
+    "AceAw",
+    signals=["awid", "awaddr", "awlen", "awsize", "awburst", "awlock", "awcache", "awprot", "awqos",
+             "awsnoop", "awdomain", "awbar", "awvalid", "awready"],
+)
+AceWBus, AceWTransaction, AceWSource, AceWSink, AceWMonitor = define_stream(
+    "AceW", signals=["wdata", "wstrb", "wlast", "wvalid", "wready"],
+)
+AceBBus, AceBTransaction, AceBSource, AceBSink, AceBMonitor = define_stream(
+    "AceB", signals=["bid", "bresp", "bvalid", "bready"],
+)
+AceAcBus, AceAcTransaction, AceAcSource, AceAcSink, AceAcMonitor = define_stream(
+    "AceAc", signals=["acaddr", "acsnoop", "acprot", "acvalid", "acready"],
+)
+AceCrBus, AceCrTransaction, AceCrSource, AceCrSink, AceCrMonitor = define_stream(
+    "AceCr", signals=["crresp", "crvalid", "crready"],
+)
+AceCdBus, AceCdTransaction, AceCdSource, AceCdSink, AceCdMonitor = define_stream(
+    "AceCd", signals=["cddata", "cdlast", "cdvalid", "cdready"],
+)
+
+BURST_FIXED = 0
+BURST_INCR = 1
+BURST_WRAP = 2
+READ_SLOTS = 16
+WRITE_SLOTS = 16
+
+
+def beat_addresses(addr, length, size, burst):
+    """Byte address of every beat of an AXI burst."""
+    nbytes = 1 << size
+    aligned = addr - addr % nbytes
+    total = nbytes * (length + 1)
+    low = addr - addr % total
+    result = []
+    for beat in range(length + 1):
+        if burst == BURST_FIXED:
+            result.append(addr)
+        elif burst == BURST_WRAP:
+            result.append(low + (aligned + beat * nbytes - low) % total)
+        else:
+            result.append(addr if beat == 0 else aligned + beat * nbytes)
+    return result
+
+
+@dataclasses.dataclass
+class ReadOp:
+    txn: Txn
+    addr: int
+    arid: int
+    length: int
+    size: int
+    burst: int
+    beats_expected: int
+    t_issue: int
+    done: Event
+    on_complete: object = None
+    beats: list = dataclasses.field(default_factory=list)
+    t_first: int | None = None
+    t_last: int | None = None
+    flushed: bool = False
+
+    @property
+    def resp(self):
+        """Worst RRESP[1:0] over the beats."""
+        return max((r & 3 for _, r in self.beats), default=0)
+
+    @property
+    def rresp(self):
+        return self.beats[-1][1] if self.beats else 0
+
+    def data(self):
+        """Returned bytes keyed by address, for the lanes of each beat."""
+        result = {}
+        nbytes = 1 << self.size
+        for (value, _), addr in zip(self.beats, beat_addresses(self.addr, self.length, self.size, self.burst)):
+            raw = value.to_bytes(BEAT_BYTES, "little")
+            lane = addr % BEAT_BYTES - addr % nbytes
+            for index in range(nbytes):
+                result[addr - addr % nbytes + index] = raw[lane + index]
+        return result
+
+    def line_data(self):
+        data = self.data()
+        base = line_of(self.addr)
+        return bytes(data.get(base + index, 0) for index in range(LINE_BYTES))
+
+
+@dataclasses.dataclass
+class WriteOp:
+    txn: Txn
+    addr: int
+    awid: int
+    t_issue: int
+    done: Event
+    on_complete: object = None
+    accepted: Event | None = None
+    bresp: int | None = None
+    t_b: int | None = None
+    flushed: bool = False
+
+
+@dataclasses.dataclass
+class SnoopRecord:
+    addr: int
+    snoop: Snoop
+    crresp: int
+    t_ac: int
+    has_data: bool
+    old_state: State
+    new_state: State
+    write_pending: bool = False
+
+
+class AceMaster:
+    """Signal-level ACE master: issues reads and writes, keeps a cache, answers snoops."""
+
+    def __init__(self, dut, port, clock, reset, cache=None, ref=None, rng=None, period_ns=10):
+        self.dut = dut
+        self.port = port
+        self.clock = clock
+        self.period_ns = period_ns
+        self.rng = rng or random.Random(port)
+        self.cache = cache or AceCache(port, rng=self.rng)
+        self.ref = ref
+        self.log = logging.getLogger(f"cocotb.ace{port}")
+        self.errors = []
+        prefix = f"ace{port}"
+
+        # Bind the channels
+        self.ar = AceArSource(AceArBus.from_prefix(dut, prefix), clock, reset, False)
+        self.r = AceRSink(AceRBus.from_prefix(dut, prefix), clock, reset, False)
+        self.aw = AceAwSource(AceAwBus.from_prefix(dut, prefix), clock, reset, False)
+        self.aw_monitor = AceAwMonitor(AceAwBus.from_prefix(dut, prefix), clock, reset, False)
+        self.w = AceWSource(AceWBus.from_prefix(dut, prefix), clock, reset, False)
+        self.b = AceBSink(AceBBus.from_prefix(dut, prefix), clock, reset, False)
+        self.ac = AceAcSink(AceAcBus.from_prefix(dut, prefix), clock, reset, False)
+        self.cr = AceCrSource(AceCrBus.from_prefix(dut, prefix), clock, reset, False)
+        self.cd = AceCdSource(AceCdBus.from_prefix(dut, prefix), clock, reset, False)
+        self.reset = reset
+        self.epoch = 0
+        self.flush_cycle = -10
+        self.rack = getattr(dut, f"{prefix}_rack")
+        self.wack = getattr(dut, f"{prefix}_wack")
+        self.rack.value = 0
+        self.wack.value = 0
+
+        # Delays in cycles, an int or a callable returning one
+        self.cr_delay = 0
+        self.cd_delay = 0
+        self.rack_delay = 0
+        self.wack_delay = 0
+        self.respond_to_snoops = True
+        self.wrap_fills = 0.0
+        self.read_ids = READ_SLOTS
+        self.write_ids = WRITE_SLOTS
+
+        # Open transactions
+        self.read_queues = collections.defaultdict(collections.deque)
+        self.write_queues = collections.defaultdict(collections.deque)
+        self.read_slots = 0
+        self.write_slots = 0
+        self.slot_event = Event()
+        self.next_read_id = 0
+        self.next_write_id = 0
+        self.issue_lock = Lock()
+        self.line_locks = {}
+        self.rack_pending = collections.deque()
+        self.wack_pending = collections.deque()
+        self.ack_event = Event()
+        self.unacked_lines = collections.Counter()
+        self.snoops = []
+        self.snoop_busy = False
+        self.snoop_line = None
+        self.answer_task = None
+        self.aw_sent = collections.deque()
+        self.update_accepted = {}
+        self.reads_done = 0
+        self.writes_done = 0
+
+        self._tasks = [cocotb.start_soon(coro) for coro in (
+            self._r_loop(), self._b_loop(), self._ac_loop(), self._ack_loop(), self._aw_loop())]
+
+    # Helpers
+    def now(self):
+        return int(get_sim_time("ns") // self.period_ns)
+
+    def error(self, text):
+        text = f"M{self.port}: {text}"
+        self.errors.append(text)
+        self.log.error(text)
+        if self.ref:
+            self.ref.errors.append(text)
+
+    def in_reset(self):
+        """True in reset and in the cycle it was asserted, whose handshakes are dropped."""
+        return not int(self.reset.value) or self.now() - self.flush_cycle <= 1
+
+    def _delay(self, value):
+        return value() if callable(value) else value
+
+    def outstanding(self):
+        reads = [op for q in self.read_queues.values() for op in q]
+        writes = [op for q in self.write_queues.values() for op in q]
+        return reads + writes
+
+    def idle(self):
+        return not self.outstanding() and not self.rack_pending and not self.wack_pending and not self.snoop_busy
+
+    @contextlib.asynccontextmanager
+    async def line(self, addr):
+        lock = self.line_locks.setdefault(line_of(addr), Lock())
+        async with lock:
+            yield
+
+    async def _slot(self, kind):
+        while (self.read_slots if kind == "r" else self.write_slots) >= (READ_SLOTS if kind == "r" else WRITE_SLOTS):
+            self.slot_event.clear()
+            await self.slot_event.wait()
+        if kind == "r":
+            self.read_slots += 1
+        else:
+            self.write_slots += 1
+
+    def _free(self, kind):
+        if kind == "r":
+            self.read_slots -= 1
+        else:
+            self.write_slots -= 1
+        self.slot_event.set()
+
+    # Raw transactions
+    async def read(self, addr, txn, arid=None, length=3, size=4, burst=BURST_INCR, lock=0, encoding=None,
+                   on_complete=None, prot=0, qos=0, cache_attr=0b0011):
+        """Issue one read and wait for its last R beat."""
+        bar, snoop, domain = encoding or READ_ENCODING[txn]
+        await self._slot("r")
+        if arid is None:
+            arid = self.next_read_id
+            self.next_read_id = (self.next_read_id + 1) % self.read_ids
+        beats = 1 if txn in DATALESS else length + 1
+        op = ReadOp(txn, addr, arid, length, size, burst, beats, self.now(), Event(), on_complete)
+        async with self.issue_lock:
+            self.read_queues[arid].append(op)
+            await self.ar.send(AceArTransaction(
+                arid=arid, araddr=addr, arlen=length, arsize=size, arburst=burst, arlock=lock,
+                arcache=cache_attr, arprot=prot, arqos=qos, arsnoop=snoop, ardomain=domain, arbar=bar))
+        await op.done.wait()
+        if not op.flushed:
+            self._free("r")
+        return op
+
+    async def write(self, addr, txn, data=None, strb=None, awid=None, length=3, size=4, burst=BURST_INCR,
+                    lock=0, encoding=None, on_complete=None, prot=0, qos=0, cache_attr=0b0011, wbeats=None,
+                    accepted=None):
+        """Issue one write with its W beats and wait for B."""
+        bar, snoop, domain = encoding or WRITE_ENCODING[txn]
+        await self._slot("w")
+        if awid is None:
+            awid = self.next_write_id
+            self.next_write_id = (self.next_write_id + 1) % self.write_ids
+        if wbeats is None:
+            wbeats = 0 if txn == Txn.EVICT else length + 1
+        data = data if data is not None else bytes(LINE_BYTES)
+        op = WriteOp(txn, addr, awid, self.now(), Event(), on_complete, accepted or Event())
+        addresses = beat_addresses(addr, length, size, burst)
+        async with self.issue_lock:
+            self.write_queues[awid].append(op)
+            self.aw_sent.append(op)
+            await self.aw.send(AceAwTransaction(
+                awid=awid, awaddr=addr, awlen=length, awsize=size, awburst=burst, awlock=lock,
+                awcache=cache_attr, awprot=prot, awqos=qos, awsnoop=snoop, awdomain=domain, awbar=bar))
+            for beat in range(wbeats):
+                beat_addr = addresses[min(beat, len(addresses) - 1)]
+                offset = (beat_addr - line_of(beat_addr)) & ~(BEAT_BYTES - 1)
+                value = int.from_bytes(data[offset:offset + BEAT_BYTES].ljust(BEAT_BYTES, b"\0"), "little")
+                beat_strb = (1 << BEAT_BYTES) - 1 if strb is None else (strb >> offset) & 0xFFFF
+                await self.w.send(AceWTransaction(wdata=value, wstrb=beat_strb, wlast=int(beat == wbeats - 1)))
+        await op.done.wait()
+        if not op.flushed:
+            self._free("w")
+        return op
+
+    # Cache operations
+    async def load(self, addr, txn=Txn.READ_SHARED):
+        """Return the line, filling it first on a miss."""
+        async with self.line(addr):
+            if not self.cache.holds(addr):
+                await self._make_room(addr)
+                await self._fill(addr, txn)
+            if not self.cache.holds(addr):
+                return None
+            return self.cache.load(line_of(addr))
+
+    async def store(self, addr, data):
+        """Write bytes into the cache, gaining a unique copy first."""
+        async with self.line(addr):
+            if self.cache.state(addr) == State.SD:
+                await self._write_line(addr, Txn.WRITE_CLEAN)
+            if self.cache.state(addr) not in UNIQUE:
+                if not self.cache.holds(addr):
+                    await self._make_room(addr)
+                await self._fill(addr, Txn.READ_UNIQUE)
+            if self.cache.state(addr) not in UNIQUE:
+                return False
+            if self.ref:
+                self.ref.store(self.port, addr, data, self.now())
+            else:
+                self.cache.store(addr, data)
+            return True
+
+    async def evict(self, addr):
+        async with self.line(addr):
+            if self.cache.holds(addr):
+                await self._write_line(addr, self.cache.eviction_type(addr))
+
+    async def write_line(self, addr, txn):
+        """Issue one memory-update write of a held line."""
+        async with self.line(addr):
+            if self.cache.holds(addr):
+                await self._write_line(addr, txn)
+
+    async def clean(self, addr):
+        async with self.line(addr):
+            if self.cache.state(addr) in DIRTY:
+                await self._write_line(addr, Txn.WRITE_CLEAN)
+
+    async def _make_room(self, addr):
+        if not self.cache.full():
+            return
+        for victim in list(self.cache.lines):
+            lock = self.line_locks.get(victim)
+            if victim != line_of(addr) and not (lock and lock.locked()):
+                async with self.line(victim):
+                    if self.cache.holds(victim):
+                        await self._write_line(victim, self.cache.eviction_type(victim))
+                return
+
+    async def _fill(self, addr, txn):
+        def complete(op):
+            if op.resp != 0:
+                self.error(f"{txn.value} 0x{op.addr:x} got RRESP 0x{op.rresp:x}")
+                return
+            try:
+                if self.ref:
+                    self.ref.fill(self.port, op.addr, txn, op.rresp, op.line_data(), self.now())
+                else:
+                    self.cache.fill(op.addr, txn, op.rresp, op.line_data())
+            except ProtocolError as exc:
+                self.error(str(exc))
+        # Fetch the addressed beat first in some fills, as a CPU linefill does
+        if self.wrap_fills and self.rng.random() < self.wrap_fills:
+            start = line_of(addr) + BEAT_BYTES * self.rng.randrange(LINE_BEATS)
+            return await self.read(start, txn, burst=BURST_WRAP, on_complete=complete)
+        return await self.read(line_of(addr), txn, on_complete=complete)
+
+    async def _write_line(self, addr, txn, awid=None):
+        key = line_of(addr)
+        accepted = Event()
+        self.update_accepted[key] = accepted
+        data = self.cache.begin_write(key, txn)
+
+        def complete(op):
+            self.update_accepted.pop(key, None)
+            if self.ref:
+                self.ref.write_done(self.port, key, txn, op.bresp)
+            else:
+                self.cache.end_write(key)
+            if op.bresp != 0:
+                self.error(f"{txn.value} 0x{key:x} got BRESP {op.bresp}")
+        return await self.write(key, txn, data, awid=awid, on_complete=complete, accepted=accepted)
+
+    async def write_back(self, addr, txn, awid=None):
+        """Issue a memory-update write of a held line without taking its line lock."""
+        return await self._write_line(addr, txn, awid)
+
+    # Response channels
+    async def _r_loop(self):
+        while True:
+            beat = await self.r.recv()
+            if self.in_reset():
+                continue
+            rid = int(beat.rid)
+            queue = self.read_queues.get(rid)
+            if not queue:
+                self.error(f"R beat with RID {rid} and no open read")
+                continue
+            op = queue[0]
+            now = self.now()
+            if self.snoop_busy and self.snoop_line == line_of(op.addr):
+                self.error(f"R for 0x{op.addr:x} before the CR of the snoop to that line")
+            if op.t_first is None:
+                op.t_first = now
+            op.beats.append((int(beat.rdata), int(beat.rresp)))
+            last = bool(int(beat.rlast))
+            if last != (len(op.beats) == op.beats_expected):
+                self.error(f"{op.txn.value} 0x{op.addr:x} RLAST on beat {len(op.beats)} "
+                           f"of {op.beats_expected}")
+            if not last and len(op.beats) < op.beats_expected:
+                continue
+            queue.popleft()
+            op.t_last = now
+            self.reads_done += 1
+            if op.on_complete:
+                op.on_complete(op)
+            self.unacked_lines[line_of(op.addr)] += 1
+            self.rack_pending.append((now + self._delay(self.rack_delay), line_of(op.addr)))
+            self.ack_event.set()
+            op.done.set()
+
+    async def _b_loop(self):
+        while True:
+            resp = await self.b.recv()
+            if self.in_reset():
+                continue
+            bid = int(resp.bid)
+            queue = self.write_queues.get(bid)
+            if not queue:
+                self.error(f"B with BID {bid} and no open write")
+                continue
+            op = queue.popleft()
+            op.bresp = int(resp.bresp)
+            op.t_b = self.now()
+            self.writes_done += 1
+            if op.on_complete:
+                op.on_complete(op)
+            self.wack_pending.append(op.t_b + self._delay(self.wack_delay))
+            self.ack_event.set()
+            op.done.set()
+
+    async def _aw_loop(self):
+        while True:
+            aw = await self.aw_monitor.recv()
+            if self.in_reset() or not self.aw_sent:
+                continue
+            op = self.aw_sent.popleft()
+            if int(aw.awaddr) != op.addr:
+                self.error(f"AW handshake for 0x{int(aw.awaddr):x}, expected 0x{op.addr:x}")
+            op.accepted.set()
+
+    async def _ack_loop(self):
+        while True:
+            await RisingEdge(self.clock)
+            now = self.now()
+            rack = bool(self.rack_pending) and self.rack_pending[0][0] <= now
+            wack = bool(self.wack_pending) and self.wack_pending[0] <= now
+            if rack:
+                _, key = self.rack_pending.popleft()
+                self.unacked_lines[key] -= 1
+            if wack:
+                self.wack_pending.popleft()
+            self.rack.value = int(rack)
+            self.wack.value = int(wack)
+
+            # Sleep once both acknowledges are low and none is due
+            if not rack and not wack and not self.rack_pending and not self.wack_pending:
+                self.ack_event.clear()
+                await self.ack_event.wait()
+
+    # Snoops
+    async def _ac_loop(self):
+        while True:
+            ac = await self.ac.recv()
+            if self.in_reset():
+                continue
+            addr = int(ac.acaddr)
+            code = int(ac.acsnoop)
+            if self.snoop_busy:
+                self.error(f"AC for 0x{addr:x} while a snoop is still open")
+            if addr % LINE_BYTES:
+                self.error(f"ACADDR 0x{addr:x} not line aligned")
+            if self.unacked_lines[line_of(addr)] > 0:
+                self.error(f"snoop of 0x{addr:x} before this port's RACK for that line")
+            try:
+                snoop = Snoop(code)
+            except ValueError:
+                self.error(f"ACSNOOP 0x{code:x} is reserved")
+                continue
+            if not self.respond_to_snoops:
+                continue
+            self.snoop_busy = True
+            self.snoop_line = line_of(addr)
+            self.answer_task = cocotb.start_soon(self._answer(addr, snoop, self.now()))
+
+    async def _answer(self, addr, snoop, t_ac):
+        epoch = self.epoch
+
+        # Decide after the CR delay, so that a write started meanwhile is seen
+        delay = self._delay(self.cr_delay)
+        if delay:
+            await ClockCycles(self.clock, delay)
+        if epoch != self.epoch:
+            return
+        if self.in_reset():
+            self.snoop_busy = False
+            return
+
+        # Answer a line with an own WriteBack or WriteClean only once its AW is accepted
+        accepted = self.update_accepted.get(line_of(addr))
+        if accepted is not None and not accepted.is_set():
+            await accepted.wait()
+            if epoch != self.epoch:
+                return
+        answer = self.cache.snoop(addr, snoop)
+        if self.ref:
+            self.ref.snoop(self.port, addr, snoop, answer)
+        self.snoops.append(SnoopRecord(addr, snoop, answer.crresp, t_ac, answer.data is not None,
+                                       answer.old_state, answer.new_state, answer.write_pending))
+
+        async def send_cd():
+            cd_delay = self._delay(self.cd_delay)
+            if cd_delay:
+                await ClockCycles(self.clock, cd_delay)
+            for beat in range(LINE_BEATS):
+                value = int.from_bytes(answer.data[beat * BEAT_BYTES:(beat + 1) * BEAT_BYTES], "little")
+                await self.cd.send(AceCdTransaction(cddata=value, cdlast=int(beat == LINE_BEATS - 1)))
+            await self.cd.wait()
+
+        data_task = cocotb.start_soon(send_cd()) if answer.data is not None else None
+        await self.cr.send(AceCrTransaction(crresp=answer.crresp))
+        await self.cr.wait()
+        if data_task:
+            await data_task
+        self.snoop_busy = False
+        self.answer_task = None
+
+    # Reset
+    def flush(self):
+        """Drop every open transaction and empty the cache, as a reset of the master does."""
+        for queue in list(self.read_queues.values()) + list(self.write_queues.values()):
+            for op in queue:
+                op.flushed = True
+                op.done.set()
+            queue.clear()
+        self.rack_pending.clear()
+        self.wack_pending.clear()
+        self.aw_sent.clear()
+        self.update_accepted.clear()
+        self.unacked_lines.clear()
+        self.read_slots = 0
+        self.write_slots = 0
+        if self.answer_task:
+            self.answer_task.cancel()
+            self.answer_task = None
+        for channel in (self.ar, self.r, self.aw, self.w, self.b, self.ac, self.cr, self.cd):
+            channel.clear()
+        self.epoch += 1
+        self.flush_cycle = self.now()
+        self.snoop_busy = False
+        self.slot_event.set()
+        self.rack.value = 0
+        self.wack.value = 0
+        self.cache.reset()

@@ -1,0 +1,260 @@
+"""Reference model and cache model against a transaction-level fabric"""
+
+import random
+import sys
+from pathlib import Path
+
+import pytest
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from ace_cache import DIRTY, AceCache, ProtocolError, SnoopPolicy, State, fill_state  # noqa: E402
+from ace_defs import (  # noqa: E402
+    CR_DATA_TRANSFER, CR_IS_SHARED, CR_PASS_DIRTY, CR_WAS_UNIQUE, RRESP_IS_SHARED,
+    RRESP_PASS_DIRTY, Snoop, Txn, decode_read, line_address, set_of, slice_of, tag_of,
+)
+from ref_model import FilterEntry, RefModel, random_line  # noqa: E402
+
+SHARING = {Txn.READ_SHARED: Snoop.READ_SHARED, Txn.READ_CLEAN: Snoop.READ_CLEAN,
+           Txn.READ_NOT_SHARED_DIRTY: Snoop.READ_NOT_SHARED_DIRTY}
+
+
+class TinyFabric:
+    """Atomic fabric that follows the outcome tables, with optional injected faults."""
+
+    def __init__(self, ref, caches, seed, fault=None):
+        self.ref = ref
+        self.caches = caches
+        self.seed = seed
+        self.fault = fault
+        self.memory = {}
+        self.presence = {}
+        self.owner_unique = {}
+        self.time = 0
+
+    def mem(self, addr):
+        return self.memory.setdefault(addr, random_line(self.seed, addr))
+
+    def read(self, port, addr, txn):
+        self.time += 1
+        holders = self.presence.get(addr, set()) - {port}
+        snoop = Snoop.READ_UNIQUE if txn == Txn.READ_UNIQUE else SHARING[txn]
+        if self.fault == "skip_sharers" and txn == Txn.READ_UNIQUE:
+            holders = {h for h in holders if self.caches[h].state(addr) in DIRTY}
+        kept, dirty_passed, data = set(), False, None
+        for holder in sorted(holders):
+            answer = self.caches[holder].snoop(addr, snoop)
+            self.ref.snoop(holder, addr, snoop, answer)
+            if answer.crresp & CR_IS_SHARED:
+                kept.add(holder)
+            if answer.crresp & CR_DATA_TRANSFER:
+                data = answer.data
+                passes = answer.crresp & CR_PASS_DIRTY
+                keeps_unique = answer.crresp & CR_WAS_UNIQUE and answer.crresp & CR_IS_SHARED
+                if txn != Txn.READ_UNIQUE and (passes or keeps_unique):
+                    self.memory[addr] = data
+                dirty_passed |= bool(passes)
+        if data is None or self.fault == "ignore_cd":
+            data = self.mem(addr)
+        if txn == Txn.READ_UNIQUE:
+            rresp = RRESP_PASS_DIRTY if dirty_passed else 0
+            self.presence[addr] = {port}
+        else:
+            rresp = RRESP_IS_SHARED if kept else 0
+            self.presence[addr] = kept | {port}
+        if self.fault == "forget_requester":
+            self.presence[addr].discard(port)
+        self.ref.fill(port, addr, txn, rresp, data, self.time)
+
+    def write(self, port, addr, txn):
+        self.time += 1
+        data = self.caches[port].begin_write(addr, txn)
+        if data is not None and self.fault != "drop_writeback":
+            self.memory[addr] = data
+        if txn != Txn.WRITE_CLEAN:
+            self.presence.get(addr, set()).discard(port)
+        self.ref.write_done(port, addr, txn, 0)
+
+    def read_once(self, addr):
+        self.time += 1
+        data = None
+        for holder in sorted(self.presence.get(addr, set())):
+            answer = self.caches[holder].snoop(addr, Snoop.READ_ONCE)
+            self.ref.snoop(holder, addr, Snoop.READ_ONCE, answer)
+            if answer.data is not None:
+                data = answer.data
+                if answer.crresp & CR_PASS_DIRTY:
+                    self.memory[addr] = data
+        return data if data is not None else self.mem(addr), self.time
+
+
+def run_random(fault=None, seed=3, steps=3000):
+    rng = random.Random(seed)
+    ref = RefModel(seed=seed)
+    policy = SnoopPolicy(keep_on_share=0.5, pass_dirty=0.5, clean_data=0.5)
+    caches = {p: AceCache(p, capacity=3, rng=random.Random(seed * 10 + p), policy=policy) for p in range(4)}
+    for cache in caches.values():
+        ref.add_cache(cache)
+    fabric = TinyFabric(ref, caches, seed, fault)
+    lines = [line_address(s, 5, t) for s in range(2) for t in range(3)]
+    for _ in range(steps):
+        port = rng.randrange(4)
+        addr = rng.choice(lines)
+        cache = caches[port]
+        action = rng.random()
+        if action < 0.1:
+            data, time = fabric.read_once(addr)
+            if not ref.read_window(addr, data, time, time):
+                ref.error(f"ReadOnce 0x{addr:x} returned a value the line never held")
+            continue
+        if not cache.holds(addr) and cache.full():
+            victim = cache.victim()
+            fabric.write(port, victim, cache.eviction_type(victim))
+        if action < 0.45:
+            if not cache.holds(addr):
+                fabric.read(port, addr, rng.choice(list(SHARING)))
+        elif action < 0.85:
+            if cache.state(addr) in DIRTY and cache.state(addr) != State.UD:
+                fabric.write(port, addr, Txn.WRITE_CLEAN)
+            if cache.state(addr) not in (State.UC, State.UD):
+                if cache.holds(addr):
+                    fabric.write(port, addr, cache.eviction_type(addr))
+                fabric.read(port, addr, Txn.READ_UNIQUE)
+            offset = rng.randrange(64)
+            ref.store(port, addr + offset, rng.randbytes(rng.randint(1, 64 - offset)), fabric.time)
+        elif cache.holds(addr):
+            fabric.write(port, addr, cache.eviction_type(addr))
+    for addr in lines:
+        entry = fabric.presence.get(addr, set())
+        actual = FilterEntry(set(entry), ref.filter.get(addr, FilterEntry(set())).owner_unique) if entry else None
+        ref.check_filter(addr, actual)
+        ref.check_memory(addr, fabric.mem(addr))
+    return ref
+
+
+def test_clean_fabric_passes():
+    ref = run_random()
+    assert ref.checks > 3000
+    assert ref.errors == []
+
+
+@pytest.mark.parametrize("fault", ["skip_sharers", "ignore_cd", "forget_requester", "drop_writeback"])
+def test_faulty_fabric_is_caught(fault):
+    ref = run_random(fault)
+    print(f"{fault}: {len(ref.errors)} errors, first: {ref.errors[0] if ref.errors else None}")
+    assert ref.errors
+
+
+def test_fill_states():
+    assert fill_state(Txn.READ_SHARED, 0) == State.UC
+    assert fill_state(Txn.READ_SHARED, RRESP_IS_SHARED | RRESP_PASS_DIRTY) == State.SD
+    assert fill_state(Txn.READ_UNIQUE, RRESP_PASS_DIRTY) == State.UD
+    assert fill_state(Txn.READ_CLEAN, RRESP_IS_SHARED) == State.SC
+    with pytest.raises(ProtocolError):
+        fill_state(Txn.READ_CLEAN, RRESP_PASS_DIRTY)
+    with pytest.raises(ProtocolError):
+        fill_state(Txn.READ_UNIQUE, RRESP_IS_SHARED)
+    with pytest.raises(ProtocolError):
+        fill_state(Txn.READ_NOT_SHARED_DIRTY, RRESP_IS_SHARED | RRESP_PASS_DIRTY)
+
+
+def test_snoop_answers():
+    cache = AceCache(0, policy=SnoopPolicy(keep_on_share=1.0, pass_dirty=0.0))
+    cache.fill(0x1000, Txn.READ_UNIQUE, RRESP_PASS_DIRTY, bytes(64))
+    answer = cache.snoop(0x1000, Snoop.READ_SHARED)
+    assert answer.crresp == CR_DATA_TRANSFER | CR_IS_SHARED | CR_WAS_UNIQUE
+    assert cache.state(0x1000) == State.SD
+    answer = cache.snoop(0x1000, Snoop.READ_UNIQUE)
+    assert answer.crresp == CR_DATA_TRANSFER | CR_PASS_DIRTY
+    assert cache.state(0x1000) == State.I
+    assert cache.snoop(0x1000, Snoop.READ_UNIQUE).crresp == 0
+
+    cache.fill(0x2000, Txn.READ_SHARED, 0, bytes(64))
+    answer = cache.snoop(0x2000, Snoop.MAKE_INVALID)
+    assert answer.crresp == CR_WAS_UNIQUE and answer.data is None
+    assert not cache.holds(0x2000)
+
+
+def test_snoop_meets_pending_writeback():
+    cache = AceCache(1)
+    cache.fill(0x40, Txn.READ_UNIQUE, 0, bytes(64))
+    cache.store(0x48, b"\x55")
+    cache.begin_write(0x40, Txn.WRITE_BACK)
+    answer = cache.snoop(0x40, Snoop.READ_SHARED)
+    assert answer.crresp == CR_IS_SHARED and answer.data is None and answer.write_pending
+    cache.end_write(0x40)
+    assert cache.snoop(0x40, Snoop.READ_SHARED).crresp == 0
+
+    cache.fill(0x80, Txn.READ_UNIQUE, 0, bytes(64))
+    cache.store(0x80, b"\x01")
+    cache.begin_write(0x80, Txn.WRITE_CLEAN)
+    assert cache.state(0x80) == State.UC
+    assert cache.snoop(0x80, Snoop.READ_SHARED).crresp == CR_IS_SHARED
+    assert cache.state(0x80) == State.SC
+    assert cache.snoop(0x80, Snoop.READ_UNIQUE).crresp == CR_IS_SHARED
+    assert cache.state(0x80) == State.I
+
+
+def test_store_needs_unique():
+    cache = AceCache(2)
+    cache.fill(0x100, Txn.READ_SHARED, RRESP_IS_SHARED, bytes(64))
+    with pytest.raises(ProtocolError):
+        cache.store(0x100, b"\x00")
+    with pytest.raises(ProtocolError):
+        cache.begin_write(0x100, Txn.WRITE_BACK)
+
+
+def test_single_writer_check_fires():
+    ref = RefModel(seed=7)
+    caches = [AceCache(p) for p in range(2)]
+    for cache in caches:
+        ref.add_cache(cache)
+    value = ref.value(0x200)
+    ref.fill(0, 0x200, Txn.READ_SHARED, 0, value, 1)
+    assert ref.errors == []
+    ref.fill(1, 0x200, Txn.READ_SHARED, 0, value, 2)
+    assert any("single writer" in e for e in ref.errors)
+
+
+def test_stale_fill_is_caught():
+    ref = RefModel(seed=7)
+    cache = AceCache(0)
+    ref.add_cache(cache)
+    ref.fill(0, 0x300, Txn.READ_SHARED, 0, bytes(64), 1)
+    assert any("stale data" in e for e in ref.errors)
+
+
+def test_read_window():
+    ref = RefModel(seed=9)
+    old = ref.value(0x400)
+    new = bytes(64)
+    ref.lite_write(0x400, new, (1 << 64) - 1, start=10, end=20)
+    assert ref.read_window(0x400, old, 5, 15)
+    assert ref.read_window(0x400, new, 5, 15)
+    assert not ref.read_window(0x400, new, 2, 8)
+    assert not ref.read_window(0x400, old, 25, 30)
+    assert ref.read_window(0x400, new[:16], 25, 30)
+
+
+def test_filter_checks():
+    ref = RefModel(seed=1)
+    cache = AceCache(3)
+    ref.add_cache(cache)
+    ref.fill(3, 0x500, Txn.READ_UNIQUE, 0, ref.value(0x500), 1)
+    ref.check_filter(0x500, FilterEntry({3}, True))
+    assert ref.errors == []
+    ref.check_filter(0x500, FilterEntry(set(), False))
+    assert any("inclusion" in e for e in ref.errors)
+    ref.errors.clear()
+    ref.check_filter(0x500, FilterEntry({3}, False))
+    assert any("owner-unique" in e for e in ref.errors)
+
+
+def test_address_fields():
+    addr = line_address(1, 0x5A5, 0x12345)
+    assert slice_of(addr) == 1 and set_of(addr) == 0x5A5 and tag_of(addr) == 0x12345
+    assert decode_read(0, 0b0001, 0b01) == Txn.READ_SHARED
+    assert decode_read(0, 0b0001, 0b00) is None
+    assert decode_read(0, 0b0000, 0b11) == Txn.READ_NO_SNOOP
+    assert decode_read(0, 0b0100, 0b01) is None
+    assert decode_read(1, 0b0000, 0b11) is None

@@ -1,0 +1,67 @@
+"""Top-level tests, one pytest test per cocotb test"""
+
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent / "common"))
+
+import zci_runner  # noqa: E402
+
+
+def sources():
+    return zci_runner.read_filelist("dv/sim.f") + [
+        zci_runner.REPO / "dv/tb/zci_tb_mem_delay.sv",
+        zci_runner.REPO / "dv/tb/zci_tb_top.sv",
+    ]
+
+
+def run(testcase):
+    print(f"running {testcase}")
+    tests, failures = zci_runner.run("zci_tb_top", sources(), "top", "tb_top", testcase=testcase, test_dir=HERE)
+    assert tests == 1
+    assert failures == 0
+
+
+def test_read_shared():
+    run("ReadSharedTest")
+
+
+def test_read_unique():
+    run("ReadUniqueTest")
+
+
+def test_write_back():
+    run("WriteBackTest")
+
+
+def test_lite():
+    run("LiteTest")
+
+
+def test_error_response():
+    run("ErrorResponseTest")
+
+
+def test_random():
+    run("RandomTest")
+
+
+def test_reset():
+    run("ResetTest")
+
+
+def test_crossed_id():
+    run("CrossedIdTest")
+
+
+def test_write_back_snoop():
+    run("WriteBackSnoopTest")
+
+
+def test_held_memory_write():
+    run("HeldMemoryWriteTest")
+
+
+def test_latency():
+    run("LatencyTest")
