@@ -137,6 +137,7 @@ module zci_ace_port
   logic       [2:0] wr_flt_valid;
   flt_t       [2:0] wr_flt;
   line_addr_t       snp_line;
+  logic             snp_open;
   logic             wpend;
 
   // Read channel
@@ -247,6 +248,7 @@ module zci_ace_port
       .o_wack_valid     (o_wack_valid),
       .o_wack           (o_wack),
       .i_snp_line       (snp_line),
+      .i_snp_open       (snp_open),
       .o_wpend          (wpend),
       .o_flt_valid      (wr_flt_valid),
       .o_flt            (wr_flt)
@@ -278,6 +280,7 @@ module zci_ace_port
       .o_cd       (o_cd),
       .i_cd_ready (i_cd_ready),
       .o_snp_line (snp_line),
+      .o_snp_open (snp_open),
       .i_wpend    (wpend)
   );
 

@@ -33,6 +33,7 @@ module zci_ace_snoop
     input  logic i_cd_ready,
 
     output line_addr_t o_snp_line,
+    output logic       o_snp_open,
     input  logic       i_wpend
 );
 
@@ -65,6 +66,7 @@ module zci_ace_snoop
   logic                finish;
   logic                cr_valid_r;
   cr_t                 cr_r;
+  logic                wpend_ac_r;
 
   // Take a snoop only when the previous one has fully finished
   assign snp_hs = i_snp_valid && snp_ready_r;
@@ -108,10 +110,14 @@ module zci_ace_snoop
 
   always_ff @(posedge i_clk) begin
     if (snp_hs) ac_r <= i_snp;
+
+    // Keep the write-pending state seen when the master took the snoop, because
+    // the write's B may be handshaken before the CR that answers it
+    if (ac_hs) wpend_ac_r <= i_wpend;
     if (cr_hs) begin
       data_r     <= i_crresp[CR_DATA_TRANSFER];
       cr_r.resp  <= i_crresp;
-      cr_r.wpend <= i_wpend;
+      cr_r.wpend <= i_wpend || wpend_ac_r;
     end
   end
 
@@ -125,6 +131,7 @@ module zci_ace_snoop
   assign o_cr_valid  = cr_valid_r;
   assign o_cr        = cr_r;
   assign o_snp_line  = ac_r.addr[ADDR_W-1:LINE_OFS_W];
+  assign o_snp_open  = acvalid_r || cr_wait_r;
 
   // Buffer a whole line of CD so that data sent ahead of CR never stalls
   assign cd_push     = cd_hs;

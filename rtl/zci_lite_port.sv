@@ -224,6 +224,7 @@ module zci_lite_port
       .o_wack_valid     (wack_valid_unused),
       .o_wack           (wack_unused),
       .i_snp_line       ('0),
+      .i_snp_open       (1'b0),
       .o_wpend          (wpend),
       .o_flt_valid      (wr_flt_valid),
       .o_flt            (wr_flt)

@@ -65,6 +65,7 @@ module zci_port_wr
     output trk_ref_t o_wack,
 
     input  line_addr_t i_snp_line,
+    input  logic       i_snp_open,
     output logic       o_wpend,
 
     output logic [2:0] o_flt_valid,
@@ -563,7 +564,12 @@ module zci_port_wr
   logic                b_hs;
   logic [      SW-1:0] b_slot;
 
-  assign pick_take = pick_valid && bq_count < BCNT_W'(BDEPTH);
+  // Hold the B of a memory-update write while a snoop of its line waits for its CR
+  logic b_snp_hold;
+
+  assign b_snp_hold = i_snp_open && mu_r[pick_slot] && !local_r[pick_slot] &&
+                      addr_r[pick_slot][ADDR_W-1:LINE_OFS_W] == i_snp_line;
+  assign pick_take = pick_valid && !b_snp_hold && bq_count < BCNT_W'(BDEPTH);
   assign bq_in = {
     id_r[pick_slot], local_r[pick_slot] ? lresp_r[pick_slot] : cresp_r[pick_slot], pick_slot
   };
