@@ -449,6 +449,37 @@ class RandomTest(ZciTest):
         self.log(f"random traffic done: {traffic.counts}")
 
 
+@pyuvm.test()
+class FixedWriteIdTest(ZciTest):
+    """Concurrent traffic where every ACE master uses one AWID for all its writes, with a 100-cycle memory."""
+
+    seed = 401
+    mem_latency = 100
+    cache_lines = 3
+    timeout_us = 20000
+
+    async def body(self):
+        env = self.env
+        rng = self.rng
+        env.scoreboard.lifetime_limit = 10000
+        coherent = [line_address(s, 0x11 + t % 2, 0x40 + t) for s in range(2) for t in range(4)]
+        private = [line_address(s, 0x600, 0x80 + t) for s in range(2) for t in range(2)]
+        for agent in env.ace + env.lite:
+            agent.backpressure(rng, busy=0.3)
+        env.mem.backpressure(rng, busy=0.3)
+        for master in self.masters:
+            master.cache.policy = SnoopPolicy(keep_on_share=0.5, pass_dirty=0.5, clean_data=0.5)
+            master.wrap_fills = 0.5
+            random_delays(master, random.Random(rng.random()))
+            master.write_ids = 1
+        traffic = RandomTraffic(self, coherent, private, rng)
+        tasks = [cocotb.start_soon(traffic.ace(master, 120)) for master in self.masters for _ in range(6)]
+        tasks += [cocotb.start_soon(traffic.lite(lite, 120)) for lite in env.lite for _ in range(2)]
+        for task in tasks:
+            await task
+        self.log(f"fixed-AWID traffic done: {traffic.counts}")
+
+
 # Reset
 @pyuvm.test()
 class ResetTest(ZciTest):
@@ -602,6 +633,40 @@ class WriteBackSnoopTest(ZciTest):
                     self.expect(not m0.cache.holds(x), "writer kept the line after WriteBack")
                 await env.check_quiescent()
                 self.log(f"{variant.value} against a ReadShared snoop, slice {slice_index} done")
+
+
+@pyuvm.test()
+class WriteCleanOpenBTest(ZciTest):
+    """Snoops meet a WriteClean whose memory write is done but whose B is still held by the writer."""
+
+    async def body(self):
+        env = self.env
+        self.env.scoreboard.lifetime_limit = 5000
+        writer, reader = self.masters[3], self.masters[2]
+        for slice_index in range(2):
+            for with_read_once in (False, True):
+                x = self.line(slice_index, 100 + with_read_once, set_index=0x4A)
+                await writer.store(x, self.rng.randbytes(64))
+
+                # Hold the writer's BREADY so the WriteClean stays open after its memory write
+                writer.b.pause = True
+                clean = cocotb.start_soon(writer.write_back(x, Txn.WRITE_CLEAN))
+                await ClockCycles(env.dut.clk, 150)
+                if with_read_once:
+                    resp, data, _, _ = await env.lite[0].read(x, LINE_BYTES, Txn.READ_ONCE)
+                    self.expect(resp == RESP_OKAY and data == env.ref.value(x),
+                                f"ReadOnce of 0x{x:x} against the open WriteClean returned {resp} or stale data")
+                read = cocotb.start_soon(reader.load(x))
+                await ClockCycles(env.dut.clk, 150)
+                writer.b.pause = False
+                await clean
+                await read
+                met = [r for r in writer.snoops if r.addr == x and r.write_pending]
+                self.log(f"slice {slice_index}, ReadOnce first {with_read_once}: {len(met)} snoop(s) met the "
+                         f"open WriteClean")
+                self.expect(reader.cache.holds(x), f"reader got no copy of 0x{x:x}")
+                self.expect(writer.cache.state(x) == State.SC,
+                            f"writer left in {writer.cache.state(x).value}, expected SC")
 
 
 @pyuvm.test()

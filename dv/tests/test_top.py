@@ -47,6 +47,10 @@ def test_random():
     run("RandomTest")
 
 
+def test_fixed_write_id():
+    run("FixedWriteIdTest")
+
+
 def test_reset():
     run("ResetTest")
 
@@ -57,6 +61,10 @@ def test_crossed_id():
 
 def test_write_back_snoop():
     run("WriteBackSnoopTest")
+
+
+def test_write_clean_open_b():
+    run("WriteCleanOpenBTest")
 
 
 def test_held_memory_write():
