@@ -40,6 +40,19 @@ OWNER = {
     "zci_trk_issue": TRK, "zci_trk_snoop": TRK,
 }
 
+PREFIX_OWNER = {"zci_port_": ACE, "zci_ace_": ACE, "zci_trk_": TRK, "zci_sf_": SF, "zci_arb_": ARB}
+
+
+def owner(module):
+    """Return (unit, test) for an RTL module, by name or by its unit prefix."""
+    if module in OWNER:
+        return OWNER[module]
+    for prefix, unit in PREFIX_OWNER.items():
+        if module.startswith(prefix):
+            return unit
+    sys.exit(f"draw: no unit test is known for {module}, add it to OWNER")
+
+
 CONTROL_NAME = re.compile(
     r"valid|ready|vld|rdy|state|cnt|count|credit|ptr|busy|full|empty|pend|grant|gnt|req|ack|"
     r"lock|stall|hit|last|done|sel|pick|advance|accept|fire|_en\b|_en_|enable|push|pop|load|"
@@ -206,10 +219,10 @@ def candidates():
     return found
 
 
-def random_source(round_number):
+def random_source(seed):
     """Write a fixed byte stream for shuf, so every draw can be repeated."""
     handle = tempfile.NamedTemporaryFile(prefix="zci_mut_", delete=False)
-    block = hashlib.sha256(f"{SEED} {round_number}".encode()).digest()
+    block = hashlib.sha256(f"{SEED} {seed}".encode()).digest()
     for _ in range(4096):
         handle.write(block)
         block = hashlib.sha256(block).digest()
@@ -252,9 +265,10 @@ def main():
     # Leave out lines already in the table
     taken = {(row["file"], int(row["line"])) for row in rows}
     pool = [item for item in candidates() if (item[0], item[1]) not in taken]
-    round_number = len({row["id"].split("-")[0] for row in rows}) + 1
-    source = random_source(round_number)
-    print(f"draw: round {round_number}, {len(pool)} candidate lines")
+    # Seed each draw from the table size, so the first draw uses 1
+    seed = len(rows) + 1
+    source = random_source(seed)
+    print(f"draw: seed {seed}, {len(pool)} candidate lines")
 
     # Draw half from control logic and half from the data path
     control = [item for item in pool if item[2] == "control"]
@@ -267,7 +281,7 @@ def main():
     for offset, (file, number, kind, text) in enumerate(drawn):
         name, new = mutate(text, start + offset)
         module = Path(file).stem
-        unit, test = OWNER[module]
+        unit, test = owner(module)
         rows.append({"id": f"M{start + offset:02d}", "file": file, "line": str(number),
                      "unit": unit, "kind": kind, "operator": name, "old": text.strip(),
                      "new": new, "test": test, "status": "", "waiver": ""})
