@@ -321,10 +321,11 @@ package zci_pkg;
 
   // Snoop request from a tracker
   typedef struct packed {
-    trk_t      trk;
-    addr_t     addr;
-    snp_e      snoop;
-    ace_mask_t targets;
+    trk_t              trk;
+    addr_t             addr;
+    snp_e              snoop;
+    ace_mask_t         targets;
+    logic [PROT_W-1:0] prot;
   } snp_req_t;
 
   // Snoop result to the tracker, one per request, each target counted once

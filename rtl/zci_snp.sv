@@ -47,8 +47,6 @@ module zci_snp
   localparam logic [CNT_W-1:0] BEATS = CNT_W'(LINE_BEATS);
   localparam int SLICE_SHIFT = $clog2(ENTRIES_PER_SLICE);
 
-  // ACPROT is fixed at 0 because a snoop request carries no protection bits
-  localparam logic [PROT_W-1:0] AC_PROT = '0;
   localparam logic [ENTRIES-1:0] SLICE_MASK = ENTRIES'((1 << ENTRIES_PER_SLICE) - 1);
 
   typedef logic [ENTRY_W-1:0] entry_t;
@@ -67,6 +65,8 @@ module zci_snp
   line_addr_t [   ENTRIES-1:0]                 line_nxt;
   snp_e       [   ENTRIES-1:0]                 snoop_r;
   snp_e       [   ENTRIES-1:0]                 snoop_nxt;
+  logic       [   ENTRIES-1:0][    PROT_W-1:0] prot_r;
+  logic       [   ENTRIES-1:0][    PROT_W-1:0] prot_nxt;
   ace_mask_t  [   ENTRIES-1:0]                 targets_r;
   ace_mask_t  [   ENTRIES-1:0]                 targets_nxt;
   ace_mask_t  [   ENTRIES-1:0]                 sent_r;
@@ -209,11 +209,11 @@ module zci_snp
       ac_nxt[p]       = ac_r[p];
       for (int e = 0; e < ENTRIES; e++) begin
         if (cand[e] && !(|(cand & older_r[e]))) begin
-          found           = 1'b1;
+          found = 1'b1;
           launch_table[p] = 1'b1;
           launch_entry[p] = entry_t'(e);
           launch_slice[p] = slice_t'(e >> SLICE_SHIFT);
-          ac_nxt[p]       = '{addr: {line_r[e], LINE_OFS_W'(0)}, snoop: snoop_r[e], prot: AC_PROT};
+          ac_nxt[p] = '{addr: {line_r[e], LINE_OFS_W'(0)}, snoop: snoop_r[e], prot: prot_r[e]};
         end
       end
 
@@ -226,7 +226,7 @@ module zci_snp
           ac_nxt[p] = '{
               addr: {i_req[s].addr[ADDR_W-1:LINE_OFS_W], LINE_OFS_W'(0)},
               snoop: i_req[s].snoop,
-              prot: AC_PROT
+              prot: i_req[s].prot
           };
         end
       end
@@ -337,6 +337,7 @@ module zci_snp
     valid_nxt   = valid_r;
     line_nxt    = line_r;
     snoop_nxt   = snoop_r;
+    prot_nxt    = prot_r;
     targets_nxt = targets_r;
     sent_nxt    = sent_r;
     done_nxt    = done_r;
@@ -348,6 +349,7 @@ module zci_snp
         valid_nxt[e]          = 1'b1;
         line_nxt[e]           = i_req[alloc_slice[e]].addr[ADDR_W-1:LINE_OFS_W];
         snoop_nxt[e]          = i_req[alloc_slice[e]].snoop;
+        prot_nxt[e]           = i_req[alloc_slice[e]].prot;
         targets_nxt[e]        = i_req[alloc_slice[e]].targets;
         sent_nxt[e]           = '0;
         done_nxt[e]           = i_req[alloc_slice[e]].targets & dead_r;
@@ -477,6 +479,7 @@ module zci_snp
   always_ff @(posedge i_clk) begin
     line_r   <= line_nxt;
     snoop_r  <= snoop_nxt;
+    prot_r   <= prot_nxt;
     result_r <= result_nxt;
   end
 

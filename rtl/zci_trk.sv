@@ -80,12 +80,13 @@ module zci_trk
 
   localparam int CNT_W = TRK_CNT_W + 1;
 
-  trk_state_t                st             [ NUM_TRK];
+  trk_state_t                st              [ NUM_TRK];
   trk_vec_t                  valid_vec;
   trk_vec_t                  holds_vec;
   trk_vec_t                  tail_vec;
   trk_vec_t                  wait_pred_vec;
   trk_vec_t                  write_open_vec;
+  trk_vec_t                  bypass_done_vec;
   trk_vec_t                  lock_vec;
   line_addr_t [ NUM_TRK-1:0] line_vec;
   sf_way_t    [ NUM_TRK-1:0] way_vec;
@@ -100,8 +101,8 @@ module zci_trk
   trk_vec_t                  evict_sel;
   trk_vec_t                  untail;
   trk_vec_t                  lkp_rsp_sel;
-  logic       [CMD_SRCS-1:0] cmd_sel        [ NUM_TRK];
-  trk_cmd_t                  cmd            [CMD_SRCS];
+  logic       [CMD_SRCS-1:0] cmd_sel         [ NUM_TRK];
+  trk_cmd_t                  cmd             [CMD_SRCS];
   logic       [CMD_SRCS-1:0] cmd_valid;
   trk_vec_t                  grant_lkp;
   trk_vec_t                  grant_snp;
@@ -128,6 +129,7 @@ module zci_trk
   ace_mask_t                 bydone_port;
   logic                      bydone_err;
   logic                      bydone_keep;
+  trk_vec_t                  bydone_take;
 
   // Request vectors
   trk_vec_t                  req_lkp;
@@ -137,6 +139,7 @@ module zci_trk
   trk_vec_t                  req_upd;
   trk_vec_t                  req_cpl;
   trk_vec_t                  req_retire;
+  trk_vec_t                  flt_busy;
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_entry
     zci_trk_entry u_entry (
@@ -179,6 +182,7 @@ module zci_trk
         .i_bydone_port  (bydone_port),
         .i_bydone_err   (bydone_err),
         .i_bydone_keep  (bydone_keep),
+        .i_bydone_take  (bydone_take[t]),
         .o_state        (st[t])
     );
 
@@ -187,6 +191,7 @@ module zci_trk
     assign tail_vec[t] = st[t].valid && st[t].tail;
     assign wait_pred_vec[t] = st[t].wait_pred;
     assign write_open_vec[t] = st[t].write_open;
+    assign bypass_done_vec[t] = st[t].bypass_done;
     assign lock_vec[t] = st[t].valid && st[t].lock;
     assign line_vec[t] = st[t].line;
     assign way_vec[t] = st[t].lock_way;
@@ -203,7 +208,7 @@ module zci_trk
     assign req_wr[t] = st[t].valid && st[t].req_wr;
     assign req_upd[t] = st[t].valid && st[t].req_upd;
     assign req_cpl[t] = st[t].valid && st[t].req_cpl;
-    assign req_retire[t] = st[t].req_retire;
+    assign req_retire[t] = st[t].req_retire && !flt_busy[t];
 
     for (genvar c = 0; c < CMD_SRCS; c++) begin : g_cmd
       assign cmd_sel[t][c] = cmd_valid[c] && cmd[c].trk == trk_t'(t);
@@ -508,7 +513,8 @@ module zci_trk
       .o_bydone_sel   (bydone_sel),
       .o_bydone_port  (bydone_port),
       .o_bydone_err   (bydone_err),
-      .o_bydone_keep  (bydone_keep)
+      .o_bydone_keep  (bydone_keep),
+      .o_bydone_take  (bydone_take)
   );
 
   // Requests towards the other units
@@ -564,10 +570,12 @@ module zci_trk
   // Note the write-backs of the snooped line that were released ahead of the snooping
   // tracker and whose B the port has not yet taken. A write-pending answer for such a
   // port refers to a write that is already in memory, so the tracker must not wait on it.
+  // A finished bypassing write still holds the line while it waits for its predecessor,
+  // and it is counted too, because it will never bypass again.
   always_comb begin
     trk_vec_t ahead;
-    ahead = line_match(valid_vec, line_vec, o_snp.addr[ADDR_W-1:LINE_OFS_W]) & ~holds_vec &
-        write_open_vec;
+    ahead = line_match(valid_vec, line_vec, o_snp.addr[ADDR_W-1:LINE_OFS_W]) &
+        (~holds_vec | bypass_done_vec) & write_open_vec;
     ahead_wb = '0;
     ahead_wc = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
@@ -581,16 +589,21 @@ module zci_trk
 
 
   // Fault events
-  zci_trk_flt u_flt (
+  zci_trk_flt #(
+      .SLICE(SLICE)
+  ) u_flt (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_lkp            (flt_lkp),
       .i_snp            (flt_snp),
+      .i_snp_rsp_valid  (i_snp_rsp_valid),
+      .i_snp_rsp        (i_snp_rsp),
       .i_mem_rbeat_valid(i_mem_rbeat_valid),
       .i_mem_rbeat      (i_mem_rbeat),
       .i_mem_b_valid    (i_mem_b_valid),
       .i_mem_b          (i_mem_b),
       .i_state          (st),
+      .o_busy           (flt_busy),
       .o_flt_valid      (o_flt_valid),
       .o_flt            (o_flt)
   );

@@ -80,8 +80,10 @@ module zci_trk_decide
     logic      victim_ok;
     logic      all_poisoned;
     logic      writer_known;
+    logic      writes_memory;
 
     writer_known = 1'b0;
+    writes_memory = 1'b0;
     hit_presence = i_lkp_rsp.hit_entry.presence;
     hit_owner_unique = i_lkp_rsp.hit_entry.owner_unique;
     hit_poison = i_lkp_rsp.hit_entry.poison;
@@ -192,12 +194,15 @@ module zci_trk_decide
           // A writer that the filter no longer names lost its line to a timeout, so its
           // data is stale and is dropped rather than written over newer data.
           TXN_WRITE_BACK, TXN_WRITE_CLEAN, TXN_WRITE_EVICT, TXN_EVICT: begin
-            writer_known = i_lkp_rsp.hit && (hit_presence & requester) != '0;
+            writer_known  = i_lkp_rsp.hit && (hit_presence & requester) != '0;
+
+            // Write only dirty data, because a WriteEvict line is clean and memory is current
+            writes_memory = writer_known && txn inside {TXN_WRITE_BACK, TXN_WRITE_CLEAN};
             if (writer_known) begin
               o_lkp_cmd.lock         = 1'b1;
               o_lkp_cmd.way          = i_lkp_rsp.hit_way;
               o_lkp_cmd.upd          = 1'b1;
-              o_lkp_cmd.upd_after_wr = txn != TXN_EVICT;
+              o_lkp_cmd.upd_after_wr = writes_memory;
               o_lkp_cmd.poison       = hit_poison;
               if (txn == TXN_WRITE_CLEAN) begin
                 o_lkp_cmd.presence     = hit_presence;
@@ -207,7 +212,7 @@ module zci_trk_decide
                 o_lkp_cmd.owner_unique = hit_owner_unique && others != '0;
               end
             end
-            o_lkp_cmd.mem_wr      = writer_known && txn != TXN_EVICT;
+            o_lkp_cmd.mem_wr      = writes_memory;
             o_lkp_cmd.cpl         = 1'b1;
             o_lkp_cmd.cpl_hold_io = o_lkp_cmd.mem_wr;
             o_lkp_cmd.done        = 1'b1;

@@ -55,6 +55,7 @@ module zci_trk_entry
     input ace_mask_t i_bydone_port,
     input logic      i_bydone_err,
     input logic      i_bydone_keep,
+    input logic      i_bydone_take,
 
     output trk_state_t o_state
 );
@@ -283,7 +284,7 @@ module zci_trk_entry
     b_acked_nxt          = b_acked_r;
     wait_rack_nxt        = wait_rack_r;
     wait_wack_nxt        = wait_wack_r;
-    bydone_nxt           = 1'b0;
+    bydone_nxt           = bydone_r && !i_bydone_take;
     bydone_err_nxt       = bydone_err_r;
 
     // Chain and line ownership
@@ -355,12 +356,16 @@ module zci_trk_entry
       bypass_nxt        = 1'b1;
       bypass_target_nxt = i_bypass_target;
       lkp_pending_nxt   = 1'b0;
-      need_wr_nxt       = 1'b1;
+      need_wr_nxt       = txn_r != TXN_WRITE_EVICT;
       cpl_pending_nxt   = 1'b1;
       cpl_hold_io_nxt   = 1'b1;
       cpl_resp_nxt      = {2'b00, RESP_OKAY};
       cpl_has_data_nxt  = 1'b0;
       done_nxt          = 1'b1;
+      if (txn_r == TXN_WRITE_EVICT) begin
+        bydone_nxt     = 1'b1;
+        bydone_err_nxt = 1'b0;
+      end
     end
 
     // Issue grants
@@ -503,7 +508,7 @@ module zci_trk_entry
       need_rd_nxt = 1'b0;
       rd_busy_nxt = 1'b0;
       rd_err_nxt = 1'b0;
-      need_wr_nxt = alloc.bypass;
+      need_wr_nxt = alloc.bypass && alloc.txn != TXN_WRITE_EVICT;
       wr_busy_nxt = 1'b0;
       wdata_ok_nxt = 1'b0;
       need_upd_nxt = 1'b0;
@@ -517,6 +522,10 @@ module zci_trk_entry
       cpl_resp_nxt = {2'b00, RESP_OKAY};
       cpl_has_data_nxt = 1'b0;
       done_nxt = alloc.bypass || (i_evict_valid && alloc.targets == '0);
+
+      // Pass the bypass on at once for a WriteEvict, which leaves memory as it is
+      bydone_nxt = alloc.bypass && alloc.txn == TXN_WRITE_EVICT;
+      bydone_err_nxt = 1'b0;
       rel_on_rack_nxt = txn_holds_line(alloc.txn) && alloc.port < PORT_W'(NUM_ACE);
       wait_rdone_nxt = 1'b0;
       wait_bdone_nxt = 1'b0;
@@ -653,6 +662,7 @@ module zci_trk_entry
     o_state.holds            = holds_r;
     o_state.wait_pred        = wait_pred_r;
     o_state.bypass           = bypass_r;
+    o_state.bypass_done      = bypass_r && !need_wr_r && !wr_busy_r && !bydone_r;
     o_state.lock             = lock_r;
     o_state.lock_way         = lock_way_r;
     o_state.avoid            = avoid_r;
@@ -683,7 +693,8 @@ module zci_trk_entry
         && !(upd_after_wr_r && (need_wr_r || wr_busy_r));
     o_state.req_cpl = cpl_pending_r && wpend_wait_r == '0 && !(cpl_hold_io_r && io_busy);
     o_state.req_retire = valid_r && !holds_r && !lock_r && !cpl_pending_r && !cpl_on_data_r
-        && !wait_rdone_r && !wait_bdone_r && !wait_rack_r && !wait_wack_r && !bydone_r;
+        && !wait_rdone_r && !wait_bdone_r && !wait_rack_r && !wait_wack_r && !bydone_r
+        && (wdata_ok_r || !is_write_data);
 
     o_state.bydone = bydone_r;
     o_state.bydone_target = bypass_target_r;

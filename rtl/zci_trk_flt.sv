@@ -3,116 +3,194 @@
 module zci_trk_flt
   import zci_pkg::*;
   import zci_trk_pkg::*;
-(
+#(
+    parameter int SLICE = 0
+) (
     input  logic       i_clk,
     input  logic       i_rst_n,
+    input  logic       i_snp_rsp_valid,
+    // Each source is read only for the fields of its own kind of event
+    /* verilator lint_off UNUSEDSIGNAL */
     input  flt_note_t  i_lkp,
     input  flt_note_t  i_snp,
+    input  snp_rsp_t   i_snp_rsp,
     input  logic       i_mem_rbeat_valid,
-    // Only the tracker and error flag of a beat or response are read
-    /* verilator lint_off UNUSEDSIGNAL */
     input  mem_rbeat_t i_mem_rbeat,
     input  logic       i_mem_b_valid,
     input  mem_b_t     i_mem_b,
     input  trk_state_t i_state          [NUM_TRK],
     /* verilator lint_on UNUSEDSIGNAL */
+    output trk_vec_t   o_busy,
     output logic       o_flt_valid,
     output flt_t       o_flt
 );
 
-  localparam int FLT_SRCS = 4;
+  localparam int RD_CNT_W = BEAT_W + 1;
 
-  flt_note_t [FLT_SRCS-1:0] flt_in;
-  logic      [FLT_SRCS-1:0] flt_held_r;
-  flt_note_t [FLT_SRCS-1:0] flt_slot_r;
-  flt_note_t [FLT_SRCS-1:0] flt_slot_nxt;
-  logic      [FLT_SRCS-1:0] flt_pick;
-  logic      [FLT_SRCS-1:0] flt_busy;
-  logic                     flt_valid_r;
-  flt_t                     flt_r;
-  flt_t                     flt_nxt;
-  logic      [        15:0] flt_drops_r;
-  logic      [        15:0] flt_drops_nxt;
+  // Pending events, kept per tracker until they are logged
+  trk_vec_t                             lkp_pend_r;
+  trk_vec_t                             lkp_pend_nxt;
+  syn_e     [NUM_TRK-1:0]               lkp_code_r;
+  syn_e     [NUM_TRK-1:0]               lkp_code_nxt;
+  chan_e    [NUM_TRK-1:0]               lkp_chan_r;
+  chan_e    [NUM_TRK-1:0]               lkp_chan_nxt;
+  trk_vec_t                             snp_pend_r;
+  trk_vec_t                             snp_pend_nxt;
+  port_t    [NUM_TRK-1:0]               snp_port_r;
+  port_t    [NUM_TRK-1:0]               snp_port_nxt;
+  logic     [NUM_TRK-1:0][RD_CNT_W-1:0] rd_cnt_r;
+  logic     [NUM_TRK-1:0][RD_CNT_W-1:0] rd_cnt_nxt;
+  trk_vec_t                             wr_pend_r;
+  trk_vec_t                             wr_pend_nxt;
+  port_t    [NUM_TRK-1:0]               data_port_r;
+  port_t    [NUM_TRK-1:0]               data_port_nxt;
 
-  always_comb begin
-    flt_in[0] = i_lkp;
-    flt_in[1] = i_snp;
-    flt_in[2] = '0;
-    flt_in[2].valid = i_mem_rbeat_valid && i_mem_rbeat.err;
-    flt_in[2].code = SYN_MEM_READ_ERROR;
-    flt_in[2].chan = CHAN_R;
-    flt_in[2].trk = i_mem_rbeat.trk;
-    flt_in[3] = '0;
-    flt_in[3].valid = i_mem_b_valid && i_mem_b.err;
-    flt_in[3].code = SYN_MEM_WRITE_ERROR;
-    flt_in[3].chan = CHAN_B;
-    flt_in[3].trk = i_mem_b.trk;
-    flt_busy = flt_held_r;
+  trk_vec_t                             pend_any;
+  trk_vec_t                             pick;
+  logic                                 flt_valid_r;
+  logic                                 flt_valid_nxt;
+  flt_t                                 flt_r;
+  flt_t                                 flt_nxt;
+
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_pend
+    assign pend_any[t] = lkp_pend_r[t] || snp_pend_r[t] || rd_cnt_r[t] != '0 || wr_pend_r[t];
   end
 
   zci_rr_pick #(
-      .N(FLT_SRCS)
+      .N(NUM_TRK)
   ) u_pick_flt (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
-      .i_req    (flt_busy),
+      .i_req    (pend_any),
       .i_advance(1'b1),
-      .o_grant  (flt_pick)
+      .o_grant  (pick)
   );
 
-  // Hold one event per source, counting the ones that find their slot taken
+  // A whole tracker state is selected and only the syndrome fields are read
+  /* verilator lint_off UNUSEDSIGNAL */
   always_comb begin
-    flt_slot_nxt = flt_slot_r;
-    for (int i = 0; i < FLT_SRCS; i++) flt_slot_nxt[i].valid = flt_held_r[i];
-    flt_drops_nxt = flt_drops_r;
+    trk_t       index;
+    trk_state_t entry;
+    ace_mask_t  source;
+
+    lkp_pend_nxt  = lkp_pend_r;
+    lkp_code_nxt  = lkp_code_r;
+    lkp_chan_nxt  = lkp_chan_r;
+    snp_pend_nxt  = snp_pend_r;
+    snp_port_nxt  = snp_port_r;
+    rd_cnt_nxt    = rd_cnt_r;
+    wr_pend_nxt   = wr_pend_r;
+    data_port_nxt = data_port_r;
+
+    // Log one event of the picked tracker
+    index         = trk_index(pick);
+    entry         = i_state[index];
+    flt_valid_nxt = pick != '0;
     flt_nxt       = flt_r;
-    for (int i = 0; i < FLT_SRCS; i++) begin
-      if (flt_pick[i]) begin
-        flt_slot_nxt[i].valid = 1'b0;
-        flt_nxt.code          = flt_slot_r[i].code;
-        flt_nxt.chan          = flt_slot_r[i].chan;
-        flt_nxt.port          = i_state[flt_slot_r[i].trk].port;
-        flt_nxt.id            = i_state[flt_slot_r[i].trk].id;
-        if (flt_slot_r[i].snooped) begin
-          flt_nxt.port = flt_slot_r[i].port;
-          flt_nxt.id   = '0;
-        end
-        flt_nxt.addr = {i_state[flt_slot_r[i].trk].line, LINE_OFS_W'(0)};
-      end
-      if (flt_in[i].valid) begin
-        if (flt_slot_nxt[i].valid) flt_drops_nxt = flt_drops_nxt + 16'd1;
-        else flt_slot_nxt[i] = flt_in[i];
+    flt_nxt.addr  = {entry.line, LINE_OFS_W'(0)};
+    flt_nxt.port  = entry.port;
+    flt_nxt.id    = entry.id;
+
+    // An eviction tracker has no requester, so its events name the snooped port
+    if (entry.is_evict) begin
+      flt_nxt.port = data_port_r[index];
+      flt_nxt.id   = id_t'({1'(SLICE), index});
+    end
+
+    if (lkp_pend_r[index]) begin
+      flt_nxt.code = lkp_code_r[index];
+      flt_nxt.chan = lkp_chan_r[index];
+      lkp_pend_nxt[index] = 1'b0;
+    end else if (snp_pend_r[index]) begin
+      flt_nxt.code = SYN_SNOOP_PROTOCOL;
+      flt_nxt.chan = CHAN_CR;
+      flt_nxt.port = snp_port_r[index];
+      flt_nxt.id = id_t'({1'(SLICE), index});
+      snp_pend_nxt[index] = 1'b0;
+    end else if (rd_cnt_r[index] != '0) begin
+      flt_nxt.code = SYN_MEM_READ_ERROR;
+      flt_nxt.chan = CHAN_R;
+      rd_cnt_nxt[index] = rd_cnt_r[index] - RD_CNT_W'(1);
+    end else begin
+      flt_nxt.code = SYN_MEM_WRITE_ERROR;
+      flt_nxt.chan = CHAN_B;
+      wr_pend_nxt[index] = 1'b0;
+    end
+    if (pick == '0) flt_nxt = flt_r;
+
+    // Record new events
+    if (i_lkp.valid) begin
+      lkp_pend_nxt[i_lkp.trk] = 1'b1;
+      lkp_code_nxt[i_lkp.trk] = i_lkp.code;
+      lkp_chan_nxt[i_lkp.trk] = i_lkp.chan;
+    end
+    if (i_snp.valid) begin
+      snp_pend_nxt[i_snp.trk] = 1'b1;
+      snp_port_nxt[i_snp.trk] = i_snp.port;
+    end
+    if (i_mem_rbeat_valid && i_mem_rbeat.err) begin
+      rd_cnt_nxt[i_mem_rbeat.trk] = rd_cnt_nxt[i_mem_rbeat.trk] + RD_CNT_W'(1);
+    end
+    if (i_mem_b_valid && i_mem_b.err) wr_pend_nxt[i_mem_b.trk] = 1'b1;
+
+    // Note the port whose data a snoop returned, lowest first, else the lowest target
+    source = '0;
+    if (i_snp_rsp_valid) begin
+      source = (i_snp_rsp.data & i_snp_rsp.pass_dirty) != '0 ?
+          (i_snp_rsp.data & i_snp_rsp.pass_dirty) : i_state[i_snp_rsp.trk].targets;
+      for (int p = NUM_ACE - 1; p >= 0; p--) begin
+        if (source[p]) data_port_nxt[i_snp_rsp.trk] = port_t'(p);
       end
     end
   end
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      flt_held_r  <= '0;
+      lkp_pend_r  <= '0;
+      snp_pend_r  <= '0;
+      rd_cnt_r    <= '0;
+      wr_pend_r   <= '0;
       flt_valid_r <= 1'b0;
-      flt_drops_r <= '0;
     end else begin
-      for (int i = 0; i < FLT_SRCS; i++) flt_held_r[i] <= flt_slot_nxt[i].valid;
-      flt_valid_r <= |flt_pick;
-      flt_drops_r <= flt_drops_nxt;
+      lkp_pend_r  <= lkp_pend_nxt;
+      snp_pend_r  <= snp_pend_nxt;
+      rd_cnt_r    <= rd_cnt_nxt;
+      wr_pend_r   <= wr_pend_nxt;
+      flt_valid_r <= flt_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < FLT_SRCS; i++) begin
-      flt_slot_r[i] <= flt_slot_nxt[i];
-    end
-    flt_r <= flt_nxt;
+    lkp_code_r  <= lkp_code_nxt;
+    lkp_chan_r  <= lkp_chan_nxt;
+    snp_port_r  <= snp_port_nxt;
+    data_port_r <= data_port_nxt;
+    flt_r       <= flt_nxt;
   end
 
+  assign o_busy      = pend_any;
   assign o_flt_valid = flt_valid_r;
   assign o_flt       = flt_r;
 
 `ifndef SYNTHESIS
-  a_pick_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (flt_pick & ~flt_held_r) == '0);
-  a_pulse_from_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flt_valid |-> $past(|flt_held_r));
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_checks
+    a_pend_on_live :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_any[t] |-> i_state[t].valid);
+    a_rd_cnt_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_cnt_r[t] <= RD_CNT_W'(LINE_BEATS));
+    a_lkp_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_lkp.valid && i_lkp.trk == trk_t'(t) |-> !lkp_pend_r[t]);
+    a_snp_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_snp.valid && i_snp.trk == trk_t'(t) |-> !snp_pend_r[t]);
+    a_wr_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_mem_b_valid && i_mem_b.err && i_mem_b.trk == trk_t'(t) |-> !wr_pend_r[t]);
+  end
+  a_pick_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick & ~pend_any) == '0);
 `endif
 
 endmodule

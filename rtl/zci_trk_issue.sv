@@ -70,6 +70,8 @@ module zci_trk_issue
     output trk_t     o_lbuf_clear_trk
 );
 
+  localparam logic [PROT_W-1:0] EVICT_SNOOP_PROT = 3'b010;
+
   trk_vec_t pick_snp;
   trk_vec_t pick_rd;
   trk_vec_t pick_wr;
@@ -196,12 +198,19 @@ module zci_trk_issue
       snp_nxt.addr    = {i_state[index].line, LINE_OFS_W'(0)};
       snp_nxt.snoop   = i_state[index].snoop_type;
       snp_nxt.targets = i_state[index].targets;
+      snp_nxt.prot    = i_state[index].prot;
+
+      // An eviction tracker stores no protection of the victim, so its snoop is sent as non-secure data
+      if (i_state[index].is_evict) begin
+        snp_nxt.prot = EVICT_SNOOP_PROT;
+      end
     end else if (i_lkp_cmd_valid && i_lkp_cmd.snoop_direct) begin
       snp_valid_nxt   = 1'b1;
       snp_nxt.trk     = i_lkp.trk;
       snp_nxt.addr    = {i_lkp.line, LINE_OFS_W'(0)};
       snp_nxt.snoop   = i_lkp_cmd.snoop_type;
       snp_nxt.targets = i_lkp_cmd.targets;
+      snp_nxt.prot    = i_state[i_lkp.trk].prot;
     end
   end
 

@@ -4,10 +4,13 @@ package zci_trk_pkg;
   import zci_pkg::*;
 
   // Number of decision sources that can address a tracker
+  // A unit linted alone reads this package without using these
+  /* verilator lint_off UNUSEDPARAM */
   localparam int CMD_SRCS = 3;
   localparam int CMD_LKP = 0;
   localparam int CMD_VICTIM = 1;
   localparam int CMD_SNOOP = 2;
+  /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [NUM_TRK-1:0] trk_vec_t;
 
@@ -123,6 +126,7 @@ package zci_trk_pkg;
     logic                   holds;
     logic                   wait_pred;
     logic                   bypass;
+    logic                   bypass_done;
     logic                   lock;
     sf_way_t                lock_way;
     logic [SF_WAYS-1:0]     avoid;

@@ -25,7 +25,8 @@ module zci_trk_snoop
     output trk_vec_t  o_bydone_sel,
     output ace_mask_t o_bydone_port,
     output logic      o_bydone_err,
-    output logic      o_bydone_keep
+    output logic      o_bydone_keep,
+    output trk_vec_t  o_bydone_take
 );
 
   logic       s1_valid_r;
@@ -115,7 +116,7 @@ module zci_trk_snoop
         o_cmd.cpl_at_last = s1_r.data != '0;
       end
     end
-    if (!use_data && !poison) o_cmd.mem_rd = 1'b1;
+    if (!use_data && !poison && entry.txn != TXN_BACK_INVAL) o_cmd.mem_rd = 1'b1;
 
     // Filter update
     o_cmd.upd_after_wr = write_back;
@@ -179,14 +180,19 @@ module zci_trk_snoop
   end
   assign o_bypass_target = bs_target_r;
 
-  // Route the memory response of a bypassing write to the tracker waiting on it
+  // Route the end of one bypassing write per cycle to the tracker waiting on it
+  // A WriteEvict ends without a memory write, so its end can meet a memory B of another write.
   always_comb begin
+    trk_vec_t ready;
+
+    for (int t = 0; t < NUM_TRK; t++) ready[t] = i_state[t].bydone;
+    o_bydone_take = trk_lowest(ready);
     o_bydone_sel  = '0;
     o_bydone_port = '0;
     o_bydone_err  = 1'b0;
     o_bydone_keep = 1'b0;
     for (int t = 0; t < NUM_TRK; t++) begin
-      if (i_state[t].bydone) begin
+      if (o_bydone_take[t]) begin
         o_bydone_sel  = o_bydone_sel | (trk_vec_t'(1) << i_state[t].bydone_target);
         o_bydone_port = o_bydone_port | port_mask(i_state[t].port);
         o_bydone_err  = o_bydone_err | i_state[t].bydone_err;

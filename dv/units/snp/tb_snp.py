@@ -51,7 +51,7 @@ class Packed:
         return values
 
 
-SNP_REQ = Packed(("trk", 6), ("addr", 40), ("snoop", 4), ("targets", 4))
+SNP_REQ = Packed(("trk", 6), ("addr", 40), ("snoop", 4), ("targets", 4), ("prot", 3))
 SNP_RSP = Packed(("trk", 6), *[(name, 4) for name in MASK_FIELDS])
 AC = Packed(("addr", 40), ("snoop", 4), ("prot", 3))
 CR = Packed(("resp", 5), ("wpend", 1))
@@ -88,6 +88,7 @@ class Request:
         self.addr = addr
         self.snoop = snoop
         self.targets = targets
+        self.prot = random.getrandbits(3)
         self.accepted = cycle
         self.outcome = {}
         self.writes = []
@@ -123,9 +124,9 @@ class PortModel:
             return
         req = self.queue.popleft()
         expected = req.addr & ~63
-        if ac["addr"] != expected or ac["snoop"] != req.snoop or ac["prot"] != 0:
+        if ac["addr"] != expected or ac["snoop"] != req.snoop or ac["prot"] != req.prot:
             bench.fail(f"port {self.index}: AC {ac} does not match oldest request "
-                       f"addr {expected:#x} snoop {req.snoop:#x}")
+                       f"addr {expected:#x} snoop {req.snoop:#x} prot {req.prot}")
         mode, cr_delay, resp, wpend, cd_delay = bench.plan(self.index, req)
         self.busy = req
         req.outcome[self.index] = None
@@ -297,7 +298,8 @@ class SnpBench:
                 elif self.generate and random.random() < self.req_rate:
                     self.pending[s] = self.new_request(s)
         valid = [int(r is not None) for r in self.pending]
-        words = [SNP_REQ.pack(trk=r.trk, addr=r.addr, snoop=r.snoop, targets=r.targets)
+        words = [SNP_REQ.pack(trk=r.trk, addr=r.addr, snoop=r.snoop, targets=r.targets,
+                              prot=r.prot)
                  if r is not None else 0 for r in self.pending]
         dut.i_req_valid.value = pack_array(1, valid)
         dut.i_req.value = pack_array(SNP_REQ.width, words)

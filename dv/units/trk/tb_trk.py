@@ -16,7 +16,7 @@ from trk_model import (  # noqa: E402
     NUM_TRK, OKAY, RBEAT, READ_CLEAN, READ_NO_SNOOP, READ_NOT_SHARED_DIRTY, READ_ONCE,
     READ_SHARED, READ_SHARED_FAMILY, READ_UNIQUE, REQ, SLVERR, SNP_CLEAN_INVALID, SNP_READ_ONCE,
     SNP_READ_UNIQUE, SNP_REQ, SNP_RSP, SYN_ALL_WAYS_POISONED, SYN_MEM_READ_ERROR,
-    SYN_POISON_READ, SYN_SNOOP_PROTOCOL, UPD, WRITE_BACK, WRITE_CLEAN, WRITE_EVICT,
+    SYN_MEM_WRITE_ERROR, SYN_POISON_READ, SYN_SNOOP_PROTOCOL, UPD, WRITE_BACK, WRITE_CLEAN, WRITE_EVICT,
     WRITE_NO_SNOOP, WRITES, FilterModel, History, line_data, line_of, set_of,
 )
 
@@ -44,6 +44,7 @@ class Txn:
         self.value = value
         self.strobes = strobes or [FULL_STRB] * 4
         self.full_line = all(s == FULL_STRB for s in self.strobes)
+        self.prot = (line ^ slot ^ port) & 7
         self.trk = None
         self.hold = False
         self.issued = None
@@ -96,6 +97,7 @@ class Harness:
         self.snoops = []
         self.mem_reads = []
         self.mem_writes = []
+        self.errors_sent = {SYN_MEM_READ_ERROR: 0, SYN_MEM_WRITE_ERROR: 0}
         self.snoop_results_sent = 0
         self.wpend_results = 0
         self.cycle = 0
@@ -160,7 +162,10 @@ class Harness:
         self.check_single_writer(line)
 
     def check_single_writer(self, line):
-        holders = [p for p in range(NUM_ACE) if self.cache_state(p, line) in VALID_STATES + ("WC",)]
+        # A WriteClean writer that answered an invalidating snoop keeps no copy, whenever its B comes
+        holders = [p for p in range(NUM_ACE) if self.cache_state(p, line) in VALID_STATES
+                   or (self.cache_state(p, line) == "WC"
+                       and not self.pending[p].get(line, {}).get("inval"))]
         unique = [p for p in holders if self.cache_state(p, line) in ("UC", "UD")]
         if unique and len(holders) > 1:
             self.error(f"line {line:#x}: unique copy at {unique} beside {holders}")
@@ -261,6 +266,15 @@ class Harness:
         line = req["addr"] >> 6
         self.snoops.append((self.cycle, req["trk"], line, req["snoop"], req["targets"]))
         self.trace(line, f"snoop trk {req['trk']} type {req['snoop']} targets {req['targets']:04b}")
+
+        # Check ACPROT, fixed for an eviction tracker that has no request of its own
+        owner = self.by_trk.get(req["trk"])
+        if req["snoop"] == SNP_CLEAN_INVALID:
+            expected_prot = 0b010
+        else:
+            expected_prot = owner.prot if owner is not None else None
+        if req["prot"] != expected_prot:
+            self.error(f"snoop trk {req['trk']} prot {req['prot']}, expected {expected_prot}")
         rsp = {name: 0 for name, _ in SNP_RSP.fields}
         rsp["trk"] = req["trk"]
         for port in range(NUM_ACE):
@@ -443,6 +457,7 @@ class Harness:
         # Memory read beats, written to the line buffer as they are pulsed
         if self.rbeats and self.rbeats[0][0] <= cycle:
             _, trk, beat, data, err = self.rbeats.popleft()
+            self.errors_sent[SYN_MEM_READ_ERROR] += err
             self.lbuf_write(trk, beat, data, FULL_STRB)
             dut.i_mem_rbeat_valid.value = 1
             dut.i_mem_rbeat.value = RBEAT.pack(trk=trk, beat=beat, last=int(beat == 3), err=err)
@@ -452,6 +467,7 @@ class Harness:
         # Memory write responses, memory updated as B is given
         if self.mem_bs and self.mem_bs[0][0] <= cycle:
             _, trk, line, data, strobes, err = self.mem_bs.popleft()
+            self.errors_sent[SYN_MEM_WRITE_ERROR] += err
             if not err:
                 old = self.mem_value(line)
                 self.mem[line] = tuple(merge(old[b], data[b], strobes[b]) for b in range(4))
@@ -539,7 +555,7 @@ class Harness:
         dut.i_alloc_valid.value = 1
         dut.i_alloc_req.value = REQ.pack(
             txn=chosen.txn, addr=chosen.line << 6, port=chosen.port, slot=chosen.slot,
-            id=chosen.id, prot=2, full_line=int(chosen.full_line))
+            id=chosen.id, prot=chosen.prot, full_line=int(chosen.full_line))
         # Lowering the flags until they are sampled again keeps a second allocation out
         self.can_normal = 0
         self.can_mu = 0
@@ -613,9 +629,12 @@ class Harness:
                     if entry is not None and entry["presence"] & ~(1 << port):
                         self.error(f"unique line {line:#x} of port {port} has other presence bits")
 
-    def finish(self, drops_allowed=False):
-        if not drops_allowed and int(self.dut.u_flt.flt_drops_r.value):
-            self.error("fault events were dropped")
+    def finish(self):
+        # Check that every memory error reached the syndrome output
+        for code, sent in self.errors_sent.items():
+            logged = sum(1 for f in self.faults if f["code"] == code)
+            if logged != sent:
+                self.error(f"{sent} memory errors of syndrome {code} sent, {logged} logged")
         self.check_end()
         assert not self.errors, "\n".join(self.errors[:20])
 
@@ -761,10 +780,13 @@ async def write_back_flows(dut):
     expect(h, entry is not None and entry["presence"] == 0b100, f"filter entry {entry}")
     expect(h, h.cache_state(2, LINE_B) == "UC", "writer not left clean")
 
-    dut._log.info("WriteEvict and Evict remove the writer")
+    dut._log.info("WriteEvict and Evict remove the writer, and WriteEvict writes no memory")
+    writes = len(h.mem_writes)
     tx = h.issue(2, WRITE_EVICT, LINE_B)
     await h.wait_for([tx])
     expect(h, h.filter.find(LINE_B)[1] is None, "WriteEvict left the writer present")
+    expect(h, len(h.mem_writes) == writes, "WriteEvict wrote memory")
+    expect(h, tx.cpl["resp"] == OKAY, f"WriteEvict B response {tx.cpl}")
     h.preload({1: "SC", 3: "SC"}, LINE_C)
     tx = h.issue(1, EVICT, LINE_C)
     await h.wait_for([tx])
@@ -841,6 +863,31 @@ async def memory_errors(dut):
 
 
 @cocotb.test()
+async def fault_burst(dut):
+    """Memory read and write errors from many trackers at once are all logged."""
+    h = await start(dut, mem_latency=(10, 10))
+    dut._log.info("Eight failing reads and four failing write-backs issued together")
+    txs = []
+    for index in range(8):
+        line = line_of(40 + index, 0x500)
+        h.read_error_lines.add(line)
+        txs.append(h.issue(4 + index % 4, READ_NO_SNOOP, line))
+    for port in range(4):
+        line = line_of(60 + port, 0x600)
+        h.preload({port: "UD"}, line)
+        h.write_error_lines.add(line)
+        txs.append(h.issue(port, WRITE_BACK, line))
+    await h.wait_for(txs)
+    expect(h, h.errors_sent[SYN_MEM_READ_ERROR] == 32,
+           f"{h.errors_sent[SYN_MEM_READ_ERROR]} read error beats sent")
+    expect(h, all(tx.cpl["resp"] & 3 == SLVERR for tx in txs), "a failed access answered OKAY")
+    reads = [f for f in h.faults if f["code"] == SYN_MEM_READ_ERROR]
+    expect(h, {f["addr"] >> 6 for f in reads} == {tx.line for tx in txs[:8]},
+           "read error syndromes name the wrong lines")
+    h.finish()
+
+
+@cocotb.test()
 async def same_line_chain(dut):
     """Requests to one line run one after another in allocation order."""
     h = await start(dut)
@@ -912,6 +959,25 @@ async def write_clean_ahead(dut):
 
 
 @cocotb.test()
+async def bypass_behind_second_reader(dut):
+    """A second reader that meets a finished bypassing WriteClean with its B still open."""
+    h = await start(dut, b_delay=(200, 200))
+    dut._log.info("ReadOnce, ReadShared and WriteClean of one line, the WriteClean B held")
+    h.preload({3: "UD"}, LINE_A)
+    once = h.issue(4, READ_ONCE, LINE_A)
+    await h.cycles(1)
+    shared = h.issue(2, READ_SHARED, LINE_A)
+    await h.cycles(1)
+    wc = h.issue(3, WRITE_CLEAN, LINE_A)
+    await h.wait_for([once, shared, wc], limit=1000)
+    expect(h, h.wpend_results >= 2, f"{h.wpend_results} write-pending results, expected two")
+    expect(h, shared.data == h.history.latest(LINE_A), "ReadShared data")
+    _, entry = h.filter.find(LINE_A)
+    expect(h, entry is not None and entry["presence"] == 0b1100, f"filter entry {entry}")
+    h.finish()
+
+
+@cocotb.test()
 async def write_pending_before_result(dut):
     """The WriteBack is allocated behind the reader and released into bypass."""
     dut._log.info("WriteBack allocated before the snoop result")
@@ -950,6 +1016,17 @@ async def back_invalidation(dut):
     expect(h, any(s[3] == SNP_CLEAN_INVALID and s[2] == victim for s in h.snoops),
            "no CleanInvalid to the victim line")
     expect(h, h.mem_value(victim) == h.history.latest(victim), "dirty victim not written back")
+    expect(h, not any(line == victim for _, _, line in h.mem_reads), "eviction read memory")
+
+    dut._log.info("Miss in a full set of clean lines")
+    lines = fill_set(h, 9, dirty_way=None)
+    victim = lines[0]
+    reads = len(h.mem_reads)
+    rd = h.issue(0, READ_SHARED, line_of(9, 0x777))
+    await h.wait_for([rd])
+    expect(h, h.cache_state(1, victim) == "I", "clean victim holder kept its copy")
+    expect(h, [line for _, _, line in h.mem_reads[reads:]] == [line_of(9, 0x777)],
+           f"memory reads {h.mem_reads[reads:]}, expected only the miss")
     h.finish()
 
 
@@ -1040,8 +1117,9 @@ async def snoop_faults(dut):
     ru = h.issue(0, READ_UNIQUE, LINE_C)
     await h.wait_for([ru])
     h.rogue_ports.clear()
-    expect(h, any(f["code"] == SYN_SNOOP_PROTOCOL and f["port"] == 3 for f in h.faults),
-           "no snoop protocol syndrome")
+    expect(h, any(f["code"] == SYN_SNOOP_PROTOCOL and f["port"] == 3 and f["id"] == ru.trk
+                  for f in h.faults),
+           f"no snoop protocol syndrome for port 3 and tracker {ru.trk}: {h.faults}")
     _, entry = h.filter.find(LINE_C)
     expect(h, entry is not None and entry["presence"] == 1, f"filter entry {entry}")
     h.finish()
@@ -1174,7 +1252,7 @@ async def random_run(dut, seed, cycles, lines, backpressure, b_delay=(1, 3)):
     dut._log.info(f"Random run done: {len(issued)} transactions, {len(h.snoops)} snoops, "
                   f"{h.wpend_results} write-pending results, {evictions} evictions")
     expect(h, len([t for t in issued if t.cpl is not None]) == len(issued), "lost completions")
-    h.finish(drops_allowed=True)
+    h.finish()
 
 
 @cocotb.test()

@@ -82,7 +82,7 @@ LKP_RSP = Packed(
     ("no_way", 1), ("stale", 1), ("degraded", 1), ("ecc_corrected", 1), ("ecc_uncorrectable", 1),
 )
 UPD = Packed(("set", 11), ("way", 4), ("entry", ENTRY.width), ("touch", 1))
-SNP_REQ = Packed(("trk", 6), ("addr", 40), ("snoop", 4), ("targets", 4))
+SNP_REQ = Packed(("trk", 6), ("addr", 40), ("snoop", 4), ("targets", 4), ("prot", 3))
 SNP_RSP = Packed(
     ("trk", 6), ("kept", 4), ("was_unique", 4), ("pass_dirty", 4), ("data", 4), ("wpend", 4),
     ("error", 4), ("timeout", 4),
