@@ -1,0 +1,149 @@
+Design review
+=============
+
+The plan was reviewed before any RTL was written by reviewers who had no part in
+it and who worked concrete cases through it. A second review of the plan and the
+requirements added the cases SR-1 to SR-6. Each finding below was shown with a
+failing case, and the plan was changed before the affected unit was built. The
+last column names the test or run that covers the finding, or says plainly that
+none exists yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Port 0 reads A then B with ARID 5 and port 1 reads B then A with ARID 7,
+       with A and B in different slices. Each slice allocates a different pair
+       first, each tracker holds its line until RACK, and each R waits behind a
+       same-ID read held in the other slice.
+     - deadlock
+     - Release points by type, so only line-holding requests keep the line to
+       RACK or WACK. An ACE port does not send a line-holding request to one
+       slice while an earlier same-ID request on that channel is open in the
+       other slice.
+     - ``test_crossed_id`` at the top level and the ACE port's DR-1 stall test
+   * - DR-2
+     - Port 0 writes Y and then WriteBacks X with one AWID. Port 1's ReadShared X
+       meets the pending WriteBack and waits for its WACK, which same-ID order
+       holds behind the write of Y, which waits behind port 1's own read of Y.
+     - deadlock
+     - The tracker waits for the WriteBack's memory B, never its WACK, and a
+       write-pending CR carries no line state.
+     - ``test_write_back_snoop`` and ``test_fixed_write_id`` at the top level (the second fails, see the known issues)
+   * - DR-3
+     - A WriteNoSnoop of 16 lines from an ACE-Lite port needs more room than the
+       8-line write buffer, so AWREADY would never rise.
+     - hang
+     - ACE-Lite ports take W data line by line and send each full line as a
+       piece. ACE ports keep whole-burst acceptance and answer non-snooping
+       bursts over four lines with SLVERR. Local answers drain W.
+     - the ACE-Lite and ACE port checker tests; the splitting itself is not built yet, so a long burst is answered SLVERR with its W beats drained
+   * - DR-4
+     - WriteUnique A, a memory barrier and WriteUnique F from one port. The
+       barrier completed at allocation while A still waited in its chain, so
+       another master saw the new F and the stale A.
+     - ordering violation
+     - A memory barrier completes only when every earlier transaction heads its
+       chain and has its CRs, has its data or has completed.
+     - not built yet: barriers are answered SLVERR in this release
+   * - DR-5
+     - An exclusive ReadOnce lets a unique holder stay unique, so its silent
+       store is lost when the exclusive WriteUnique passes.
+     - data corruption
+     - An exclusive ReadOnce snoops with ReadShared.
+     - not built yet: exclusives are answered SLVERR in this release
+   * - DR-6
+     - A quarantined owner's line read by another port before the walker
+       reached the set returned stale memory with OKAY.
+     - data corruption
+     - From the quarantine cycle, every lookup and entry write treats an
+       owner-unique entry naming the port as poisoned.
+     - not built yet: quarantine is not in this release
+   * - DR-7
+     - A DVM Sync target that never sends its DVM Complete left the Sync open
+       for ever.
+     - hang
+     - Quarantine completes every Sync the port owes, and a missing DVM
+       Complete times out as a fault of the target.
+     - not built yet: DVM is answered SLVERR in this release
+   * - DR-8
+     - A bypassing WriteBack got a memory error and the waiting read returned
+       old memory with OKAY.
+     - data corruption
+     - The bypassing write passes its error to the waiting tracker, which
+       answers SLVERR and poisons the line.
+     - ``test_trk_mut`` (bypassing WriteBack with a memory error, in both orders)
+   * - DR-9
+     - A poisoned entry hit by a double-bit error was rebuilt clean by the
+       degraded-set broadcast, so stale memory was returned with OKAY.
+     - data corruption
+     - The side array keeps a copy of every way's poison bit, and a rebuilt
+       entry is poisoned when that copy was set.
+     - the filter's double-bit error test checks that a way whose poison copy is set is never offered free; the degraded-set rebuild is not built yet
+   * - DR-10
+     - A faulty master drops one CR and answers the next AC with data. With
+       several snoops open, the data of line Y is taken as line X.
+     - data corruption
+     - One snoop open per ACE port.
+     - the snoop engine's error and timeout test; one AC per port is also an assertion in the ACE port
+   * - DR-11
+     - Pseudo-LRU and the degraded flag shared a word of a one-port macro with
+       no write mask, so two lookups in one set overwrote each other's bits.
+     - correctness
+     - The side array is a 1R1W register file written with a bit mask.
+     - the filter's masked side-array test (two updates to one set in consecutive cycles)
+   * - SR-1
+     - After a CleanUnique race or a clean-on-share, the line was released on
+       RACK while the dirty data's memory write had no B yet. The next read of
+       the line went to memory ahead of that write and returned stale data.
+     - data corruption
+     - A line-holding tracker releases its line on RACK or WACK and only once
+       every memory write it issued has its B.
+     - ``test_held_memory_write`` and ``test_readonce_after_clean_share`` at the top level, and the message model
+   * - SR-2
+     - A victim way was chosen for one line while a ReadUnique of the victim
+       line was already in the lookup pipeline, so its update was lost or
+       overwrote the new line and two unique copies could exist.
+     - data corruption
+     - Before replacing a way, the victim's line is compared with every active
+       tracker, including one being allocated. On a match another way is
+       chosen or the lookup is replayed.
+     - ``test_victim_race`` and ``test_victim_race_directed`` at the top level, the tracker's back-invalidation race test, and the pipeline model
+   * - SR-3
+     - Two ports each hold a WriteBack behind a synchronization barrier while the
+       other port's read waits for that WriteBack's memory B.
+     - deadlock
+     - WriteBack, WriteClean, WriteEvict and Evict pass a pending barrier in the
+       port.
+     - not built yet: barriers are answered SLVERR in this release; the rule is
+       in the interface specification and the case in the test plan
+   * - SR-4
+     - The reserved trackers of memory-update writes could not be reached while
+       an ordinary write of the same port waited ahead of the WriteBack for an
+       unreserved tracker that never freed up.
+     - deadlock
+     - A memory-update write may enter a slice ahead of the same port's earlier
+       writes to other lines. Same-ID B order is kept by the port.
+     - ``test_reserved_trackers`` at the top level and the ACE port's memory-update bypass test
+   * - SR-5
+     - A master that sends a WriteBack AW and never its W data hangs every
+       tracker that waits for that WriteBack's memory B.
+     - hang
+     - A W data timeout quarantines the port, and quarantine cancels the
+       port's incomplete writes, which are reported failed to waiting trackers.
+     - not built yet: the W data timeout and quarantine are not in this release
+   * - SR-6
+     - A healthy port is quarantined for a late DVM Complete because its own
+       reads wait on a dead port and hold every read slot.
+     - containment
+     - The DVM Complete timer of a target pauses while any of its requests
+       waits on another port, and DVM Complete needs no read slot and passes a
+       pending barrier.
+     - not built yet: DVM is answered SLVERR in this release; the rule is in
+       the interface specification and the case in the test plan
