@@ -550,6 +550,21 @@ Rule 7
 If the passed B carries an error, the waiting tracker answers SLVERR, poisons
 the line and removes the requester from the entry. It does not read memory.
 
+A bypassing write that has finished counts as already in memory. A later
+tracker of the line that gets a write-pending answer from the same port, while
+that write still waits for its chain predecessor, goes on to read memory at once
+instead of waiting for a second bypass. A WriteEvict in the bypass writes
+nothing and passes its completion to the waiting tracker at once. Completions of
+bypassing writes are passed on one per cycle, so two that finish together are
+held in turn. In this release the bypassing write is not unlinked from its
+chain as rule 7 asks. It keeps its place until its predecessor releases, which
+keeps the order but holds a reserved tracker longer.
+
+The ACE port helps here too. It does not start the B of a memory-update write
+while a snoop of the same line is open at the port, and it marks a CR
+write-pending when the write was pending at the AC handshake or at the CR
+handshake.
+
 Back-invalidation and the victim compare
 ----------------------------------------
 
@@ -613,7 +628,11 @@ tracker's filter update in the following cases.
 A port that answers CRRESP Error is kept in the entry as a holder, except on an
 invalidating snoop. Every fault event must reach the syndrome log. A source whose
 event queue is full stops taking work for that channel until the event is
-logged.
+logged. In the tracker each event is held by the tracker that raised it, and a
+tracker with an event not yet logged does not retire. A tracker that carries W
+data also retires only after its data move into the line buffer has finished,
+so that a write whose data is dropped (WriteEvict) never lands in a reused
+line.
 
 Deadlock rules
 --------------
