@@ -60,7 +60,7 @@ elab:
 	@echo "elab: $(TOP) clean"
 
 test:
-	ZCI_BUILD=$(ZCI_BUILD) $(PYTHON) -m pytest -v dv
+	ZCI_BUILD=$(ZCI_BUILD) PYTHONUNBUFFERED=1 $(PYTHON) -m pytest -v dv
 
 model:
 	@mkdir -p $(MODEL_DIR)
