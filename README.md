@@ -124,5 +124,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | AW acceptance | a port takes an AW at most every other cycle |
 | Whole-design synthesis | `make synth` on `zci_top` did not finish (about 1.0 million cells before mapping, mostly the port write buffers and slot tables in flops and the trackers); the port write buffers should move into register-file macros |
 | Timing risks | the response return path from the port's beat request through the line buffer read pick into the macro address and the tracker's quota checks into the arbiter pick are the tightest unit paths (70.9 ps and 58.7 ps before placement) and are not timed across units |
+| Mutants in CI | `make mutants` is not yet called by `.ci/run`, although every unit's tests pass, because a full run takes about 40 minutes on this machine; it is run by hand and its results are in the table |
+| CI time | `.ci/run` takes about 17 minutes against the ten-minute aim, mostly the top-level model build and the top-level tests run one by one |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
