@@ -567,8 +567,6 @@ module zci_port_wr
   // Hold the B of a memory-update write while a snoop of its line waits for its CR
   logic b_snp_hold;
 
-  assign b_snp_hold = i_snp_open && mu_r[pick_slot] && !local_r[pick_slot] &&
-                      addr_r[pick_slot][ADDR_W-1:LINE_OFS_W] == i_snp_line;
   assign pick_take = pick_valid && !b_snp_hold && bq_count < BCNT_W'(BDEPTH);
   assign bq_in = {
     id_r[pick_slot], local_r[pick_slot] ? lresp_r[pick_slot] : cresp_r[pick_slot], pick_slot
@@ -638,6 +636,8 @@ module zci_port_wr
                        addr_r[i][ADDR_W-1:LINE_OFS_W] == i_snp_line;
     end
   end
+
+  assign b_snp_hold = i_snp_open && pending_hit[pick_slot];
 
   assign o_wpend = |pending_hit ||
                    (hold_valid_r && is_mu && !chk_local &&
