@@ -146,6 +146,8 @@ module zci_arb_mover
       inflight_entry_nxt.wr.beat = rd_beat_r;
       inflight_entry_nxt.wr.data = '0;
       inflight_entry_nxt.wr.strb = '0;
+      inflight_entry_nxt.wr.fill = 1'b0;
+      inflight_entry_nxt.wr.err  = 1'b0;
       inflight_entry_nxt.last    = move_pop;
       inflight_entry_nxt.port    = move_head.port;
       inflight_entry_nxt.line    = move_head.line;

@@ -223,6 +223,8 @@ module zci_mem_if
   assign o_lbw.beat = r_beat_r[r_rd_ptr_r].beat;
   assign o_lbw.data = r_data_r[r_rd_ptr_r];
   assign o_lbw.strb = '1;
+  assign o_lbw.fill = 1'b0;
+  assign o_lbw.err = r_beat_r[r_rd_ptr_r].err;
   assign o_rbeat_valid = r_pop;
   assign o_rbeat = r_beat_r[r_rd_ptr_r];
 

@@ -80,6 +80,12 @@ package zci_pkg;
   localparam int TIMEOUT_DEFAULT = 4096;
   localparam int APB_ADDR_W = 12;
   localparam int APB_DATA_W = 32;
+
+  // QoS arbitration
+  localparam int QOS_WEIGHT_W = 4;
+  localparam int QOS_WEIGHT_DEFAULT = 1;
+  localparam int QOS_AGE_W = 10;
+  localparam int QOS_AGE_DEFAULT = 256;
   localparam logic [31:0] VERSION = 32'h0001_0000;
 
   // Address fields
@@ -193,8 +199,10 @@ package zci_pkg;
   function automatic logic txn_supported(txn_e txn);
     return txn inside {TXN_READ_NO_SNOOP, TXN_READ_ONCE, TXN_READ_CLEAN,
                        TXN_READ_NOT_SHARED_DIRTY, TXN_READ_SHARED, TXN_READ_UNIQUE,
-                       TXN_WRITE_NO_SNOOP, TXN_WRITE_BACK, TXN_WRITE_CLEAN,
-                       TXN_WRITE_EVICT, TXN_EVICT};
+                       TXN_CLEAN_UNIQUE, TXN_MAKE_UNIQUE, TXN_CLEAN_SHARED,
+                       TXN_CLEAN_INVALID, TXN_MAKE_INVALID,
+                       TXN_WRITE_NO_SNOOP, TXN_WRITE_UNIQUE, TXN_WRITE_LINE_UNIQUE,
+                       TXN_WRITE_BACK, TXN_WRITE_CLEAN, TXN_WRITE_EVICT, TXN_EVICT};
   endfunction
 
   // ACSNOOP encodings
@@ -299,12 +307,14 @@ package zci_pkg;
     beat_t beat;
   } lbuf_ref_t;
 
-  // Line buffer write and read
+  // Line buffer write and read; fill stores only bytes not written before, err marks the beat
   typedef struct packed {
     trk_t  trk;
     beat_t beat;
     data_t data;
     strb_t strb;
+    logic  fill;
+    logic  err;
   } lbuf_wr_t;
 
   typedef struct packed {
@@ -351,6 +361,12 @@ package zci_pkg;
     logic [CRRESP_W-1:0] resp;
     logic                wpend;
   } cr_t;
+
+  // Memory-update write cancelled in a port before it entered the fabric
+  typedef struct packed {
+    port_t      port;
+    line_addr_t line;
+  } wcancel_t;
 
   typedef struct packed {
     data_t data;
@@ -407,6 +423,7 @@ package zci_pkg;
     logic       no_way;
     logic       stale;
     logic       degraded;
+    logic       lost_poison;
     logic       ecc_corrected;
     logic       ecc_uncorrectable;
   } sf_lkp_rsp_t;

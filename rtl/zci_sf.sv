@@ -353,6 +353,7 @@ module zci_sf
     rsp_nxt.no_way            = !(|way_free) && !plru_valid;
     rsp_nxt.stale             = s2_stale_r || late_update || any_corr;
     rsp_nxt.degraded          = side_degraded || any_uncorr;
+    rsp_nxt.lost_poison       = 1'b0;
     rsp_nxt.ecc_corrected     = any_corr;
     rsp_nxt.ecc_uncorrectable = any_uncorr;
   end

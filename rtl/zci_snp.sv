@@ -264,6 +264,8 @@ module zci_snp
       o_lbw[s].beat  = wr_cnt_r[lbw_port[s]][BEAT_W-1:0];
       o_lbw[s].data  = fifo_data_r[lbw_port[s]][fifo_rd_ptr_r[lbw_port[s]]];
       o_lbw[s].strb  = '1;
+      o_lbw[s].fill  = 1'b1;
+      o_lbw[s].err   = 1'b0;
     end
   end
 
