@@ -185,7 +185,9 @@ module zci_top
   output logic                                    o_irq
 );
 
-  localparam int FLT_SRCS = NUM_PORTS + 1 + NUM_SLICES;
+  // Fault sources: ports, snoop engine, trackers, filters
+  localparam int FLT_SRCS = NUM_PORTS + 1 + 2 * NUM_SLICES;
+  localparam int FLT_SF = NUM_PORTS + 1 + NUM_SLICES;
 
   // Port requests
   logic [NUM_PORTS-1:0]                 ar_req_valid;
@@ -308,6 +310,19 @@ module zci_top
   logic                                 init_done;
   logic [FLT_SRCS-1:0]                  flt_valid;
   flt_t [FLT_SRCS-1:0]                  flt;
+
+  // Containment and arbitration controls
+  logic [NUM_PORTS-1:0]                 quar;
+  logic [NUM_PORTS-1:0]                 port_drained;
+  logic [NUM_SLICES-1:0]                sf_walk_busy;
+  logic [NUM_SLICES-1:0]                sf_degraded;
+  logic                                 degraded_clear;
+  timeout_t                             wdata_timeout;
+  logic [NUM_PORTS-1:0]                 rd_interleave_off;
+  logic [NUM_PORTS-1:0][QOS_WEIGHT_W-1:0] qos_weight;
+  logic [QOS_AGE_W-1:0]                 qos_age;
+  logic [NUM_ACE-1:0]                   wcancel_valid;
+  wcancel_t [NUM_ACE-1:0]               wcancel;
 
   assign init_done = &sf_init_done;
 
