@@ -3,7 +3,7 @@
 module zci_regs
   import zci_pkg::*;
 #(
-    parameter int FLT_SRCS = NUM_PORTS + 1 + NUM_SLICES
+    parameter int FLT_SRCS = NUM_PORTS + 1 + 2 * NUM_SLICES
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -30,6 +30,19 @@ module zci_regs
     output timeout_t                 o_ack_timeout,
     output timeout_t                 o_resp_timeout,
     output logic     [TRK_CNT_W-1:0] o_quota,
+    output timeout_t                 o_wdata_timeout,
+    output logic     [NUM_PORTS-1:0] o_rd_interleave_off,
+
+    // QoS
+    output logic [NUM_PORTS-1:0][QOS_WEIGHT_W-1:0] o_qos_weight,
+    output logic [QOS_AGE_W-1:0]                   o_qos_age,
+
+    // Quarantine and filter state
+    output logic [ NUM_PORTS-1:0] o_quar,
+    input  logic [ NUM_PORTS-1:0] i_port_drained,
+    input  logic [NUM_SLICES-1:0] i_walk_busy,
+    input  logic [NUM_SLICES-1:0] i_degraded,
+    output logic                  o_degraded_clear,
 
     // Faults
     input  logic [FLT_SRCS-1:0] i_flt_valid,
@@ -47,6 +60,9 @@ module zci_regs
   localparam logic [APB_ADDR_W-1:0] REG_RESP_TIMEOUT = 12'h018;
   localparam logic [APB_ADDR_W-1:0] REG_DVM_TIMEOUT = 12'h01c;
   localparam logic [APB_ADDR_W-1:0] REG_WDATA_TIMEOUT = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] REG_RD_INTERLEAVE_OFF = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] REG_QOS_AGE = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] REG_QOS_WEIGHT = 12'h038;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_STATUS = 12'h030;
   localparam logic [APB_ADDR_W-1:0] REG_IRQ_ENABLE = 12'h034;
   localparam logic [APB_ADDR_W-1:0] REG_POLICY = 12'h040;
@@ -68,6 +84,11 @@ module zci_regs
   localparam int IRQ_W = 4;
   localparam int IRQ_SYNDROME = 0;
   localparam int IRQ_OVERFLOW = 1;
+  localparam int IRQ_QUARANTINE = 2;
+  localparam int IRQ_ECC_UNCORRECTABLE = 3;
+
+  // Filter sources come last
+  localparam int SF_SRC = FLT_SRCS - NUM_SLICES;
 
   // Syndrome log geometry
   localparam int LOG_DEPTH = 16;
@@ -76,79 +97,110 @@ module zci_regs
   localparam int SRC_W = FLT_SRCS > 1 ? $clog2(FLT_SRCS) : 1;
   localparam int RANK_W = $clog2(FLT_SRCS + 1);
   localparam int FAULT_CNT_W = 16;
+  localparam int ECC_CNT_W = 16;
+  localparam int SF_CNT_W = $clog2(NUM_SLICES + 1);
 
   typedef logic [APB_DATA_W-1:0] word_t;
 
   // APB decode
-  logic                                       setup;
-  logic                                       access;
-  logic                                       wr_fire;
-  logic     [APB_ADDR_W-1:0]                  word_addr;
-  logic                                       addr_aligned;
-  logic                                       port_faults_hit;
-  port_t                                      port_faults_idx;
-  logic                                       rd_hit;
-  logic                                       wr_allowed;
-  word_t                                      rd_data;
-  word_t                                      wmask;
+  logic                                        setup;
+  logic                                        access;
+  logic                                        wr_fire;
+  logic     [APB_ADDR_W-1:0]                   word_addr;
+  logic                                        addr_aligned;
+  logic                                        port_faults_hit;
+  port_t                                       port_faults_idx;
+  logic                                        rd_hit;
+  logic                                        wr_allowed;
+  word_t                                       rd_data;
+  word_t                                       wmask;
 
-  logic                                       pready_r;
-  logic                                       pslverr_r;
-  word_t                                      prdata_r;
-  logic                                       pslverr_nxt;
-  word_t                                      prdata_nxt;
+  logic                                        pready_r;
+  logic                                        pslverr_r;
+  word_t                                       prdata_r;
+  logic                                        pslverr_nxt;
+  word_t                                       prdata_nxt;
 
   // Control registers
-  logic     [ NUM_PORTS-1:0]                  port_enable_r;
-  logic     [ NUM_PORTS-1:0]                  port_enable_nxt;
-  logic     [ TRK_CNT_W-1:0]                  quota_r;
-  logic     [ TRK_CNT_W-1:0]                  quota_nxt;
-  timeout_t                                   snoop_timeout_r;
-  timeout_t                                   snoop_timeout_nxt;
-  timeout_t                                   ack_timeout_r;
-  timeout_t                                   ack_timeout_nxt;
-  timeout_t                                   resp_timeout_r;
-  timeout_t                                   resp_timeout_nxt;
-  timeout_t                                   dvm_timeout_r;
-  timeout_t                                   dvm_timeout_nxt;
-  timeout_t                                   wdata_timeout_r;
-  timeout_t                                   wdata_timeout_nxt;
-  word_t                                      policy_r;
-  word_t                                      policy_nxt;
-  logic     [     IRQ_W-1:0]                  irq_enable_r;
-  logic     [     IRQ_W-1:0]                  irq_enable_nxt;
-  logic     [     IRQ_W-1:0]                  irq_sticky_r;
-  logic     [     IRQ_W-1:0]                  irq_sticky_nxt;
-  logic     [     IRQ_W-1:0]                  irq_status;
-  logic     [     IRQ_W-1:0]                  irq_status_nxt;
-  logic                                       irq_r;
+  logic     [ NUM_PORTS-1:0]                   port_enable_r;
+  logic     [ NUM_PORTS-1:0]                   port_enable_nxt;
+  logic     [ TRK_CNT_W-1:0]                   quota_r;
+  logic     [ TRK_CNT_W-1:0]                   quota_nxt;
+  timeout_t                                    snoop_timeout_r;
+  timeout_t                                    snoop_timeout_nxt;
+  timeout_t                                    ack_timeout_r;
+  timeout_t                                    ack_timeout_nxt;
+  timeout_t                                    resp_timeout_r;
+  timeout_t                                    resp_timeout_nxt;
+  timeout_t                                    dvm_timeout_r;
+  timeout_t                                    dvm_timeout_nxt;
+  timeout_t                                    wdata_timeout_r;
+  timeout_t                                    wdata_timeout_nxt;
+  logic     [ NUM_PORTS-1:0]                   rd_interleave_off_r;
+  logic     [ NUM_PORTS-1:0]                   rd_interleave_off_nxt;
+  logic     [ NUM_PORTS-1:0][QOS_WEIGHT_W-1:0] qos_weight_r;
+  logic     [ NUM_PORTS-1:0][QOS_WEIGHT_W-1:0] qos_weight_nxt;
+  logic     [ QOS_AGE_W-1:0]                   qos_age_r;
+  logic     [ QOS_AGE_W-1:0]                   qos_age_nxt;
+  word_t                                       policy_r;
+  word_t                                       policy_nxt;
+  logic     [     IRQ_W-1:0]                   irq_enable_r;
+  logic     [     IRQ_W-1:0]                   irq_enable_nxt;
+  logic     [     IRQ_W-1:0]                   irq_sticky_r;
+  logic     [     IRQ_W-1:0]                   irq_sticky_nxt;
+  logic     [     IRQ_W-1:0]                   irq_status;
+  logic     [     IRQ_W-1:0]                   irq_status_nxt;
+  logic                                        irq_r;
+
+  // Quarantine and release
+  logic     [ NUM_PORTS-1:0]                   quar_r;
+  logic     [ NUM_PORTS-1:0]                   quar_nxt;
+  logic     [ NUM_PORTS-1:0]                   quar_d1_r;
+  logic     [ NUM_PORTS-1:0]                   quar_d2_r;
+  logic     [ NUM_PORTS-1:0]                   policy_hit;
+  logic     [ NUM_PORTS-1:0]                   sw_quar;
+  logic     [ NUM_PORTS-1:0]                   release_req;
+  logic     [ NUM_PORTS-1:0]                   release_pend_r;
+  logic     [ NUM_PORTS-1:0]                   release_pend_nxt;
+  logic     [ NUM_PORTS-1:0]                   release_now;
+  logic                                        walk_idle;
+  logic                                        degraded_clear_r;
+
+  // Filter error counters
+  logic     [ ECC_CNT_W-1:0]                   ecc_corr_r;
+  logic     [ ECC_CNT_W-1:0]                   ecc_corr_nxt;
+  logic     [ ECC_CNT_W-1:0]                   ecc_uncorr_r;
+  logic     [ ECC_CNT_W-1:0]                   ecc_uncorr_nxt;
+  logic     [  SF_CNT_W-1:0]                   ecc_corr_events;
+  logic     [  SF_CNT_W-1:0]                   ecc_uncorr_events;
 
   // Syndrome log
-  logic     [  FLT_SRCS-1:0]                  evt_valid_r;
-  flt_t     [  FLT_SRCS-1:0]                  evt_r;
-  logic     [     SRC_W-1:0]                  evt_ptr_r;
-  logic     [     SRC_W-1:0]                  evt_ptr_nxt;
-  logic     [  FLT_SRCS-1:0][     RANK_W-1:0] evt_rank;
-  logic     [  FLT_SRCS-1:0]                  evt_keep;
-  logic     [    RANK_W-1:0]                  evt_count;
-  logic     [ LOG_CNT_W-1:0]                  log_space;
-  logic     [ LOG_CNT_W-1:0]                  log_push;
-  logic                                       log_drop;
-  logic                                       log_pop;
-  flt_t     [ LOG_DEPTH-1:0]                  log_r;
-  flt_t     [ LOG_DEPTH-1:0]                  log_nxt;
-  logic     [ LOG_PTR_W-1:0]                  log_head_r;
-  logic     [ LOG_PTR_W-1:0]                  log_head_nxt;
-  logic     [ LOG_PTR_W-1:0]                  log_tail_r;
-  logic     [ LOG_PTR_W-1:0]                  log_tail_nxt;
-  logic     [ LOG_CNT_W-1:0]                  log_count_r;
-  logic     [ LOG_CNT_W-1:0]                  log_count_nxt;
-  flt_t                                       log_head;
+  logic     [  FLT_SRCS-1:0]                   evt_valid_r;
+  logic     [  FLT_SRCS-1:0]                   evt_log;
+  flt_t     [  FLT_SRCS-1:0]                   evt_r;
+  logic     [     SRC_W-1:0]                   evt_ptr_r;
+  logic     [     SRC_W-1:0]                   evt_ptr_nxt;
+  logic     [  FLT_SRCS-1:0][      RANK_W-1:0] evt_rank;
+  logic     [  FLT_SRCS-1:0]                   evt_keep;
+  logic     [    RANK_W-1:0]                   evt_count;
+  logic     [ LOG_CNT_W-1:0]                   log_space;
+  logic     [ LOG_CNT_W-1:0]                   log_push;
+  logic                                        log_drop;
+  logic                                        log_pop;
+  flt_t     [ LOG_DEPTH-1:0]                   log_r;
+  flt_t     [ LOG_DEPTH-1:0]                   log_nxt;
+  logic     [ LOG_PTR_W-1:0]                   log_head_r;
+  logic     [ LOG_PTR_W-1:0]                   log_head_nxt;
+  logic     [ LOG_PTR_W-1:0]                   log_tail_r;
+  logic     [ LOG_PTR_W-1:0]                   log_tail_nxt;
+  logic     [ LOG_CNT_W-1:0]                   log_count_r;
+  logic     [ LOG_CNT_W-1:0]                   log_count_nxt;
+  flt_t                                        log_head;
 
   // Per-port fault counters
-  logic     [ NUM_PORTS-1:0][FAULT_CNT_W-1:0] port_faults_r;
-  logic     [ NUM_PORTS-1:0][FAULT_CNT_W-1:0] port_faults_nxt;
-  logic     [ NUM_PORTS-1:0][     RANK_W-1:0] port_events;
+  logic     [ NUM_PORTS-1:0][ FAULT_CNT_W-1:0] port_faults_r;
+  logic     [ NUM_PORTS-1:0][ FAULT_CNT_W-1:0] port_faults_nxt;
+  logic     [ NUM_PORTS-1:0][      RANK_W-1:0] port_events;
 
   // Split the APB phases
   assign setup           = i_psel && !i_penable;
@@ -177,8 +229,10 @@ module zci_regs
         wr_allowed = 1'b0;
       end
       REG_STATUS: begin
-        rd_data[0] = i_init_done;
-        wr_allowed = 1'b0;
+        rd_data[0]    = i_init_done;
+        rd_data[1]    = |i_degraded;
+        rd_data[15:8] = quar_r;
+        wr_allowed    = 1'b0;
       end
       REG_PORT_ENABLE:       rd_data = word_t'(port_enable_r);
       REG_QUOTA:             rd_data = word_t'(quota_r);
@@ -187,11 +241,14 @@ module zci_regs
       REG_RESP_TIMEOUT:      rd_data = word_t'(resp_timeout_r);
       REG_DVM_TIMEOUT:       rd_data = word_t'(dvm_timeout_r);
       REG_WDATA_TIMEOUT:     rd_data = word_t'(wdata_timeout_r);
+      REG_RD_INTERLEAVE_OFF: rd_data = word_t'(rd_interleave_off_r);
+      REG_QOS_AGE:           rd_data = word_t'(qos_age_r);
+      REG_QOS_WEIGHT:        rd_data = word_t'(qos_weight_r);
       REG_IRQ_STATUS:        rd_data = word_t'(irq_status);
       REG_IRQ_ENABLE:        rd_data = word_t'(irq_enable_r);
       REG_POLICY:            rd_data = policy_r;
-      REG_QUARANTINE:        wr_allowed = 1'b0;
-      REG_RELEASE:           rd_data = '0;
+      REG_QUARANTINE:        rd_data = word_t'(quar_r);
+      REG_RELEASE:           rd_data = word_t'(release_pend_r);
       REG_DEGRADED_CLEAR:    rd_data = '0;
       REG_SYN_COUNT: begin
         rd_data    = word_t'(log_count_r);
@@ -213,8 +270,8 @@ module zci_regs
         wr_allowed           = 1'b0;
       end
       REG_SYN_POP:           rd_data = '0;
-      REG_ECC_CORRECTED:     rd_data = '0;
-      REG_ECC_UNCORRECTABLE: rd_data = '0;
+      REG_ECC_CORRECTED:     rd_data = word_t'(ecc_corr_r);
+      REG_ECC_UNCORRECTABLE: rd_data = word_t'(ecc_uncorr_r);
       default: begin
         if (port_faults_hit) begin
           rd_data = word_t'(port_faults_r[port_faults_idx]);
@@ -258,15 +315,18 @@ module zci_regs
   endfunction
 
   always_comb begin
-    port_enable_nxt   = port_enable_r;
-    quota_nxt         = quota_r;
-    snoop_timeout_nxt = snoop_timeout_r;
-    ack_timeout_nxt   = ack_timeout_r;
-    resp_timeout_nxt  = resp_timeout_r;
-    dvm_timeout_nxt   = dvm_timeout_r;
-    wdata_timeout_nxt = wdata_timeout_r;
-    policy_nxt        = policy_r;
-    irq_enable_nxt    = irq_enable_r;
+    port_enable_nxt       = port_enable_r;
+    quota_nxt             = quota_r;
+    snoop_timeout_nxt     = snoop_timeout_r;
+    ack_timeout_nxt       = ack_timeout_r;
+    resp_timeout_nxt      = resp_timeout_r;
+    dvm_timeout_nxt       = dvm_timeout_r;
+    wdata_timeout_nxt     = wdata_timeout_r;
+    rd_interleave_off_nxt = rd_interleave_off_r;
+    qos_weight_nxt        = qos_weight_r;
+    qos_age_nxt           = qos_age_r;
+    policy_nxt            = policy_r;
+    irq_enable_nxt        = irq_enable_r;
 
     if (wr_fire) begin
       case (word_addr)
@@ -283,6 +343,11 @@ module zci_regs
         dvm_timeout_nxt = TIMEOUT_W'(merge(word_t'(dvm_timeout_r), i_pwdata, wmask));
         REG_WDATA_TIMEOUT:
         wdata_timeout_nxt = TIMEOUT_W'(merge(word_t'(wdata_timeout_r), i_pwdata, wmask));
+        REG_RD_INTERLEAVE_OFF:
+        rd_interleave_off_nxt = NUM_PORTS'(merge(word_t'(rd_interleave_off_r), i_pwdata, wmask));
+        REG_QOS_WEIGHT:
+        qos_weight_nxt = (NUM_PORTS * QOS_WEIGHT_W)'(merge(word_t'(qos_weight_r), i_pwdata, wmask));
+        REG_QOS_AGE: qos_age_nxt = QOS_AGE_W'(merge(word_t'(qos_age_r), i_pwdata, wmask));
         REG_POLICY: policy_nxt = merge(policy_r, i_pwdata, wmask);
         REG_IRQ_ENABLE: irq_enable_nxt = IRQ_W'(merge(word_t'(irq_enable_r), i_pwdata, wmask));
         default: ;
@@ -292,33 +357,84 @@ module zci_regs
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      port_enable_r   <= '1;
-      quota_r         <= TRK_CNT_W'(QUOTA_DEFAULT);
-      snoop_timeout_r <= TIMEOUT_W'(TIMEOUT_DEFAULT);
-      ack_timeout_r   <= TIMEOUT_W'(TIMEOUT_DEFAULT);
-      resp_timeout_r  <= TIMEOUT_W'(TIMEOUT_DEFAULT);
-      dvm_timeout_r   <= TIMEOUT_W'(TIMEOUT_DEFAULT);
-      wdata_timeout_r <= TIMEOUT_W'(TIMEOUT_DEFAULT);
-      policy_r        <= POLICY_RESET;
-      irq_enable_r    <= '0;
+      port_enable_r       <= '1;
+      quota_r             <= TRK_CNT_W'(QUOTA_DEFAULT);
+      snoop_timeout_r     <= TIMEOUT_W'(TIMEOUT_DEFAULT);
+      ack_timeout_r       <= TIMEOUT_W'(TIMEOUT_DEFAULT);
+      resp_timeout_r      <= TIMEOUT_W'(TIMEOUT_DEFAULT);
+      dvm_timeout_r       <= TIMEOUT_W'(TIMEOUT_DEFAULT);
+      wdata_timeout_r     <= TIMEOUT_W'(TIMEOUT_DEFAULT);
+      rd_interleave_off_r <= '0;
+      qos_weight_r        <= {NUM_PORTS{QOS_WEIGHT_W'(QOS_WEIGHT_DEFAULT)}};
+      qos_age_r           <= QOS_AGE_W'(QOS_AGE_DEFAULT);
+      policy_r            <= POLICY_RESET;
+      irq_enable_r        <= '0;
     end else begin
-      port_enable_r   <= port_enable_nxt;
-      quota_r         <= quota_nxt;
-      snoop_timeout_r <= snoop_timeout_nxt;
-      ack_timeout_r   <= ack_timeout_nxt;
-      resp_timeout_r  <= resp_timeout_nxt;
-      dvm_timeout_r   <= dvm_timeout_nxt;
-      wdata_timeout_r <= wdata_timeout_nxt;
-      policy_r        <= policy_nxt;
-      irq_enable_r    <= irq_enable_nxt;
+      port_enable_r       <= port_enable_nxt;
+      quota_r             <= quota_nxt;
+      snoop_timeout_r     <= snoop_timeout_nxt;
+      ack_timeout_r       <= ack_timeout_nxt;
+      resp_timeout_r      <= resp_timeout_nxt;
+      dvm_timeout_r       <= dvm_timeout_nxt;
+      wdata_timeout_r     <= wdata_timeout_nxt;
+      rd_interleave_off_r <= rd_interleave_off_nxt;
+      qos_weight_r        <= qos_weight_nxt;
+      qos_age_r           <= qos_age_nxt;
+      policy_r            <= policy_nxt;
+      irq_enable_r        <= irq_enable_nxt;
     end
   end
 
-  assign o_port_enable   = port_enable_r;
-  assign o_quota         = quota_r;
-  assign o_snoop_timeout = snoop_timeout_r;
-  assign o_ack_timeout   = ack_timeout_r;
-  assign o_resp_timeout  = resp_timeout_r;
+  assign o_port_enable       = port_enable_r;
+  assign o_quota             = quota_r;
+  assign o_snoop_timeout     = snoop_timeout_r;
+  assign o_ack_timeout       = ack_timeout_r;
+  assign o_resp_timeout      = resp_timeout_r;
+  assign o_wdata_timeout     = wdata_timeout_r;
+  assign o_rd_interleave_off = rd_interleave_off_r;
+  assign o_qos_weight        = qos_weight_r;
+  assign o_qos_age           = qos_age_r;
+
+  // Quarantine by policy from the event cycle
+  always_comb begin
+    policy_hit = '0;
+    for (int i = 0; i < SF_SRC; i++) begin
+      if (i_flt_valid[i] && policy_r[i_flt[i].code]) begin
+        policy_hit[i_flt[i].port] = 1'b1;
+      end
+    end
+  end
+
+  // Decode the write-one-to-set registers
+  assign sw_quar = wr_fire && word_addr == REG_QUARANTINE ? NUM_PORTS'(i_pwdata & wmask) : '0;
+  assign release_req = wr_fire && word_addr == REG_RELEASE ? NUM_PORTS'(i_pwdata & wmask) : '0;
+
+  // Release a drained port once no walk runs. quar_d2_r holds the release off
+  // for two cycles after the quarantine, until the filters report the new walk.
+  assign walk_idle = !(|i_walk_busy);
+  assign release_now = release_pend_r & quar_r & quar_d2_r & i_port_drained
+                     & {NUM_PORTS{walk_idle}} & ~policy_hit & ~sw_quar;
+  assign quar_nxt = (quar_r | policy_hit | sw_quar) & ~release_now;
+  assign release_pend_nxt = (release_pend_r | (release_req & quar_r)) & ~release_now;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      quar_r           <= '0;
+      quar_d1_r        <= '0;
+      quar_d2_r        <= '0;
+      release_pend_r   <= '0;
+      degraded_clear_r <= 1'b0;
+    end else begin
+      quar_r           <= quar_nxt;
+      quar_d1_r        <= quar_r;
+      quar_d2_r        <= quar_r & quar_d1_r;
+      release_pend_r   <= release_pend_nxt;
+      degraded_clear_r <= wr_fire && word_addr == REG_DEGRADED_CLEAR && i_pwdata[0] && i_pstrb[0];
+    end
+  end
+
+  assign o_quar           = quar_r;
+  assign o_degraded_clear = degraded_clear_r;
 
   // Register fault events
   always_ff @(posedge i_clk) begin
@@ -341,14 +457,23 @@ module zci_regs
     return a >= start;
   endfunction
 
+  // Log every event except a corrected filter error, which is only counted
+  for (genvar i = 0; i < FLT_SRCS; i++) begin : g_log
+    if (i >= SF_SRC) begin : g_sf
+      assign evt_log[i] = evt_valid_r[i] && evt_r[i].code != SYN_ECC_CORRECTED;
+    end else begin : g_port
+      assign evt_log[i] = evt_valid_r[i];
+    end
+  end
+
   // Rank events from the rotating start source
   always_comb begin
     evt_count = '0;
     for (int i = 0; i < FLT_SRCS; i++) begin
-      evt_count   = evt_count + RANK_W'(evt_valid_r[i]);
+      evt_count   = evt_count + RANK_W'(evt_log[i]);
       evt_rank[i] = '0;
       for (int j = 0; j < FLT_SRCS; j++) begin
-        if (evt_valid_r[j] && ahead(SRC_W'(j), SRC_W'(i), evt_ptr_r)) begin
+        if (evt_log[j] && ahead(SRC_W'(j), SRC_W'(i), evt_ptr_r)) begin
           evt_rank[i] = evt_rank[i] + 1'b1;
         end
       end
@@ -362,14 +487,14 @@ module zci_regs
   assign log_push  = log_drop ? log_space : LOG_CNT_W'(evt_count);
 
   for (genvar i = 0; i < FLT_SRCS; i++) begin : g_keep
-    assign evt_keep[i] = evt_valid_r[i] && LOG_CNT_W'(evt_rank[i]) < log_space;
+    assign evt_keep[i] = evt_log[i] && LOG_CNT_W'(evt_rank[i]) < log_space;
   end
 
   // Start at the first dropped source next time
   always_comb begin
     evt_ptr_nxt = evt_ptr_r;
     for (int i = 0; i < FLT_SRCS; i++) begin
-      if (log_drop && evt_valid_r[i] && LOG_CNT_W'(evt_rank[i]) == log_space) begin
+      if (log_drop && evt_log[i] && LOG_CNT_W'(evt_rank[i]) == log_space) begin
         evt_ptr_nxt = SRC_W'(i);
       end
     end
@@ -412,7 +537,7 @@ module zci_regs
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       port_events[p] = '0;
-      for (int i = 0; i < FLT_SRCS; i++) begin
+      for (int i = 0; i < SF_SRC; i++) begin
         if (evt_valid_r[i] && evt_r[i].port == PORT_W'(p)) begin
           port_events[p] = port_events[p] + 1'b1;
         end
@@ -440,6 +565,44 @@ module zci_regs
     end
   end
 
+  // Count filter errors
+  always_comb begin
+    ecc_corr_events   = '0;
+    ecc_uncorr_events = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (evt_valid_r[SF_SRC+s] && evt_r[SF_SRC+s].code == SYN_ECC_CORRECTED) begin
+        ecc_corr_events = ecc_corr_events + 1'b1;
+      end
+      if (evt_valid_r[SF_SRC+s] && evt_r[SF_SRC+s].code == SYN_ECC_UNCORRECTABLE) begin
+        ecc_uncorr_events = ecc_uncorr_events + 1'b1;
+      end
+    end
+  end
+
+  function automatic logic [ECC_CNT_W-1:0] ecc_count(logic [ECC_CNT_W-1:0] current,
+                                                     logic [SF_CNT_W-1:0] events, logic clear);
+    logic [ECC_CNT_W:0] sum;
+    sum = clear ? (ECC_CNT_W + 1)'(events) : {1'b0, current} + (ECC_CNT_W + 1)'(events);
+    return sum[ECC_CNT_W] ? '1 : sum[ECC_CNT_W-1:0];
+  endfunction
+
+  assign ecc_corr_nxt = ecc_count(
+      ecc_corr_r, ecc_corr_events, wr_fire && word_addr == REG_ECC_CORRECTED
+  );
+  assign ecc_uncorr_nxt = ecc_count(
+      ecc_uncorr_r, ecc_uncorr_events, wr_fire && word_addr == REG_ECC_UNCORRECTABLE
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ecc_corr_r   <= '0;
+      ecc_uncorr_r <= '0;
+    end else begin
+      ecc_corr_r   <= ecc_corr_nxt;
+      ecc_uncorr_r <= ecc_uncorr_nxt;
+    end
+  end
+
   // Interrupts
   // The syndrome bit follows the log level, so only a pop clears it.
   always_comb begin
@@ -449,6 +612,12 @@ module zci_regs
     end
     if (log_drop) begin
       irq_sticky_nxt[IRQ_OVERFLOW] = 1'b1;
+    end
+    if (|(quar_nxt & ~quar_r)) begin
+      irq_sticky_nxt[IRQ_QUARANTINE] = 1'b1;
+    end
+    if (ecc_uncorr_events != '0) begin
+      irq_sticky_nxt[IRQ_ECC_UNCORRECTABLE] = 1'b1;
     end
     irq_sticky_nxt[IRQ_SYNDROME] = 1'b0;
   end
@@ -496,6 +665,15 @@ module zci_regs
   a_log_accounted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     LOG_CNT_W'(evt_count) != log_push |-> log_drop && log_count_nxt == LOG_CNT_W'(LOG_DEPTH));
+
+  // Quarantine holds until its release
+  a_quar_release :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (quar_r & ~quar_nxt & ~(release_pend_r & i_port_drained & quar_d2_r)) == '0);
+  a_release_walk_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |release_now |-> walk_idle);
+  a_release_quarantined :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (release_pend_r & ~quar_r) == '0);
 
   // The interrupt follows enabled status
   a_irq :

@@ -13,7 +13,17 @@ module zci_sf
     output sf_lkp_rsp_t o_lkp_rsp,
     input  logic        i_upd_valid,
     input  sf_upd_t     i_upd,
-    output logic        o_upd_ready
+    output logic        o_upd_ready,
+
+    // Quarantine and degraded sets
+    input  ace_mask_t i_quar,
+    input  logic      i_degraded_clear,
+    output logic      o_walk_busy,
+    output logic      o_degraded,
+
+    // ECC events
+    output logic o_flt_valid,
+    output flt_t o_flt
 );
 
   // Way RAM word: [27:0] sf_entry_t, [34:28] check bits, [38:35] zero.
@@ -50,27 +60,42 @@ module zci_sf
   assign o_init_done = init_done_r;
 
   // Register one update
-  logic      upd_valid_r;
-  sf_upd_t   upd_r;
-  logic      upd_valid_nxt;
-  sf_upd_t   upd_nxt;
-  logic      upd_hold;
-  logic      upd_accept;
+  logic                       upd_valid_r;
+  sf_upd_t                    upd_r;
+  logic                       upd_valid_nxt;
+  sf_upd_t                    upd_nxt;
+  logic                       upd_hold;
+  logic                       upd_accept;
 
   // Hold the repair write (scrub and degraded flag)
-  logic      rep_valid_r;
-  sf_set_t   rep_set_r;
-  sf_way_t   rep_way_r;
-  sf_entry_t rep_entry_r;
-  logic      rep_scrub_r;
-  logic      rep_degraded_r;
-  logic      rep_valid_nxt;
-  sf_way_t   rep_way_nxt;
-  logic      rep_scrub_nxt;
-  logic      rep_degraded_nxt;
+  logic                       rep_valid_r;
+  sf_set_t                    rep_set_r;
+  sf_way_t                    rep_way_r;
+  sf_entry_t                  rep_entry_r;
+  logic                       rep_scrub_r;
+  logic                       rep_degraded_r;
+  logic                       rep_valid_nxt;
+  sf_way_t                    rep_way_nxt;
+  logic                       rep_scrub_nxt;
+  logic                       rep_degraded_nxt;
+  logic                       rep_hold;
 
-  // A repair takes the RAMs ahead of a registered update, which then waits one cycle in upd_r.
-  assign upd_hold      = upd_valid_r && rep_valid_r;
+  // Walker port use
+  logic                       walk_rd;
+  logic                       walk_rd_force;
+  sf_set_t                    walk_rd_set;
+  logic                       walk_wr;
+  sf_set_t                    walk_wr_set;
+  logic      [   SF_WAYS-1:0] walk_wr_way;
+  logic      [SF_MACRO_W-1:0] walk_wr_word      [SF_WAYS];
+  logic      [   SF_WAYS-1:0] walk_wr_poison;
+  logic                       walk_wr_deg;
+  logic                       walk_wr_deg_value;
+
+  // A walker write or forced read and a repair take the RAMs ahead of a
+  // registered update, which waits in upd_r. A walker write also holds a repair.
+  assign rep_hold      = rep_valid_r && walk_wr;
+  assign upd_hold      = upd_valid_r && (rep_valid_r || walk_wr || walk_rd_force);
   assign o_upd_ready   = init_done_r && !upd_hold;
   assign upd_accept    = i_upd_valid && o_upd_ready;
   assign upd_valid_nxt = upd_hold || upd_accept;
@@ -90,20 +115,26 @@ module zci_sf
 
   // Pick the array write of this cycle
   logic                       wr_init;
+  logic                       wr_walk;
   logic                       wr_rep;
   logic                       wr_upd;
   logic                       wr_any;
   sf_set_t                    wr_set;
+  sf_entry_t                  wr_raw;
   sf_entry_t                  wr_entry;
   logic      [  SF_ECC_W-1:0] wr_check;
   logic      [SF_MACRO_W-1:0] wr_word;
 
-  assign wr_init  = !init_done_r;
-  assign wr_rep   = init_done_r && rep_valid_r;
-  assign wr_upd   = init_done_r && upd_valid_r && !rep_valid_r;
-  assign wr_any   = wr_init || wr_rep || wr_upd;
-  assign wr_set   = wr_init ? init_set_r : (wr_rep ? rep_set_r : upd_r.set);
-  assign wr_entry = wr_rep ? rep_entry_r : (wr_upd ? upd_r.entry : '0);
+  assign wr_init = !init_done_r;
+  assign wr_walk = init_done_r && walk_wr;
+  assign wr_rep = init_done_r && rep_valid_r && !walk_wr;
+  assign wr_upd = init_done_r && upd_valid_r && !upd_hold;
+  assign wr_any = wr_init || wr_walk || wr_rep || wr_upd;
+  assign wr_set = wr_init ? init_set_r : (wr_walk ? walk_wr_set : (wr_rep ? rep_set_r : upd_r.set));
+  assign wr_raw = wr_rep ? rep_entry_r : (wr_upd ? upd_r.entry : '0);
+
+  // Written entries never name a quarantined port
+  assign wr_entry = sf_mask_entry(wr_raw, i_quar);
 
   zci_sf_ecc_enc u_enc (
       .i_entry(wr_entry),
@@ -112,17 +143,25 @@ module zci_sf
 
   assign wr_word = {PAD_W'(0), wr_check, wr_entry};
 
-  // Accept a lookup in a cycle with no array write
+  // Accept a lookup in a cycle with no array write or walker read
   logic    lkp_accept;
+  logic    lkp_slice;
   sf_set_t lkp_set;
   sf_tag_t lkp_tag;
   sf_set_t ram_addr;
+  logic    port_idle;
+  logic    force_ok;
 
-  assign o_lkp_ready = init_done_r && !rep_valid_r && !upd_valid_r;
+  assign o_lkp_ready = init_done_r && !rep_valid_r && !upd_valid_r && !walk_wr && !walk_rd_force;
   assign lkp_accept  = i_lkp_valid && o_lkp_ready;
+  assign lkp_slice   = i_lkp.line[0];
   assign lkp_set     = i_lkp.line[SF_SET_W:1];
   assign lkp_tag     = i_lkp.line[LINE_ADDR_W-1-:SF_TAG_W];
-  assign ram_addr    = wr_any ? wr_set : lkp_set;
+  assign ram_addr    = wr_any ? wr_set : (walk_rd ? walk_rd_set : lkp_set);
+
+  // The walker reads in a cycle that nothing else wants, or ahead of lookups and updates once starved
+  assign port_idle   = init_done_r && !rep_valid_r && !upd_valid_r && !i_lkp_valid;
+  assign force_ok    = init_done_r && !rep_valid_r;
 
   // Read and check every way
   logic      [   SF_WAYS-1:0] way_we;
@@ -133,6 +172,7 @@ module zci_sf
 
   for (genvar w = 0; w < SF_WAYS; w++) begin : g_way
     assign way_we[w] = wr_init
+                     || (wr_walk && walk_wr_way[w])
                      || (wr_rep && rep_scrub_r && (rep_way_r == sf_way_t'(w)))
                      || (wr_upd && (upd_r.way == sf_way_t'(w)));
 
@@ -141,10 +181,10 @@ module zci_sf
         .WIDTH(SF_MACRO_W)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_ce   (way_we[w] || lkp_accept),
+        .i_ce   (way_we[w] || lkp_accept || walk_rd),
         .i_we   (way_we[w]),
         .i_addr (ram_addr),
-        .i_wdata(wr_word),
+        .i_wdata(wr_walk ? walk_wr_word[w] : wr_word),
         .o_rdata(way_rdata[w])
     );
 
@@ -164,7 +204,7 @@ module zci_sf
   logic [SF_LRU_W-1:0] touch_tree;
   logic [SF_LRU_W-1:0] touch_mask;
 
-  assign side_wen = wr_init || (wr_rep && rep_degraded_r) || wr_upd;
+  assign side_wen = wr_any;
 
   // Mask each write to the bits it owns
   always_comb begin
@@ -172,11 +212,18 @@ module zci_sf
     side_wmask = '0;
     if (wr_init) begin
       side_wmask = '1;
+    end else if (wr_walk) begin
+      side_wdata[SIDE_POISON+:SF_WAYS] = walk_wr_poison;
+      side_wmask[SIDE_POISON+:SF_WAYS] = walk_wr_way;
+      side_wdata[SIDE_DEGRADED]        = walk_wr_deg_value;
+      side_wmask[SIDE_DEGRADED]        = walk_wr_deg;
     end else if (wr_rep) begin
-      side_wdata[SIDE_DEGRADED] = 1'b1;
-      side_wmask[SIDE_DEGRADED] = 1'b1;
+      side_wdata[SIDE_DEGRADED]               = 1'b1;
+      side_wmask[SIDE_DEGRADED]               = rep_degraded_r;
+      side_wdata[SIDE_POISON+int'(rep_way_r)] = wr_entry.poison;
+      side_wmask[SIDE_POISON+int'(rep_way_r)] = rep_scrub_r;
     end else begin
-      side_wdata[SIDE_POISON+int'(upd_r.way)] = upd_r.entry.poison;
+      side_wdata[SIDE_POISON+int'(upd_r.way)] = wr_entry.poison;
       side_wmask[SIDE_POISON+int'(upd_r.way)] = 1'b1;
       if (upd_r.touch) begin
         side_wdata[SF_LRU_W-1:0] = touch_tree;
@@ -202,11 +249,11 @@ module zci_sf
   // Stage the lookup
   logic                  s1_valid_r;
   trk_t                  s1_trk_r;
+  logic                  s1_slice_r;
   sf_set_t               s1_set_r;
   sf_tag_t               s1_tag_r;
   logic    [SF_WAYS-1:0] s1_lock_r;
-  logic    [SF_WAYS-1:0] chk_live;
-  logic    [SF_WAYS-1:0] chk_match;
+  logic    [SF_WAYS-1:0] chk_tag_hit;
   logic                  s1_stale_r;
 
   always_ff @(posedge i_clk) begin
@@ -218,26 +265,27 @@ module zci_sf
   end
 
   always_ff @(posedge i_clk) begin
-    s1_trk_r  <= i_lkp.trk;
-    s1_set_r  <= lkp_set;
-    s1_tag_r  <= lkp_tag;
-    s1_lock_r <= i_lkp.lock_mask;
+    s1_trk_r   <= i_lkp.trk;
+    s1_slice_r <= lkp_slice;
+    s1_set_r   <= lkp_set;
+    s1_tag_r   <= lkp_tag;
+    s1_lock_r  <= i_lkp.lock_mask;
   end
 
   // Compare tags
   for (genvar w = 0; w < SF_WAYS; w++) begin : g_cmp
-    assign chk_live[w]  = sf_entry_valid(chk_entry[w]);
-    assign chk_match[w] = chk_live[w] && !chk_uncorr[w] && (chk_entry[w].tag == s1_tag_r);
+    assign chk_tag_hit[w] = !chk_uncorr[w] && (chk_entry[w].tag == s1_tag_r);
   end
 
   // Register per-way flags
   logic                    s2_valid_r;
   trk_t                    s2_trk_r;
+  logic                    s2_slice_r;
   sf_set_t                 s2_set_r;
+  sf_tag_t                 s2_tag_r;
   logic      [SF_WAYS-1:0] s2_lock_r;
-  sf_entry_t               s2_entry_r  [SF_WAYS];
-  logic      [SF_WAYS-1:0] s2_live_r;
-  logic      [SF_WAYS-1:0] s2_match_r;
+  sf_entry_t               s2_entry_r   [SF_WAYS];
+  logic      [SF_WAYS-1:0] s2_tag_hit_r;
   logic      [SF_WAYS-1:0] s2_corr_r;
   logic      [SF_WAYS-1:0] s2_uncorr_r;
   logic      [ SIDE_W-1:0] s2_side_r;
@@ -253,11 +301,12 @@ module zci_sf
 
   always_ff @(posedge i_clk) begin
     s2_trk_r    <= s1_trk_r;
+    s2_slice_r  <= s1_slice_r;
     s2_set_r    <= s1_set_r;
+    s2_tag_r    <= s1_tag_r;
     s2_lock_r   <= s1_lock_r;
     s2_entry_r  <= chk_entry;
-    s2_live_r   <= chk_live;
-    s2_match_r  <= chk_match;
+    s2_tag_hit_r <= chk_tag_hit;
     s2_corr_r   <= chk_corr;
     s2_uncorr_r <= chk_uncorr;
     s2_side_r   <= side_rdata;
@@ -268,6 +317,17 @@ module zci_sf
   always_ff @(posedge i_clk) begin
     s1_stale_r <= upd_accept && (i_upd.set == lkp_set);
     s2_stale_r <= s1_stale_r || (upd_accept && (i_upd.set == s1_set_r));
+  end
+
+  // Apply the quarantine mask to every way read
+  sf_entry_t               view      [SF_WAYS];
+  logic      [SF_WAYS-1:0] view_live;
+  logic      [SF_WAYS-1:0] s2_match;
+
+  for (genvar w = 0; w < SF_WAYS; w++) begin : g_view
+    assign view[w]      = sf_mask_entry(s2_entry_r[w], i_quar);
+    assign view_live[w] = sf_entry_valid(view[w]);
+    assign s2_match[w]  = s2_tag_hit_r[w] && view_live[w];
   end
 
   // Choose hit, free and victim ways
@@ -290,10 +350,9 @@ module zci_sf
   // A way with an uncorrectable word is offered as free, because its line is
   // rebuilt through the degraded set, unless its poison copy says it held poison.
   for (genvar w = 0; w < SF_WAYS; w++) begin : g_sel
-    assign way_empty[w] = s2_uncorr_r[w] || !s2_live_r[w];
+    assign way_empty[w] = s2_uncorr_r[w] || !view_live[w];
     assign way_free[w] = way_empty[w] && !s2_lock_r[w] && !poison_copy[w];
-    assign way_eligible[w] = !way_empty[w] && !s2_lock_r[w] && !poison_copy[w]
-                           && !s2_entry_r[w].poison;
+    assign way_eligible[w] = !way_empty[w] && !s2_lock_r[w] && !poison_copy[w] && !view[w].poison;
   end
 
   zci_sf_plru u_plru (
@@ -306,7 +365,7 @@ module zci_sf
       .o_touch_mask  (touch_mask)
   );
 
-  assign hit_way          = lowest_way(s2_match_r);
+  assign hit_way          = lowest_way(s2_match);
   assign free_way         = lowest_way(way_free);
   assign any_corr         = |s2_corr_r;
   assign any_uncorr       = |s2_uncorr_r;
@@ -322,16 +381,18 @@ module zci_sf
     if (!i_rst_n) begin
       rep_valid_r <= 1'b0;
     end else begin
-      rep_valid_r <= rep_valid_nxt;
+      rep_valid_r <= rep_hold || rep_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    rep_set_r      <= s2_set_r;
-    rep_way_r      <= rep_way_nxt;
-    rep_entry_r    <= s2_entry_r[rep_way_nxt];
-    rep_scrub_r    <= rep_scrub_nxt;
-    rep_degraded_r <= rep_degraded_nxt;
+    if (!rep_hold) begin
+      rep_set_r      <= s2_set_r;
+      rep_way_r      <= rep_way_nxt;
+      rep_entry_r    <= s2_entry_r[rep_way_nxt];
+      rep_scrub_r    <= rep_scrub_nxt;
+      rep_degraded_r <= rep_degraded_nxt;
+    end
   end
 
   // Register the response
@@ -342,18 +403,18 @@ module zci_sf
   always_comb begin
     rsp_nxt                   = '0;
     rsp_nxt.trk               = s2_trk_r;
-    rsp_nxt.hit               = |s2_match_r;
+    rsp_nxt.hit               = |s2_match;
     rsp_nxt.hit_way           = hit_way;
-    rsp_nxt.hit_entry         = s2_entry_r[hit_way];
+    rsp_nxt.hit_entry         = view[hit_way];
     rsp_nxt.free_valid        = |way_free;
     rsp_nxt.free_way          = free_way;
     rsp_nxt.victim_valid      = !(|way_free) && plru_valid;
     rsp_nxt.victim_way        = plru_way;
-    rsp_nxt.victim_entry      = s2_entry_r[plru_way];
+    rsp_nxt.victim_entry      = view[plru_way];
     rsp_nxt.no_way            = !(|way_free) && !plru_valid;
     rsp_nxt.stale             = s2_stale_r || late_update || any_corr;
     rsp_nxt.degraded          = side_degraded || any_uncorr;
-    rsp_nxt.lost_poison       = 1'b0;
+    rsp_nxt.lost_poison       = |(s2_uncorr_r & poison_copy);
     rsp_nxt.ecc_corrected     = any_corr;
     rsp_nxt.ecc_uncorrectable = any_uncorr;
   end
@@ -373,12 +434,72 @@ module zci_sf
   assign o_lkp_rsp_valid = rsp_valid_r;
   assign o_lkp_rsp       = rsp_r;
 
+  // Report one ECC event per lookup with a repair, the uncorrectable one first
+  logic    flt_valid_r;
+  flt_t    flt_r;
+  flt_t    flt_nxt;
+  sf_way_t uncorr_way;
+
+  assign uncorr_way = lowest_way(s2_uncorr_r);
+
+  always_comb begin
+    flt_nxt      = '0;
+    flt_nxt.code = rep_degraded_nxt ? SYN_ECC_UNCORRECTABLE : SYN_ECC_CORRECTED;
+    flt_nxt.id   = rep_degraded_nxt ? id_t'(uncorr_way) : id_t'(rep_way_nxt);
+    flt_nxt.addr = {s2_tag_r, s2_set_r, s2_slice_r, LINE_OFS_W'(0)};
+    flt_nxt.chan = CHAN_AR;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flt_valid_r <= 1'b0;
+    end else begin
+      flt_valid_r <= s2_valid_r && (rep_scrub_nxt || rep_degraded_nxt);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    flt_r <= flt_nxt;
+  end
+
+  assign o_flt_valid = flt_valid_r;
+  assign o_flt       = flt_r;
+
+  // Walk the sets for quarantine and degraded clear
+  zci_sf_walk u_walk (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_init_done     (init_done_r),
+      .i_quar          (i_quar),
+      .i_degraded_clear(i_degraded_clear),
+      .i_port_idle     (port_idle),
+      .i_force_ok      (force_ok),
+      .o_rd            (walk_rd),
+      .o_rd_force      (walk_rd_force),
+      .o_rd_set        (walk_rd_set),
+      .i_entry         (chk_entry),
+      .i_corr          (chk_corr),
+      .i_uncorr        (chk_uncorr),
+      .i_way_we        (way_we),
+      .i_wr_set        (wr_set),
+      .i_deg_write     (wr_rep && rep_degraded_r),
+      .o_wr_valid      (walk_wr),
+      .o_wr_set        (walk_wr_set),
+      .o_wr_way        (walk_wr_way),
+      .o_wr_word       (walk_wr_word),
+      .o_wr_poison     (walk_wr_poison),
+      .o_wr_deg        (walk_wr_deg),
+      .o_wr_deg_value  (walk_wr_deg_value),
+      .o_busy          (o_walk_busy),
+      .o_degraded      (o_degraded)
+  );
+
   // Collect unused bits
   /* verilator lint_off UNUSEDSIGNAL */
-  // The slice bit of the line address and the zero pad of each way word carry no filter state.
+  // The zero pad of each way word carries no filter state.
   logic unused_bits;
   always_comb begin
-    unused_bits = i_lkp.line[0];
+    unused_bits = 1'b0;
     for (int w = 0; w < SF_WAYS; w++) begin
       unused_bits ^= ^way_rdata[w][SF_MACRO_W-1:SF_CODE_W];
     end
@@ -414,15 +535,17 @@ module zci_sf
 
   // Check array writes
   a_one_write_source :
-  assert property ($onehot0({wr_init, wr_rep, wr_upd}));
+  assert property ($onehot0({wr_init, wr_walk, wr_rep, wr_upd}));
   a_one_way_written :
-  assert property (!wr_init |-> $onehot0(way_we));
+  assert property (!wr_init && !wr_walk |-> $onehot0(way_we));
   a_no_write_on_read :
   assert property (lkp_accept |-> !wr_any);
+  a_walk_read_alone :
+  assert property (walk_rd |-> !wr_any && !lkp_accept);
 
   // Check the hit
   a_hit_unique :
-  assert property (s2_valid_r |-> $onehot0(s2_match_r));
+  assert property (s2_valid_r |-> $onehot0(s2_match));
   a_hit_tag :
   assert property (o_lkp_rsp_valid && o_lkp_rsp.hit |-> hit_tag == $past(lkp_tag, LKP_LATENCY));
 
@@ -432,9 +555,17 @@ module zci_sf
   a_victim_eligible :
   assert property (s2_valid_r && plru_valid |-> way_eligible[plru_way]);
 
-  // Check that a held update drains
+  // Check that held updates and repairs drain
   a_upd_hold_bounded :
-  assert property (upd_hold |-> ##LKP_LATENCY !upd_hold);
+  assert property (upd_hold |-> ##[1:5] !upd_hold);
+  a_rep_hold_once :
+  assert property (rep_hold |=> !rep_hold);
+  a_rep_hold_alone :
+  assert property (rep_hold |-> !rep_valid_nxt);
+
+  // Check that no write names a quarantined port
+  a_write_masked :
+  assert property (wr_rep || wr_upd |-> (wr_entry.presence & i_quar) == '0);
 `endif
 
 endmodule

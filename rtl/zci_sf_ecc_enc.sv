@@ -33,13 +33,15 @@ module zci_sf_ecc_enc
     return mask;
   endfunction
 
+  logic [HAMMING_W-1:0] hamming;
+
   // Compute Hamming check bits
   for (genvar j = 0; j < HAMMING_W; j++) begin : g_check
     localparam logic [SF_ENTRY_W-1:0] COVER = cover_mask(j);
-    assign o_check[j] = ^(i_entry & COVER);
+    assign hamming[j] = ^(i_entry & COVER);
   end
 
   // Add overall parity
-  assign o_check[HAMMING_W] = ^{i_entry, o_check[HAMMING_W-1:0]};
+  assign o_check = {^{i_entry, hamming}, hamming};
 
 endmodule

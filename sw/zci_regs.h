@@ -20,6 +20,16 @@
 #define ZCI_QUOTA                   0x00cu  /* RW, [6:0] trackers per port and slice */
 #define ZCI_QUOTA_RESET             32u
 
+#define ZCI_RD_INTERLEAVE_OFF       0x024u  /* RW, [7:0] 1: no R interleaving across IDs */
+#define ZCI_RD_INTERLEAVE_OFF_RESET 0u
+
+/* QoS arbitration */
+#define ZCI_QOS_AGE                 0x028u  /* RW, [9:0] cycles before a request wins over every class */
+#define ZCI_QOS_AGE_RESET           256u
+#define ZCI_QOS_WEIGHT              0x038u  /* RW, [4p+3:4p] round-robin weight of port p */
+#define ZCI_QOS_WEIGHT_RESET        0x11111111u
+#define ZCI_QOS_WEIGHT_SHIFT(p)     (4u * (p))
+
 /* Timeouts in cycles, [15:0], a value of 0 disables the timeout */
 #define ZCI_SNOOP_TIMEOUT           0x010u  /* RW */
 #define ZCI_ACK_TIMEOUT             0x014u  /* RW, RACK and WACK */
@@ -39,8 +49,8 @@
 /* Fault policy and quarantine */
 #define ZCI_POLICY                  0x040u  /* RW, bit n set: code n quarantines */
 #define ZCI_POLICY_RESET            0x00473800u
-#define ZCI_QUARANTINE              0x044u  /* RO, [7:0] quarantined ports */
-#define ZCI_RELEASE                 0x048u  /* W1S, [7:0] release request */
+#define ZCI_QUARANTINE              0x044u  /* W1S, [7:0] quarantined ports, 1 quarantines */
+#define ZCI_RELEASE                 0x048u  /* W1S, [7:0] release request, reads pending */
 #define ZCI_DEGRADED_CLEAR          0x04cu  /* WO, bit 0: clear every degraded set */
 
 /* Syndrome log, 16 entries, read the head then write SYN_POP */

@@ -9,7 +9,13 @@ module fakeram7_2048x39 (
     output logic [38:0] rd_out
 );
 
-  logic [38:0] mem[2048];
+  // Testbenches flip stored bits through mem or flip_bit
+  logic [38:0] mem[2048]  /* verilator public_flat_rw */;
+
+  // Flip one stored bit
+  task automatic flip_bit(input logic [10:0] addr, input logic [5:0] index);
+    mem[addr][index] = ~mem[addr][index];
+  endtask
 
   // Return the old word on a write and X when the macro is idle
   always_ff @(posedge clk) begin

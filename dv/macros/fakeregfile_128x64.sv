@@ -12,7 +12,13 @@ module fakeregfile_128x64 (
     output logic [63:0] rdata_out
 );
 
-  logic [63:0] mem[128];
+  // Testbenches flip stored bits through mem or flip_bit
+  logic [63:0] mem[128]  /* verilator public_flat_rw */;
+
+  // Flip one stored bit
+  task automatic flip_bit(input logic [6:0] addr, input logic [5:0] index);
+    mem[addr][index] = ~mem[addr][index];
+  endtask
 
   // Write masked bits
   always_ff @(posedge wclk) begin

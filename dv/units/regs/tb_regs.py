@@ -5,17 +5,25 @@ import re
 from pathlib import Path
 
 import cocotb
+import cocotb.utils
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 from cocotbext.apb import ApbBus, ApbMaster
 
 NUM_PORTS = 8
-FLT_SRCS = NUM_PORTS + 1 + 2
+NUM_SLICES = 2
+FLT_SRCS = NUM_PORTS + 1 + 2 * NUM_SLICES
+SF_SRC = FLT_SRCS - NUM_SLICES
 LOG_DEPTH = 16
 COUNTER_MAX = 0xFFFF
 
 IRQ_SYNDROME = 1 << 0
 IRQ_OVERFLOW = 1 << 1
+IRQ_QUARANTINE = 1 << 2
+IRQ_ECC_UNCORRECTABLE = 1 << 3
+
+SYN_ECC_CORRECTED = 23
+SYN_ECC_UNCORRECTABLE = 24
 
 # Fault event fields from the most significant
 FLT_FIELDS = (("code", 5), ("port", 3), ("id", 8), ("addr", 40), ("chan", 3))
@@ -52,9 +60,12 @@ RW = {
     "WDATA_TIMEOUT": (REGS["TIMEOUT_RESET"], 0xFFFF),
     "IRQ_ENABLE": (0, 0xF),
     "POLICY": (REGS["POLICY_RESET"], 0xFFFFFFFF),
+    "RD_INTERLEAVE_OFF": (REGS["RD_INTERLEAVE_OFF_RESET"], 0xFF),
+    "QOS_WEIGHT": (REGS["QOS_WEIGHT_RESET"], 0xFFFFFFFF),
+    "QOS_AGE": (REGS["QOS_AGE_RESET"], 0x3FF),
 }
-RO = ("VERSION", "STATUS", "QUARANTINE", "SYN_COUNT", "SYN_INFO", "SYN_ADDR_LO", "SYN_ADDR_HI")
-WO = ("RELEASE", "DEGRADED_CLEAR", "SYN_POP")
+RO = ("VERSION", "STATUS", "SYN_COUNT", "SYN_INFO", "SYN_ADDR_LO", "SYN_ADDR_HI")
+WO = ("DEGRADED_CLEAR", "SYN_POP")
 
 
 def pack_flt(event):
@@ -75,17 +86,30 @@ def random_event(rng):
 
 
 class FaultModel:
-    """Syndrome log, per-port counters and overflow flag."""
+    """Syndrome log, per-port counters, filter error counters and overflow flag.
+
+    A filter source counts its events in the ECC counters and never in a port
+    counter, and a corrected filter error is not logged.
+    """
 
     def __init__(self):
         self.log = []
         self.start = 0
         self.counters = [0] * NUM_PORTS
+        self.ecc = {SYN_ECC_CORRECTED: 0, SYN_ECC_UNCORRECTABLE: 0}
         self.overflow = False
+        self.policy = REGS["POLICY_RESET"]
+        self.quarantined = 0
+        self.sticky = 0
+
+    @staticmethod
+    def logged(source, event):
+        return source < SF_SRC or event["code"] != SYN_ECC_CORRECTED
 
     def cycle(self, events, pop=False):
         """Take the events of one cycle, indexed by source, and an optional pop."""
-        order = [s for s in list(range(self.start, FLT_SRCS)) + list(range(self.start)) if s in events]
+        order = [s for s in list(range(self.start, FLT_SRCS)) + list(range(self.start))
+                 if s in events and self.logged(s, events[s])]
         if pop and self.log:
             self.log.pop(0)
         space = LOG_DEPTH - len(self.log)
@@ -95,9 +119,18 @@ class FaultModel:
         if dropped:
             self.overflow = True
             self.start = dropped[0]
-        for event in events.values():
+        for source, event in events.items():
+            if source >= SF_SRC:
+                if event["code"] in self.ecc:
+                    self.ecc[event["code"]] = min(COUNTER_MAX, self.ecc[event["code"]] + 1)
+                if event["code"] == SYN_ECC_UNCORRECTABLE:
+                    self.sticky |= IRQ_ECC_UNCORRECTABLE
+                continue
             port = event["port"]
             self.counters[port] = min(COUNTER_MAX, self.counters[port] + 1)
+            if self.policy >> event["code"] & 1 and not self.quarantined >> port & 1:
+                self.quarantined |= 1 << port
+                self.sticky |= IRQ_QUARANTINE
 
 
 class Bench:
@@ -132,6 +165,9 @@ class Bench:
         self.dut.i_flt_valid.value = 0
         self.dut.i_flt.value = 0
         self.dut.i_init_done.value = 0
+        self.dut.i_port_drained.value = 0
+        self.dut.i_walk_busy.value = 0
+        self.dut.i_degraded.value = 0
         self.dut.i_rst_n.value = 0
         for _ in range(4):
             await RisingEdge(self.dut.i_clk)
@@ -236,6 +272,8 @@ class Bench:
     async def check_counters(self):
         for port in range(NUM_PORTS):
             await self.expect(port_faults(port), self.model.counters[port], f"port {port} fault count")
+        await self.expect(REGS["ECC_CORRECTED"], self.model.ecc[SYN_ECC_CORRECTED], "ECC_CORRECTED")
+        await self.expect(REGS["ECC_UNCORRECTABLE"], self.model.ecc[SYN_ECC_UNCORRECTABLE], "ECC_UNCORRECTABLE")
 
 
 @cocotb.test()
@@ -250,7 +288,8 @@ async def test_reset_values(dut):
     await bench.expect(REGS["STATUS"], REGS["STATUS_INIT_DONE"], "STATUS after init")
     for name, (reset, _) in RW.items():
         await bench.expect(REGS[name], reset, name)
-    for name in ("IRQ_STATUS", "QUARANTINE", "SYN_COUNT", "SYN_INFO", "ECC_CORRECTED", "ECC_UNCORRECTABLE"):
+    for name in ("IRQ_STATUS", "QUARANTINE", "RELEASE", "SYN_COUNT", "SYN_INFO", "ECC_CORRECTED",
+                 "ECC_UNCORRECTABLE"):
         await bench.expect(REGS[name], 0, name)
     for port in range(NUM_PORTS):
         await bench.expect(port_faults(port), 0, f"PORT_FAULTS({port})")
@@ -262,6 +301,12 @@ async def test_reset_values(dut):
         ("o_snoop_timeout", REGS["TIMEOUT_RESET"]),
         ("o_ack_timeout", REGS["TIMEOUT_RESET"]),
         ("o_resp_timeout", REGS["TIMEOUT_RESET"]),
+        ("o_wdata_timeout", REGS["TIMEOUT_RESET"]),
+        ("o_rd_interleave_off", REGS["RD_INTERLEAVE_OFF_RESET"]),
+        ("o_qos_weight", REGS["QOS_WEIGHT_RESET"]),
+        ("o_qos_age", REGS["QOS_AGE_RESET"]),
+        ("o_quar", 0),
+        ("o_degraded_clear", 0),
         ("o_irq", 0),
     )
     for signal, value in checks:
@@ -299,6 +344,10 @@ async def test_read_write(dut):
         "SNOOP_TIMEOUT": "o_snoop_timeout",
         "ACK_TIMEOUT": "o_ack_timeout",
         "RESP_TIMEOUT": "o_resp_timeout",
+        "WDATA_TIMEOUT": "o_wdata_timeout",
+        "RD_INTERLEAVE_OFF": "o_rd_interleave_off",
+        "QOS_WEIGHT": "o_qos_weight",
+        "QOS_AGE": "o_qos_age",
     }
     for name, signal in outputs.items():
         if int(getattr(dut, signal).value) != shadow[name]:
@@ -315,7 +364,7 @@ async def test_read_write(dut):
         await bench.expect(REGS[name], before, f"{name} after a refused write")
 
     dut._log.info("unmapped and unaligned addresses")
-    for addr in (0x024, 0x02C, 0x038, 0x064, 0x07C, 0x0A8, 0x100, 0xFFC, 0x009, 0x082):
+    for addr in (0x02C, 0x03C, 0x064, 0x07C, 0x0A8, 0x100, 0xFFC, 0x009, 0x082):
         await bench.read(addr, error=True)
         await bench.write(addr, 0x1, error=True)
 
@@ -339,7 +388,7 @@ async def test_log_fill_and_overflow(dut):
     dut._log.info("one event from every source in one cycle")
     await bench.inject({source: random_event(rng) for source in range(FLT_SRCS)})
     await bench.settle()
-    await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME, "IRQ_STATUS")
+    await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME | bench.model.sticky, "IRQ_STATUS")
     if int(dut.o_irq.value) != 1:
         bench.fail("interrupt not raised for a syndrome")
 
@@ -347,7 +396,7 @@ async def test_log_fill_and_overflow(dut):
     await bench.inject({source: random_event(rng) for source in range(FLT_SRCS)})
     await bench.settle()
     await bench.expect(REGS["SYN_COUNT"], LOG_DEPTH, "full log count")
-    await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME | IRQ_OVERFLOW, "IRQ_STATUS")
+    await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME | IRQ_OVERFLOW | bench.model.sticky, "IRQ_STATUS")
 
     dut._log.info("sources dropped last are first once room is made")
     for _ in range(3):
@@ -357,7 +406,8 @@ async def test_log_fill_and_overflow(dut):
     await bench.drain()
 
     dut._log.info("overflow is cleared by writing one, the syndrome bit by popping")
-    await bench.write(REGS["IRQ_STATUS"], IRQ_SYNDROME | IRQ_OVERFLOW)
+    await bench.write(REGS["IRQ_STATUS"], IRQ_SYNDROME | IRQ_OVERFLOW | IRQ_QUARANTINE | IRQ_ECC_UNCORRECTABLE)
+    bench.model.sticky = 0
     await bench.expect(REGS["IRQ_STATUS"], 0, "IRQ_STATUS after clearing")
     await bench.settle()
     if int(dut.o_irq.value) != 0:
@@ -401,7 +451,7 @@ async def test_log_with_traffic(dut):
             await bench.pop_entry(bench.model.log.pop(0))
             popped.append(1)
     dut._log.info(f"{len(popped)} syndromes checked")
-    await bench.expect(REGS["IRQ_STATUS"], 0, "IRQ_STATUS")
+    await bench.expect(REGS["IRQ_STATUS"], bench.model.sticky, "IRQ_STATUS")
     await bench.check_counters()
     assert bench.errors == 0, f"{bench.errors} mismatches"
     assert len(popped) > 150
@@ -417,7 +467,7 @@ async def test_counters(dut):
     dut._log.info("driving port 3 to saturation")
     event = random_event(rng)
     event["port"] = 3
-    for _ in range(COUNTER_MAX // FLT_SRCS + 2):
+    for _ in range(COUNTER_MAX // SF_SRC + 2):
         await bench.inject({source: event for source in range(FLT_SRCS)})
     await bench.settle()
     await bench.check_counters()
@@ -459,7 +509,7 @@ async def test_pop_when_full(dut):
     await bench.write_with_events(REGS["SYN_POP"], {4: event})
     bench.model.cycle({4: event}, pop=True)
     await bench.settle()
-    await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME, "IRQ_STATUS without overflow")
+    await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME | bench.model.sticky, "IRQ_STATUS without overflow")
     await bench.drain()
     assert bench.errors == 0, f"{bench.errors} mismatches"
 
@@ -495,4 +545,282 @@ async def test_reset_in_traffic(dut):
     await ReadOnly()
     if int(dut.o_irq.value) != 0:
         bench.fail("interrupt raised after reset")
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+
+
+def port_event(code, port, rng):
+    event = random_event(rng)
+    event["code"] = code
+    event["port"] = port
+    return event
+
+
+async def sample(dut):
+    """Step to the next rising edge and settle."""
+    await RisingEdge(dut.i_clk)
+    await ReadOnly()
+
+
+@cocotb.test()
+async def test_policy_quarantine(dut):
+    """A port event whose code is set in POLICY quarantines its port from the next cycle."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(81)
+    policy = REGS["POLICY_RESET"]
+    await bench.write(REGS["IRQ_ENABLE"], IRQ_QUARANTINE)
+
+    dut._log.info("every code against the reset policy, from a port source")
+    expected = 0
+    for code in range(1, 26):
+        port = code % 6
+        if expected >> port & 1:
+            continue
+        await FallingEdge(dut.i_clk)
+        events = {port: port_event(code, port, rng)}
+        bench.drive_events(events)
+        bench.model.cycle(events)
+        await sample(dut)
+        quarantines = bool(policy >> code & 1)
+        if quarantines:
+            expected |= 1 << port
+        got = int(dut.o_quar.value)
+        if got != expected:
+            bench.fail(f"code {code} on port {port}: o_quar {got:#04x} in the next cycle, expected {expected:#04x}")
+        await FallingEdge(dut.i_clk)
+        dut.i_flt_valid.value = 0
+    dut._log.info(f"quarantined ports {expected:#04x}")
+    await bench.expect(REGS["QUARANTINE"], expected, "QUARANTINE")
+    await bench.expect(REGS["STATUS"], expected << 8, "STATUS.QUARANTINE")
+    overflow = IRQ_OVERFLOW if bench.model.overflow else 0
+    await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME | IRQ_QUARANTINE | overflow, "IRQ_STATUS")
+    if int(dut.o_irq.value) != 1:
+        bench.fail("quarantine interrupt not raised")
+
+    dut._log.info("the snoop engine names the snooped port")
+    await bench.write(REGS["IRQ_STATUS"], IRQ_QUARANTINE)
+    await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME | overflow, "IRQ_STATUS after W1C")
+    target = 6
+    await bench.inject({NUM_PORTS: port_event(13, target, rng)})
+    expected |= 1 << target
+    await bench.expect(REGS["QUARANTINE"], expected, "QUARANTINE after a snoop timeout")
+    await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME | IRQ_QUARANTINE | overflow, "IRQ_STATUS")
+
+    dut._log.info("filter events never quarantine, whatever the policy")
+    await bench.write(REGS["POLICY"], 0xFFFFFFFF)
+    free_ports = [p for p in range(NUM_PORTS) if not expected >> p & 1]
+    for slice_index in range(NUM_SLICES):
+        for code in (SYN_ECC_CORRECTED, SYN_ECC_UNCORRECTABLE):
+            await bench.inject({SF_SRC + slice_index: port_event(code, rng.choice(free_ports), rng)})
+    await bench.settle()
+    await bench.expect(REGS["QUARANTINE"], expected, "QUARANTINE after filter events")
+
+    dut._log.info("a cleared policy bit only logs")
+    await bench.write(REGS["POLICY"], 0)
+    for port in free_ports:
+        await bench.inject({port: port_event(11, port, rng)})
+    await bench.settle()
+    await bench.expect(REGS["QUARANTINE"], expected, "QUARANTINE with policy 0")
+    await bench.drain()
+    await bench.check_counters()
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+
+
+@cocotb.test()
+async def test_software_quarantine_and_release(dut):
+    """QUARANTINE is write-one-to-set, and RELEASE waits for drained ports and idle walks."""
+    bench = Bench(dut)
+    await bench.start()
+
+    dut._log.info("software quarantines ports 1 and 6")
+    await bench.write(REGS["QUARANTINE"], 0x42)
+    await bench.expect(REGS["QUARANTINE"], 0x42, "QUARANTINE")
+    await bench.write(REGS["QUARANTINE"], 0x00)
+    await bench.expect(REGS["QUARANTINE"], 0x42, "QUARANTINE after writing 0")
+    await bench.expect(REGS["IRQ_STATUS"], IRQ_QUARANTINE, "IRQ_STATUS")
+
+    dut._log.info("a release of a port that is not quarantined is ignored")
+    await bench.write(REGS["RELEASE"], 0x01)
+    await bench.expect(REGS["RELEASE"], 0, "RELEASE of a free port")
+
+    dut._log.info("release waits for the port to drain")
+    dut.i_walk_busy.value = 0
+    dut.i_port_drained.value = 0xFF & ~0x02
+    await bench.write(REGS["RELEASE"], 0x02)
+    await bench.expect(REGS["RELEASE"], 0x02, "RELEASE pending")
+    for _ in range(20):
+        await RisingEdge(dut.i_clk)
+    await bench.expect(REGS["QUARANTINE"], 0x42, "QUARANTINE while not drained")
+
+    dut._log.info("release waits for the walk of either slice")
+    for busy in (0b01, 0b10, 0b11):
+        await FallingEdge(dut.i_clk)
+        dut.i_walk_busy.value = busy
+        dut.i_port_drained.value = 0xFF
+        for _ in range(10):
+            await sample(dut)
+            if int(dut.o_quar.value) != 0x42:
+                bench.fail(f"port released while walk_busy is {busy:#x}")
+
+    dut._log.info("the release takes effect in the cycle after the walk ends")
+    await FallingEdge(dut.i_clk)
+    dut.i_walk_busy.value = 0
+    await sample(dut)
+    if int(dut.o_quar.value) != 0x40:
+        bench.fail(f"o_quar {int(dut.o_quar.value):#04x} after the walk ended, expected 0x40")
+    await bench.expect(REGS["QUARANTINE"], 0x40, "QUARANTINE after release")
+    await bench.expect(REGS["RELEASE"], 0, "RELEASE after it took effect")
+
+    dut._log.info("a walk starting with the quarantine holds the release")
+    await FallingEdge(dut.i_clk)
+    dut.i_port_drained.value = 0xFF
+    walk_end = []
+
+    async def filter_walk():
+        while not int(dut.o_quar.value) >> 3 & 1:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+        await FallingEdge(dut.i_clk)
+        dut.i_walk_busy.value = 0b01
+        for _ in range(40):
+            await RisingEdge(dut.i_clk)
+        await FallingEdge(dut.i_clk)
+        dut.i_walk_busy.value = 0
+        walk_end.append(cocotb.utils.get_sim_time("ns"))
+
+    walk = cocotb.start_soon(filter_walk())
+    await bench.write(REGS["QUARANTINE"], 0x08)
+    await bench.write(REGS["RELEASE"], 0x08)
+    released = None
+    for _ in range(100):
+        await sample(dut)
+        if not int(dut.o_quar.value) >> 3 & 1:
+            released = cocotb.utils.get_sim_time("ns")
+            break
+    await walk
+    if released is None:
+        bench.fail("port 3 never released")
+    elif released < walk_end[0]:
+        bench.fail(f"port 3 released at {released} ns, before its walk ended at {walk_end[0]} ns")
+    await bench.expect(REGS["QUARANTINE"], 0x40, "QUARANTINE at the end")
+
+    dut._log.info("a fault in the cycle of the release keeps the port")
+    await bench.write(REGS["QUARANTINE"], 0x01)
+    await FallingEdge(dut.i_clk)
+    dut.i_port_drained.value = 0xFE
+    await bench.write(REGS["RELEASE"], 0x01)
+    rng = random.Random(83)
+    await FallingEdge(dut.i_clk)
+    dut.i_port_drained.value = 0xFF
+    events = {0: port_event(12, 0, rng)}
+    bench.drive_events(events)
+    bench.model.cycle(events)
+    await sample(dut)
+    if not int(dut.o_quar.value) & 1:
+        bench.fail("port 0 released in the cycle of a quarantining fault")
+    await FallingEdge(dut.i_clk)
+    dut.i_flt_valid.value = 0
+    await sample(dut)
+    if int(dut.o_quar.value) & 1:
+        bench.fail("port 0 not released once the fault had passed")
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+
+
+@cocotb.test()
+async def test_ecc_events(dut):
+    """Filter events count, an uncorrectable one is logged and interrupts, neither touches a port."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(91)
+    await bench.write(REGS["IRQ_ENABLE"], IRQ_ECC_UNCORRECTABLE)
+
+    dut._log.info("a corrected error is counted and not logged")
+    await bench.inject({SF_SRC: port_event(SYN_ECC_CORRECTED, 0, rng)})
+    await bench.settle()
+    await bench.expect(REGS["SYN_COUNT"], 0, "SYN_COUNT after a corrected error")
+    await bench.expect(REGS["IRQ_STATUS"], 0, "IRQ_STATUS after a corrected error")
+    await bench.check_counters()
+
+    dut._log.info("an uncorrectable error is counted, logged and interrupts")
+    await bench.inject({SF_SRC + 1: port_event(SYN_ECC_UNCORRECTABLE, 0, rng)})
+    await bench.settle()
+    await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME | IRQ_ECC_UNCORRECTABLE, "IRQ_STATUS")
+    if int(dut.o_irq.value) != 1:
+        bench.fail("uncorrectable error interrupt not raised")
+    await bench.check_counters()
+    await bench.drain()
+    await bench.write(REGS["IRQ_STATUS"], IRQ_ECC_UNCORRECTABLE)
+    await bench.expect(REGS["IRQ_STATUS"], 0, "IRQ_STATUS after W1C")
+
+    dut._log.info("both slices in one cycle, mixed with port events")
+    for _ in range(40):
+        events = {}
+        for source in rng.sample(range(SF_SRC), rng.randrange(0, 4)):
+            events[source] = random_event(rng)
+        for slice_index in range(NUM_SLICES):
+            if rng.random() < 0.7:
+                code = rng.choice((SYN_ECC_CORRECTED, SYN_ECC_UNCORRECTABLE))
+                events[SF_SRC + slice_index] = port_event(code, rng.randrange(NUM_PORTS), rng)
+        if events:
+            await bench.inject(events)
+        if len(bench.model.log) > 10:
+            await bench.settle()
+            await bench.drain()
+    await bench.settle()
+    await bench.drain()
+    await bench.check_counters()
+
+    dut._log.info("a write clears a counter")
+    await bench.write(REGS["ECC_CORRECTED"], 0)
+    await bench.write(REGS["ECC_UNCORRECTABLE"], 0)
+    bench.model.ecc = {SYN_ECC_CORRECTED: 0, SYN_ECC_UNCORRECTABLE: 0}
+    await bench.check_counters()
+
+    dut._log.info("the counters saturate")
+    await FallingEdge(dut.i_clk)
+    bench.drive_events({SF_SRC: port_event(SYN_ECC_CORRECTED, 0, rng),
+                        SF_SRC + 1: port_event(SYN_ECC_CORRECTED, 0, rng)})
+    for _ in range(COUNTER_MAX // 2 + 8):
+        await RisingEdge(dut.i_clk)
+    await FallingEdge(dut.i_clk)
+    dut.i_flt_valid.value = 0
+    bench.model.ecc[SYN_ECC_CORRECTED] = COUNTER_MAX
+    await bench.settle()
+    await bench.check_counters()
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+
+
+@cocotb.test()
+async def test_status_and_degraded_clear(dut):
+    """STATUS shows the filter state, and DEGRADED_CLEAR pulses once per write of 1."""
+    bench = Bench(dut)
+    await bench.start()
+    pulses = []
+
+    async def count_pulses():
+        while True:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            if int(dut.o_degraded_clear.value):
+                pulses.append(1)
+
+    cocotb.start_soon(count_pulses())
+    for degraded in (0b01, 0b10, 0b11, 0b00):
+        dut.i_degraded.value = degraded
+        want = 0x2 if degraded else 0
+        await bench.expect(REGS["STATUS"], want, f"STATUS with degraded {degraded:#x}")
+
+    dut._log.info("writes of 0, 1 and 1 with bit 0 unstrobed")
+    await bench.write(REGS["DEGRADED_CLEAR"], 0)
+    await bench.settle()
+    if pulses:
+        bench.fail("pulse on a write of 0")
+    await bench.write(REGS["DEGRADED_CLEAR"], 1)
+    await bench.settle()
+    if len(pulses) != 1:
+        bench.fail(f"{len(pulses)} pulse cycles on a write of 1, expected 1")
+    await bench.write(REGS["DEGRADED_CLEAR"], 1, strb=0xE)
+    await bench.settle()
+    if len(pulses) != 1:
+        bench.fail("pulse on a write with bit 0 unstrobed")
     assert bench.errors == 0, f"{bench.errors} mismatches"

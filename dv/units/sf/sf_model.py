@@ -47,6 +47,7 @@ LKP_RSP = Packed(
     ("no_way", 1),
     ("stale", 1),
     ("degraded", 1),
+    ("lost_poison", 1),
     ("ecc_corrected", 1),
     ("ecc_uncorrectable", 1),
 )
@@ -60,6 +61,16 @@ def line_of(set_index, tag, slice_bit=0):
 
 def entry_valid(entry):
     return entry["presence"] != 0 or entry["poison"] != 0
+
+
+def mask_entry(data, quar):
+    """Entry word as the filter sees it with the ports in quar quarantined."""
+    entry = ENTRY.unpack(data)
+    if entry["owner_unique"] and entry["presence"] & quar:
+        entry["owner_unique"] = 0
+        entry["poison"] = 1
+    entry["presence"] &= ~quar & 0xF
+    return ENTRY.pack(**entry)
 
 
 # SECDED code: Hamming over codeword positions 1..34 with the check bits at the
@@ -143,24 +154,34 @@ class SliceModel:
     def write_entry(self, set_index, way, entry_word):
         self.words[way][set_index] = ecc_encode(entry_word)
 
-    def write_update(self, upd):
-        set_index, way = upd["set"], upd["way"]
-        self.write_entry(set_index, way, upd["entry"])
+    def write_poison_copy(self, set_index, way, entry_word):
+        poison = ENTRY.unpack(entry_word)["poison"]
         side = self.side[set_index]
-        poison = ENTRY.unpack(upd["entry"])["poison"]
-        side = (side & ~(1 << (SIDE_POISON + way))) | (poison << (SIDE_POISON + way))
+        self.side[set_index] = (side & ~(1 << (SIDE_POISON + way))) | (poison << (SIDE_POISON + way))
+
+    def write_update(self, upd, quar=0):
+        set_index, way = upd["set"], upd["way"]
+        entry = mask_entry(upd["entry"], quar)
+        self.write_entry(set_index, way, entry)
+        self.write_poison_copy(set_index, way, entry)
+        side = self.side[set_index]
         if upd["touch"]:
             lru = plru_touch(side & ((1 << LRU_W) - 1), way)
             side = (side & ~((1 << LRU_W) - 1)) | lru
         self.side[set_index] = side
 
-    def set_degraded(self, set_index):
-        self.side[set_index] |= 1 << SIDE_DEGRADED
+    def set_degraded(self, set_index, value=1):
+        side = self.side[set_index] & ~(1 << SIDE_DEGRADED)
+        self.side[set_index] = side | (value << SIDE_DEGRADED)
+
+    def any_degraded(self):
+        return any(side >> SIDE_DEGRADED & 1 for side in self.side)
 
 
-def expect_lookup(req, words, side):
+def expect_lookup(req, words, side, quar=0):
     """Response fields of a lookup from the words and side word it read.
 
+    Entries are seen through the quarantine mask of the cycle the ways are chosen.
     Returns (fields, scrub, uncorrectable) where scrub is (way, entry word) of the
     lowest corrected way or None. Stale is left to the caller.
     """
@@ -172,8 +193,11 @@ def expect_lookup(req, words, side):
     hits, free, eligible = [], [], 0
     corrected, uncorrectable = [], []
     entries = []
+    raw = []
     for w in range(WAYS):
         data, corr, uncorr = ecc_decode(words[w])
+        raw.append(data)
+        data = mask_entry(data, quar)
         entry = ENTRY.unpack(data)
         entries.append(data)
         if corr:
@@ -198,6 +222,7 @@ def expect_lookup(req, words, side):
         "victim_valid": int(not free and victim is not None),
         "no_way": int(not free and victim is None),
         "degraded": int(degraded or bool(uncorrectable)),
+        "lost_poison": int(any(poison_copy >> w & 1 for w in uncorrectable)),
         "ecc_corrected": int(bool(corrected)),
         "ecc_uncorrectable": int(bool(uncorrectable)),
     }
@@ -209,5 +234,5 @@ def expect_lookup(req, words, side):
     if fields["victim_valid"]:
         fields["victim_way"] = victim
         fields["victim_entry"] = entries[victim]
-    scrub = (corrected[0], entries[corrected[0]]) if corrected else None
+    scrub = (corrected[0], raw[corrected[0]]) if corrected else None
     return fields, scrub, bool(uncorrectable) and not degraded

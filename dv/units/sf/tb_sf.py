@@ -7,11 +7,12 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from sf_model import (  # noqa: E402
     ENTRY,
+    Packed,
     LKP_REQ,
     LKP_RSP,
     LRU_W,
@@ -25,6 +26,7 @@ from sf_model import (  # noqa: E402
     ecc_encode,
     expect_lookup,
     line_of,
+    mask_entry,
     plru_touch,
     plru_victim,
 )
@@ -32,6 +34,17 @@ from sf_model import (  # noqa: E402
 LATENCY = 3
 INIT_BOUND = SETS + 8
 ALL_WAYS = (1 << WAYS) - 1
+NUM_ACE = 4
+
+# A walk waits this long for an idle macro cycle before it takes one. Under
+# full load the next read then waits at most three repair writes, so a set
+# costs at most 19 cycles, and the last write lands three cycles after its read.
+WALK_WAIT = 15
+WALK_BOUND = SETS * (WALK_WAIT + 4) + 3
+
+SYN_ECC_CORRECTED = 23
+SYN_ECC_UNCORRECTABLE = 24
+FLT = Packed(("code", 5), ("port", 3), ("id", 8), ("addr", 40), ("chan", 3))
 
 
 class Lookup:
@@ -43,7 +56,9 @@ class Lookup:
         self.side = None
         self.expect = None
         self.scrub = None
+        self.scrubbed = False
         self.new_degraded = False
+        self.uncorr_way = None
         self.rsp = None
 
 
@@ -80,6 +95,26 @@ class Harness:
         self.counts = dict.fromkeys(
             ("held update", "scrub", "scrub dropped", "degraded write", "late update"), 0
         )
+        self.walk_counts = dict.fromkeys(
+            ("idle read", "forced read", "write", "cancelled way", "held repair", "masked lookup"), 0
+        )
+        self.events = []
+
+        # Quarantine mask and degraded clear driven by the test
+        self.quar = 0
+        self.clear_pulse = False
+        self.quar_at = {}
+
+        # Walker model: sets left per walk, read pointer, the read being
+        # checked and the write it plans
+        self.port_left = [0] * NUM_ACE
+        self.clear_left = 0
+        self.quar_seen = 0
+        self.walk_ptr = 0
+        self.walk_wait = 0
+        self.walk_s1 = None
+        self.walk_plan = None
+        self.walk_reads = 0
 
     # Test-facing requests
 
@@ -99,6 +134,12 @@ class Harness:
         """Flip bits of a way word at the start of the next cycle."""
         self.inject_queue.append((way, set_index, bits))
 
+    def walk_wanted(self):
+        return any(self.port_left) or self.clear_left > 0
+
+    def walk_busy(self):
+        return self.walk_wanted() or self.walk_s1 is not None or self.walk_plan is not None
+
     def check(self, condition, text):
         if not condition:
             self.errors.append(f"cycle {self.cycle}: {text}")
@@ -113,6 +154,8 @@ class Harness:
         dut.i_upd_valid.value = 0
         dut.i_lkp.value = 0
         dut.i_upd.value = 0
+        dut.i_quar.value = 0
+        dut.i_degraded_clear.value = 0
         for n in range(4):
             await RisingEdge(dut.i_clk)
             if n:
@@ -174,13 +217,7 @@ class Harness:
     async def loop(self):
         dut = self.dut
         while self.running:
-            # Inject errors and present requests for this cycle
-            injected = []
-            while self.inject_queue:
-                way, set_index, bits = self.inject_queue.popleft()
-                handle = dut.g_way[way].u_ram.mem[set_index]
-                handle.value = int(handle.value) ^ bits
-                injected.append((way, set_index, bits))
+            # Present requests for this cycle
             if self.lkp_cur is None and self.lkp_queue and self.rng.random() < self.lkp_rate:
                 self.lkp_cur = self.lkp_queue.popleft()
             if self.upd_cur is None and self.upd_queue and self.rng.random() < self.upd_rate:
@@ -189,30 +226,59 @@ class Harness:
             dut.i_lkp.value = LKP_REQ.pack(**self.lkp_cur.req) if self.lkp_cur else 0
             dut.i_upd_valid.value = int(self.upd_cur is not None)
             dut.i_upd.value = UPD.pack(**self.upd_cur.req) if self.upd_cur else 0
+            dut.i_quar.value = self.quar
+            self.quar_at[self.cycle] = self.quar
+            clear = self.clear_pulse
+            self.clear_pulse = False
+            dut.i_degraded_clear.value = int(clear)
+
+            # Inject errors between clock edges, so that no array write of the edge overwrites them
+            await FallingEdge(dut.i_clk)
+            injected = []
+            while self.inject_queue:
+                way, set_index, bits = self.inject_queue.popleft()
+                handle = dut.g_way[way].u_ram.mem[set_index]
+                handle.value = int(handle.value) ^ bits
+                injected.append((way, set_index, bits))
 
             await ReadOnly()
-            self.step(injected)
+            self.step(injected, clear)
             await RisingEdge(dut.i_clk)
             self.cycle += 1
 
-    def step(self, injected):
+    def step(self, injected, clear=False):
         dut = self.dut
         t = self.cycle
         model = self.model
+        quar = self.quar_at[t]
         lkp_ready = int(dut.o_lkp_ready.value)
         upd_ready = int(dut.o_upd_ready.value)
+        walk_rd = int(dut.walk_rd.value)
+        walk_force = int(dut.walk_rd_force.value)
+        walk_wr = int(dut.walk_wr.value)
 
         for way, set_index, bits in injected:
             model.words[way][set_index] ^= bits
 
-        # Write of this cycle: a repair goes ahead of a registered update
+        self.check(int(dut.o_walk_busy.value) == int(self.walk_busy()), "o_walk_busy")
+
+        # Write of this cycle: walker write, then repair, then a registered update
+        self.check(walk_wr == int(self.walk_plan is not None), "walker write exactly when planned")
         repair = self.repairs.pop(t, None)
-        if repair is not None and self.upd_pending is not None:
+        rep_valid = repair is not None
+        if repair is not None and walk_wr:
+            self.check(t + 1 not in self.repairs, "two repairs held at once")
+            self.repairs[t + 1] = repair
+            self.walk_counts["held repair"] += 1
+            repair = None
+        upd_blocked = rep_valid or walk_wr or walk_force
+        if upd_blocked and self.upd_pending is not None:
             self.counts["held update"] += 1
-        self.check(lkp_ready == int(repair is None and self.upd_pending is None), "o_lkp_ready")
         self.check(
-            upd_ready == int(not (repair is not None and self.upd_pending is not None)), "o_upd_ready"
+            lkp_ready == int(not rep_valid and self.upd_pending is None and not walk_wr and not walk_force),
+            "o_lkp_ready",
         )
+        self.check(upd_ready == int(not (upd_blocked and self.upd_pending is not None)), "o_upd_ready")
 
         # Lookup accepted now reads the arrays before this cycle's write
         if self.lkp_cur is not None and lkp_ready:
@@ -222,16 +288,88 @@ class Harness:
             self.inflight[t] = item
             self.lkp_cur = None
 
-        if repair is not None:
+        # Walker read: only while a walk runs, in an idle cycle or after the wait
+        stage = self.walk_s1
+        new_read = None
+        if walk_rd:
+            self.check(self.walk_wanted(), "walker read with no walk running")
+            self.check(int(dut.walk_rd_set.value) == self.walk_ptr, "walker reads the sets in turn")
+            if walk_force:
+                self.check(self.walk_wait >= WALK_WAIT, "walker forced a read before its wait")
+                self.walk_counts["forced read"] += 1
+            else:
+                self.check(int(dut.i_lkp_valid.value) == 0 and not rep_valid and self.upd_pending is None,
+                           "walker read in a cycle that a lookup or write wanted")
+                self.walk_counts["idle read"] += 1
+            words, _ = model.snapshot(self.walk_ptr)
+            new_read = (self.walk_ptr, words, self.clear_left > 0)
+            self.walk_reads += 1
+            self.walk_ptr = (self.walk_ptr + 1) % SETS
+            self.port_left = [max(0, n - 1) for n in self.port_left]
+            self.clear_left = max(0, self.clear_left - 1)
+            self.walk_wait = 0
+        elif self.walk_wanted():
+            self.walk_wait = min(WALK_WAIT, self.walk_wait + 1)
+
+        written = set()
+        degraded_write = None
+        if walk_wr:
+            set_index, ways, entries, deg = self.walk_plan
+            for way in ways:
+                entry = mask_entry(entries[way], quar)
+                model.write_entry(set_index, way, entry)
+                model.write_poison_copy(set_index, way, entry)
+                written.add((set_index, way))
+            if deg is not None:
+                model.set_degraded(set_index, deg)
+            self.walk_counts["write"] += 1
+            self.walk_plan = None
+        elif repair is not None:
             set_index, scrub, degraded = repair
             if scrub is not None:
-                model.write_entry(set_index, scrub[0], scrub[1])
+                entry = mask_entry(scrub[1], quar)
+                model.write_entry(set_index, scrub[0], entry)
+                model.write_poison_copy(set_index, scrub[0], entry)
+                written.add((set_index, scrub[0]))
             if degraded:
                 model.set_degraded(set_index)
-        elif self.upd_pending is not None:
-            model.write_update(self.upd_pending.req)
+                degraded_write = set_index
+        elif self.upd_pending is not None and not walk_force:
+            model.write_update(self.upd_pending.req, quar)
+            written.add((self.upd_pending.req["set"], self.upd_pending.req["way"]))
             self.upd_pending.written = t
             self.upd_pending = None
+
+        # Walker plan from the words read in the previous cycle
+        if stage is not None:
+            set_index, words, clearing = stage
+            ways, entries, uncorrectable = [], {}, False
+            for way in range(WAYS):
+                data, corr, uncorr = ecc_decode(words[way])
+                uncorrectable |= uncorr
+                if uncorr:
+                    continue
+                if (set_index, way) in written:
+                    self.walk_counts["cancelled way"] += 1
+                    continue
+                masked = mask_entry(data, quar)
+                if corr or masked != data:
+                    ways.append(way)
+                    entries[way] = masked
+            deg = None
+            if clearing and degraded_write != set_index:
+                deg = int(uncorrectable)
+            if ways or deg is not None:
+                self.walk_plan = (set_index, ways, entries, deg)
+        self.walk_s1 = new_read
+
+        # New walks start at the end of the cycle
+        for port in range(NUM_ACE):
+            if quar >> port & 1 and not self.quar_seen >> port & 1:
+                self.port_left[port] = SETS
+        self.quar_seen = quar
+        if clear:
+            self.clear_left = SETS
 
         if self.upd_cur is not None and upd_ready:
             self.check(self.upd_pending is None, "update accepted while one is held")
@@ -243,10 +381,15 @@ class Harness:
         # Repair decision of the lookup in its third cycle
         item = self.inflight.get(t - 2)
         if item is not None:
-            item.expect, item.scrub, item.new_degraded = expect_lookup(item.req, item.words, item.side)
+            item.expect, item.scrub, item.new_degraded = expect_lookup(item.req, item.words, item.side, quar)
+            if quar:
+                self.walk_counts["masked lookup"] += 1
             # An update taken after the read makes the scrub word old
             newer = any(self.taken.get(c) == item.set for c in (t - 2, t - 1))
             scrub = item.scrub if not newer else None
+            item.scrubbed = scrub is not None
+            uncorr = [w for w in range(WAYS) if ecc_decode(item.words[w])[2]]
+            item.uncorr_way = uncorr[0] if uncorr else None
             if item.scrub is not None:
                 self.counts["scrub dropped" if newer else "scrub"] += 1
             if item.new_degraded:
@@ -254,10 +397,22 @@ class Harness:
             if scrub is not None or item.new_degraded:
                 self.repairs[t + 1] = (item.set, scrub, item.new_degraded)
 
-        # Response of the lookup accepted three cycles ago
+        # Response and ECC event of the lookup accepted three cycles ago
         rsp_valid = int(dut.o_lkp_rsp_valid.value)
+        flt_valid = int(dut.o_flt_valid.value)
         item = self.inflight.pop(t - LATENCY, None)
         self.check(rsp_valid == int(item is not None), "response valid exactly three cycles after acceptance")
+        want_flt = item is not None and (item.new_degraded or item.scrubbed)
+        self.check(flt_valid == int(want_flt), f"o_flt_valid {flt_valid}, expected {int(want_flt)}")
+        if want_flt and flt_valid:
+            flt = FLT.unpack(int(dut.o_flt.value))
+            if item.new_degraded:
+                want = {"code": SYN_ECC_UNCORRECTABLE, "id": item.uncorr_way}
+            else:
+                want = {"code": SYN_ECC_CORRECTED, "id": item.scrub[0]}
+            want.update(port=0, chan=0, addr=item.req["line"] << 6)
+            self.check(flt == want, f"ECC event {flt}, expected {want}")
+            self.events.append(flt)
         if item is not None and rsp_valid:
             rsp = LKP_RSP.unpack(int(dut.o_lkp_rsp.value))
             item.rsp = rsp
@@ -276,6 +431,7 @@ class Harness:
             self.done.append(item)
         for old in [c for c in self.taken if c < t - 8]:
             del self.taken[old]
+        self.quar_at.pop(t - 8, None)
 
     # Direct array reads
 
@@ -680,3 +836,297 @@ async def test_reset_mid_traffic(dut):
     assert all(item.rsp["hit"] == 0 and item.rsp["free_way"] == 0 for item in items)
     dut._log.info("%d lookups after reset all miss", len(items))
     finish(fresh)
+
+
+async def wait_walk(harness, limit):
+    """Wait for the walker to finish and return the cycles it took from now."""
+    dut = harness.dut
+    start = harness.cycle
+    await RisingEdge(dut.i_clk)
+    while harness.walk_busy():
+        await RisingEdge(dut.i_clk)
+        if harness.cycle - start > limit + 100:
+            harness.check(False, f"walk not finished after {harness.cycle - start} cycles")
+            break
+    return harness.cycle - start
+
+
+def check_arrays(harness, walked=0, sets=None):
+    """Compare every way word and side word with the model, and check that no
+    entry names a walked port."""
+    dut = harness.dut
+    bad = 0
+    for set_index in sets if sets is not None else range(SETS):
+        for way in range(WAYS):
+            word = harness.ram_word(way, set_index)
+            if word != harness.model.words[way][set_index]:
+                bad += 1
+                if bad <= 5:
+                    dut._log.error("set %d way %d: %010x, model %010x", set_index, way, word,
+                                   harness.model.words[way][set_index])
+            data, _, uncorr = ecc_decode(word)
+            entry = entry_of(data)
+            if not uncorr and entry["presence"] & walked:
+                bad += 1
+                dut._log.error("set %d way %d still names a walked port: %s", set_index, way, entry)
+        if harness.side_word(set_index) != harness.model.side[set_index]:
+            bad += 1
+            if bad <= 5:
+                dut._log.error("set %d side %08x, model %08x", set_index, harness.side_word(set_index),
+                               harness.model.side[set_index])
+    return bad
+
+
+def fill_sets(harness, rng, sets, ports=0xF):
+    """Write entries of every kind into the given sets, each way with its own tag group."""
+    for set_index in sets:
+        for way in range(WAYS):
+            presence = rng.getrandbits(4) & ports
+            owner = 0
+            if rng.random() < 0.4:
+                presence = 1 << rng.randrange(4)
+                owner = 1
+            harness.update(set_index, way, tag=(way << 3) | rng.randrange(4), presence=presence,
+                           owner_unique=owner, poison=int(rng.random() < 0.1), touch=rng.random() < 0.5)
+
+
+@cocotb.test()
+async def test_quarantine_mask(dut):
+    """Lookups and entry writes see a quarantined port removed, owner-unique copies poisoned."""
+    harness = await setup(dut, seed=30)
+    rng = random.Random(30)
+    set_index = 400
+    harness.update(set_index, 0, tag=0x10, presence=0b0010, owner_unique=1)
+    harness.update(set_index, 1, tag=0x11, presence=0b0010)
+    harness.update(set_index, 2, tag=0x12, presence=0b0110)
+    harness.update(set_index, 3, tag=0x13, presence=0b0100, owner_unique=1)
+    fill_sets(harness, rng, (401, 402, 1800))
+    await harness.drain()
+
+    dut._log.info("quarantining port 1")
+    harness.quar = 0b0010
+    await RisingEdge(dut.i_clk)
+    owner = harness.lookup(set_index, 0x10)
+    alone = harness.lookup(set_index, 0x11)
+    shared = harness.lookup(set_index, 0x12)
+    other = harness.lookup(set_index, 0x13)
+    written = harness.update(set_index, 5, tag=0x15, presence=0b0011, owner_unique=0)
+    unique = harness.update(set_index, 6, tag=0x16, presence=0b0010, owner_unique=1)
+    await harness.drain()
+    after = [harness.lookup(set_index, tag) for tag in (0x15, 0x16)]
+    for _ in range(300):
+        set_pick = rng.choice((400, 401, 402, 1800))
+        harness.lookup(set_pick, (rng.randrange(WAYS) << 3) | rng.randrange(4),
+                       lock_mask=rng.getrandbits(WAYS) & rng.getrandbits(WAYS))
+    cycles = await wait_walk(harness, WALK_BOUND)
+    await harness.drain()
+    dut._log.info("walk of port 1 took %d cycles, %s", cycles, harness.walk_counts)
+
+    hit_owner = entry_of(owner.rsp["hit_entry"])
+    assert owner.rsp["hit"] == 1 and hit_owner["poison"] == 1 and hit_owner["presence"] == 0, owner.rsp
+    assert hit_owner["owner_unique"] == 0
+    assert alone.rsp["hit"] == 0 and alone.rsp["free_valid"] == 1 and alone.rsp["free_way"] == 1, alone.rsp
+    assert shared.rsp["hit"] == 1 and entry_of(shared.rsp["hit_entry"])["presence"] == 0b0100
+    assert other.rsp["hit"] == 1 and entry_of(other.rsp["hit_entry"]) == entry_of(
+        ENTRY.pack(tag=0x13, presence=0b0100, owner_unique=1))
+    assert written.written is not None and unique.written is not None
+    assert entry_of(ecc_decode(harness.ram_word(5, set_index))[0])["presence"] == 0b0001
+    stored = entry_of(ecc_decode(harness.ram_word(6, set_index))[0])
+    assert stored["poison"] == 1 and stored["presence"] == 0 and stored["owner_unique"] == 0
+    assert harness.side_word(set_index) >> (SIDE_POISON + 6) & 1, "poison copy of a masked write"
+    assert after[1].rsp["hit"] == 1 and entry_of(after[1].rsp["hit_entry"])["poison"] == 1
+    assert cycles <= WALK_BOUND
+
+    dut._log.info("checking the walked arrays")
+    bad = check_arrays(harness, walked=0b0010)
+    assert bad == 0, f"{bad} words differ after the walk"
+    assert harness.side_word(set_index) >> (SIDE_POISON + 0) & 1, "poison copy of a walked way"
+
+    dut._log.info("lifting the mask leaves the walked entries as they are")
+    harness.quar = 0
+    lifted = [harness.lookup(set_index, tag) for tag in (0x10, 0x11, 0x12)]
+    await harness.stop()
+    assert lifted[0].rsp["hit"] == 1 and entry_of(lifted[0].rsp["hit_entry"])["poison"] == 1
+    assert lifted[1].rsp["hit"] == 0
+    assert entry_of(lifted[2].rsp["hit_entry"])["presence"] == 0b0100
+    assert not int(dut.o_walk_busy.value)
+    finish(harness)
+
+
+@cocotb.test()
+async def test_walk_under_load(dut):
+    """A walk under a lookup every cycle and steady updates ends within its bound."""
+    harness = await setup(dut, seed=31, lkp_rate=1.0, upd_rate=1.0)
+    rng = random.Random(31)
+    sets = rng.sample(range(SETS), 24)
+    fill_sets(harness, rng, sets)
+    await harness.drain()
+
+    async def producer():
+        while harness.running:
+            while len(harness.lkp_queue) < 8:
+                harness.lookup(rng.choice(sets), (rng.randrange(WAYS) << 3) | rng.randrange(4),
+                               lock_mask=rng.getrandbits(WAYS) & rng.getrandbits(WAYS))
+            if len(harness.upd_queue) < 2 and rng.random() < 0.15:
+                way = rng.randrange(WAYS)
+                owner = int(rng.random() < 0.3)
+                presence = 1 << rng.randrange(4) if owner else rng.getrandbits(4)
+                harness.update(rng.choice(sets), way, tag=(way << 3) | rng.randrange(4),
+                               presence=presence, owner_unique=owner)
+            if rng.random() < 0.002:
+                way, set_index = rng.randrange(WAYS), rng.choice(sets)
+                _, corr, uncorr = ecc_decode(harness.model.words[way][set_index])
+                if not corr and not uncorr:
+                    harness.inject(way, set_index, 1 << rng.randrange(35))
+            await RisingEdge(dut.i_clk)
+
+    feeder = cocotb.start_soon(producer())
+    for _ in range(50):
+        await RisingEdge(dut.i_clk)
+    done_before = len(harness.done)
+    start = harness.cycle
+    dut._log.info("quarantining port 2 under full lookup load")
+    harness.quar = 0b0100
+    cycles = await wait_walk(harness, WALK_BOUND)
+    answered = len(harness.done) - done_before
+    dut._log.info("walk took %d cycles (bound %d), %d lookups answered meanwhile, %s",
+                  cycles, WALK_BOUND, answered, harness.walk_counts)
+    feeder.cancel()
+    await harness.stop()
+    assert harness.walk_reads >= SETS
+    assert cycles <= WALK_BOUND, f"walk took {cycles} cycles, bound {WALK_BOUND}"
+    assert harness.walk_counts["forced read"] > SETS // 2, "load did not force the walker"
+    assert answered > 0.75 * (harness.cycle - start - 200), "lookups stalled by the walk"
+    bad = check_arrays(harness, walked=0b0100)
+    assert bad == 0, f"{bad} words differ after the walk"
+    finish(harness)
+
+
+@cocotb.test()
+async def test_second_quarantine(dut):
+    """A port quarantined during another port's walk starts its own walk at once and wraps."""
+    harness = await setup(dut, seed=32, lkp_rate=0.5, upd_rate=0.5)
+    rng = random.Random(32)
+    early, late = 5, 1900
+    fill_sets(harness, rng, (early, late, 700))
+    harness.update(early, 0, tag=0x0, presence=0b1000, owner_unique=1)
+    harness.update(early, 1, tag=0x8, presence=0b1001)
+    await harness.drain()
+    harness.quar = 0b0001
+    while harness.walk_reads < 600:
+        await RisingEdge(dut.i_clk)
+    first_reads = harness.walk_reads
+    harness.quar = 0b1001
+    dut._log.info("port 3 quarantined after %d walker reads", first_reads)
+    joined = harness.walk_reads
+    cycles = await wait_walk(harness, 2 * WALK_BOUND)
+    await harness.stop()
+    dut._log.info("walks ended after %d more cycles and %d reads", cycles, harness.walk_reads - joined)
+    assert harness.walk_reads - joined >= SETS, "second walk ended before it had seen every set"
+    assert harness.walk_reads - joined <= SETS + 2, "walk ran on past the second port"
+    bad = check_arrays(harness, walked=0b1001)
+    assert bad == 0, f"{bad} words differ after the walks"
+    owner = entry_of(ecc_decode(harness.ram_word(0, early))[0])
+    assert owner["poison"] == 1 and owner["presence"] == 0, owner
+    assert entry_of(ecc_decode(harness.ram_word(1, early))[0])["presence"] == 0
+    finish(harness)
+
+
+@cocotb.test()
+async def test_lost_poison_and_degraded_clear(dut):
+    """lost_poison reports a broken poisoned way, and a clear keeps only sets with broken words."""
+    harness = await setup(dut, seed=33)
+    kept, fixed, plain = 900, 901, 902
+    for set_index in (kept, fixed, plain):
+        for way in range(4):
+            harness.update(set_index, way, tag=0x40 + way, presence=1, poison=int(way == 2))
+    await harness.drain()
+    assert not int(dut.o_degraded.value)
+
+    dut._log.info("breaking the poisoned way of two sets and a clean way of a third")
+    harness.inject(2, kept, (1 << 3) | (1 << 17))
+    harness.inject(2, fixed, (1 << 5) | (1 << 22))
+    harness.inject(1, plain, (1 << 0) | (1 << 30))
+    await RisingEdge(dut.i_clk)
+    first = {s: harness.lookup(s, 0x999) for s in (kept, fixed, plain)}
+    await harness.drain()
+    for set_index, item in first.items():
+        assert item.rsp["degraded"] == 1 and item.rsp["ecc_uncorrectable"] == 1
+        assert item.rsp["lost_poison"] == int(set_index != plain), (set_index, item.rsp)
+        assert item.rsp["free_valid"] == 1
+        assert item.rsp["free_way"] == (1 if set_index == plain else 4)
+    codes = [event["code"] for event in harness.events]
+    assert codes.count(SYN_ECC_UNCORRECTABLE) == 3, harness.events
+    assert int(dut.o_degraded.value)
+
+    dut._log.info("rewriting the broken ways of two sets, then clearing")
+    harness.update(fixed, 2, tag=0x42, presence=1, poison=1)
+    harness.update(plain, 1, tag=0x41, presence=1)
+    await harness.drain()
+    harness.clear_pulse = True
+    cycles = await wait_walk(harness, WALK_BOUND)
+    await harness.drain()
+    dut._log.info("clear walk took %d cycles", cycles)
+    for set_index in (kept, fixed, plain):
+        side = harness.side_word(set_index)
+        assert side >> SIDE_DEGRADED & 1 == int(set_index == kept), (set_index, hex(side))
+    assert int(dut.o_degraded.value), "a set with a broken word must keep the slice degraded"
+    again = harness.lookup(kept, 0x999)
+    await harness.drain()
+    assert again.rsp["degraded"] == 1 and again.rsp["lost_poison"] == 1
+
+    dut._log.info("rewriting the last broken way and clearing again")
+    harness.update(kept, 2, tag=0x42, presence=1, poison=1)
+    await harness.drain()
+    harness.clear_pulse = True
+    await wait_walk(harness, WALK_BOUND)
+    await harness.drain()
+    assert not int(dut.o_degraded.value)
+    assert not harness.model.any_degraded()
+    final = harness.lookup(kept, 0x42)
+    await harness.stop()
+    assert final.rsp["degraded"] == 0 and final.rsp["lost_poison"] == 0 and final.rsp["hit"] == 1
+    bad = check_arrays(harness)
+    assert bad == 0, f"{bad} words differ after the clear"
+    finish(harness)
+
+
+@cocotb.test()
+async def test_walk_races(dut):
+    """Updates, repairs and lookups aimed at the sets the walker is reading."""
+    harness = await setup(dut, seed=34, lkp_rate=1.0, upd_rate=0.4)
+    rng = random.Random(34)
+    harness.quar = 0b0001
+    harness.clear_pulse = True
+    injected = 0
+    while harness.walk_busy() or harness.cycle < 50:
+        near = [(harness.walk_ptr + d) % SETS for d in (0, 1, 2)]
+        if not harness.upd_queue and rng.random() < 0.3:
+            set_index = rng.choice(near)
+            way = rng.randrange(WAYS)
+            owner = int(rng.random() < 0.4)
+            presence = 1 << rng.randrange(4) if owner else rng.getrandbits(4)
+            harness.update(set_index, way, tag=(way << 3) | rng.randrange(4), presence=presence,
+                           owner_unique=owner, poison=int(rng.random() < 0.1))
+        if len(harness.lkp_queue) < 2:
+            harness.lookup(rng.choice(near), (rng.randrange(WAYS) << 3) | rng.randrange(4))
+        if rng.random() < 0.05:
+            set_index, way = rng.choice(near), rng.randrange(WAYS)
+            _, corr, uncorr = ecc_decode(harness.model.words[way][set_index])
+            if not corr and not uncorr:
+                bits = rng.sample(range(35), rng.choice((1, 1, 1, 2)))
+                harness.inject(way, set_index, sum(1 << b for b in bits))
+                injected += 1
+        await RisingEdge(dut.i_clk)
+        if harness.cycle > 4 * WALK_BOUND:
+            harness.check(False, "walks did not end")
+            break
+    await harness.stop()
+    dut._log.info("races: %d errors injected, walker %s, filter %s", injected, harness.walk_counts,
+                  harness.counts)
+    assert harness.walk_counts["cancelled way"] > 0, "no update landed between a walker read and write"
+    assert harness.walk_counts["held repair"] > 0, "no repair was held by a walker write"
+    bad = check_arrays(harness, walked=0b0001)
+    assert bad == 0, f"{bad} words differ after the walk"
+    assert int(dut.o_degraded.value) == int(harness.model.any_degraded())
+    finish(harness)

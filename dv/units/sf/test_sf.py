@@ -15,6 +15,7 @@ def test_sf():
         rtl / "zci_sf_ecc_enc.sv",
         rtl / "zci_sf_ecc_dec.sv",
         rtl / "zci_sf_plru.sv",
+        rtl / "zci_sf_walk.sv",
         rtl / "zci_sf.sv",
     ]
     tests, failures = zci_runner.run("zci_sf", sources, "unit_sf", "tb_sf", test_dir=HERE)

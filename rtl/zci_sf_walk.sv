@@ -1,0 +1,251 @@
+// Filter walker
+
+module zci_sf_walk
+  import zci_pkg::*;
+(
+    input logic      i_clk,
+    input logic      i_rst_n,
+    input logic      i_init_done,
+    input ace_mask_t i_quar,
+    input logic      i_degraded_clear,
+
+    // Macro port
+    input  logic    i_port_idle,
+    input  logic    i_force_ok,
+    output logic    o_rd,
+    output logic    o_rd_force,
+    output sf_set_t o_rd_set,
+
+    // Words read in the previous cycle
+    input sf_entry_t               i_entry [SF_WAYS],
+    input logic      [SF_WAYS-1:0] i_corr,
+    input logic      [SF_WAYS-1:0] i_uncorr,
+
+    // Other array writes of this cycle
+    input logic    [SF_WAYS-1:0] i_way_we,
+    input sf_set_t               i_wr_set,
+    input logic                  i_deg_write,
+
+    // Walker write
+    output logic                     o_wr_valid,
+    output sf_set_t                  o_wr_set,
+    output logic    [   SF_WAYS-1:0] o_wr_way,
+    output logic    [SF_MACRO_W-1:0] o_wr_word     [SF_WAYS],
+    output logic    [   SF_WAYS-1:0] o_wr_poison,
+    output logic                     o_wr_deg,
+    output logic                     o_wr_deg_value,
+
+    output logic o_busy,
+    output logic o_degraded
+);
+
+  // A walk waits this many cycles for an idle macro cycle, then takes one.
+  localparam int WALK_WAIT = 15;
+  localparam int WAIT_W = $clog2(WALK_WAIT + 1);
+  localparam int LEFT_W = SF_SET_W + 1;
+  localparam int PAD_W = SF_MACRO_W - SF_CODE_W;
+
+  // Sets left in each walk
+  logic      [NUM_ACE-1:0][LEFT_W-1:0] port_left_r;
+  logic      [ LEFT_W-1:0]             clear_left_r;
+  ace_mask_t                           quar_seen_r;
+  ace_mask_t                           quar_new;
+  ace_mask_t                           port_active;
+  logic                                clear_active;
+  logic                                want;
+
+  assign quar_new     = i_quar & ~quar_seen_r;
+  assign clear_active = clear_left_r != '0;
+  assign want         = (|port_active) || clear_active;
+
+  for (genvar p = 0; p < NUM_ACE; p++) begin : g_active
+    assign port_active[p] = port_left_r[p] != '0;
+  end
+
+  // Take an idle macro cycle, or force one after the wait
+  logic    [WAIT_W-1:0] wait_r;
+  logic                 starved;
+  sf_set_t              ptr_r;
+  logic                 wr_valid_r;
+
+  assign starved    = wait_r == WAIT_W'(WALK_WAIT);
+  assign o_rd_force = i_init_done && want && starved && i_force_ok && !wr_valid_r;
+  assign o_rd       = o_rd_force || (i_init_done && want && i_port_idle && !wr_valid_r);
+  assign o_rd_set   = ptr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r       <= '0;
+      ptr_r        <= '0;
+      quar_seen_r  <= '0;
+      port_left_r  <= '0;
+      clear_left_r <= '0;
+    end else begin
+      quar_seen_r <= i_quar;
+      ptr_r       <= ptr_r + sf_set_t'(o_rd);
+
+      if (o_rd) begin
+        wait_r <= '0;
+      end else if (want && !starved) begin
+        wait_r <= wait_r + 1'b1;
+      end
+
+      // Start a new walk at once, over every set from the next one read
+      for (int p = 0; p < NUM_ACE; p++) begin
+        if (quar_new[p]) begin
+          port_left_r[p] <= LEFT_W'(SF_SETS);
+        end else if (o_rd && port_active[p]) begin
+          port_left_r[p] <= port_left_r[p] - 1'b1;
+        end
+      end
+
+      if (i_degraded_clear) begin
+        clear_left_r <= LEFT_W'(SF_SETS);
+      end else if (o_rd && clear_active) begin
+        clear_left_r <= clear_left_r - 1'b1;
+      end
+    end
+  end
+
+  // Stage the read
+  logic    s1_valid_r;
+  sf_set_t s1_set_r;
+  logic    s1_clear_r;
+  logic    s1_clear_last_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r      <= 1'b0;
+      s1_clear_r      <= 1'b0;
+      s1_clear_last_r <= 1'b0;
+    end else begin
+      s1_valid_r      <= o_rd;
+      s1_clear_r      <= o_rd && clear_active;
+      s1_clear_last_r <= o_rd && clear_left_r == LEFT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_set_r <= o_rd_set;
+  end
+
+  // Choose the ways to rewrite. A way written by an update or repair in this
+  // cycle already holds newer data, so the walker leaves it alone.
+  sf_entry_t               masked       [SF_WAYS];
+  logic      [SF_WAYS-1:0] cancel;
+  logic      [SF_WAYS-1:0] rewrite;
+  logic                    same_set;
+  logic                    deg_write;
+  logic                    deg_value;
+  logic                    wr_valid_nxt;
+
+  assign same_set = i_wr_set == s1_set_r;
+
+  for (genvar w = 0; w < SF_WAYS; w++) begin : g_rewrite
+    assign masked[w] = sf_mask_entry(i_entry[w], i_quar);
+    assign cancel[w] = i_way_we[w] && same_set;
+    assign rewrite[w] = s1_valid_r && !i_uncorr[w] && !cancel[w]
+                      && (i_corr[w] || masked[w] != i_entry[w]);
+  end
+
+  // A clear keeps a set degraded while it holds an uncorrectable word
+  assign deg_write    = s1_clear_r && !(i_deg_write && same_set);
+  assign deg_value    = |i_uncorr;
+  assign wr_valid_nxt = (|rewrite) || deg_write;
+
+  // Register the write
+  sf_set_t                 wr_set_r;
+  logic      [SF_WAYS-1:0] wr_way_r;
+  sf_entry_t               wr_entry_r     [SF_WAYS];
+  logic                    wr_deg_r;
+  logic                    wr_deg_value_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_valid_r <= 1'b0;
+    end else begin
+      wr_valid_r <= wr_valid_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    wr_set_r       <= s1_set_r;
+    wr_way_r       <= rewrite;
+    wr_entry_r     <= masked;
+    wr_deg_r       <= deg_write;
+    wr_deg_value_r <= deg_value;
+  end
+
+  // Encode the written words, masked again for a port quarantined since the read
+  for (genvar w = 0; w < SF_WAYS; w++) begin : g_word
+    sf_entry_t                entry;
+    logic      [SF_ECC_W-1:0] check;
+
+    assign entry = sf_mask_entry(wr_entry_r[w], i_quar);
+
+    zci_sf_ecc_enc u_enc (
+        .i_entry(entry),
+        .o_check(check)
+    );
+
+    assign o_wr_word[w]   = {PAD_W'(0), check, entry};
+    assign o_wr_poison[w] = entry.poison;
+  end
+
+  assign o_wr_valid     = wr_valid_r;
+  assign o_wr_set       = wr_set_r;
+  assign o_wr_way       = wr_way_r;
+  assign o_wr_deg       = wr_deg_r;
+  assign o_wr_deg_value = wr_deg_value_r;
+
+  // Track whether any set is degraded. A clear walk ends at the check of its
+  // last set, and counts every degraded flag written since it started.
+  logic deg_any_r;
+  logic deg_kept_r;
+  logic deg_set;
+  logic clear_done;
+
+  assign deg_set    = i_deg_write || (deg_write && deg_value);
+  assign clear_done = s1_clear_last_r && !clear_active && !i_degraded_clear;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      deg_any_r  <= 1'b0;
+      deg_kept_r <= 1'b0;
+    end else begin
+      deg_kept_r <= !i_degraded_clear && (deg_kept_r || deg_set);
+      deg_any_r  <= clear_done ? deg_kept_r || deg_set : deg_any_r || deg_set;
+    end
+  end
+
+  assign o_busy     = want || s1_valid_r || wr_valid_r;
+  assign o_degraded = deg_any_r;
+
+`ifndef SYNTHESIS
+  default clocking @(posedge i_clk);
+  endclocking
+
+  default disable iff (!i_rst_n);
+
+  // Check macro port use
+  a_no_read_on_write :
+  assert property (o_rd |-> !wr_valid_r);
+  a_force_only_starved :
+  assert property (o_rd_force |-> starved);
+  a_write_after_read :
+  assert property (wr_valid_r |-> $past(s1_valid_r));
+  a_read_before_init :
+  assert property (!i_init_done |-> !o_rd);
+
+  // A starved walk takes the next cycle that no write holds, within three repairs
+  a_forced_when_starved :
+  assert property (i_init_done && want && starved && i_force_ok && !wr_valid_r |-> o_rd);
+  a_starved_bounded :
+  assert property (i_init_done && want && starved |-> ##[0:3] o_rd);
+
+  // Walked ways never take an uncorrectable word
+  a_no_uncorrectable_rewrite :
+  assert property ((rewrite & i_uncorr) == '0);
+`endif
+
+endmodule
