@@ -28,10 +28,7 @@ module zci_trk
     output sf_lkp_req_t o_lkp,
     input  logic        i_lkp_ready,
     input  logic        i_lkp_rsp_valid,
-    // Degraded sets are rebuilt by broadcast snoops in a later release, so the flags are not read
-    /* verilator lint_off UNUSEDSIGNAL */
     input  sf_lkp_rsp_t i_lkp_rsp,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic        o_upd_valid,
     output sf_upd_t     o_upd,
     input  logic        i_upd_ready,
@@ -70,6 +67,8 @@ module zci_trk
     input  trk_ref_t [  NUM_ACE-1:0] i_rack,
     input  logic     [  NUM_ACE-1:0] i_wack_valid,
     input  trk_ref_t [  NUM_ACE-1:0] i_wack,
+    input  logic     [  NUM_ACE-1:0] i_wcancel_valid,
+    input  wcancel_t [  NUM_ACE-1:0] i_wcancel,
 
     // Line buffer and faults
     output logic o_lbuf_clear_valid,
@@ -100,6 +99,11 @@ module zci_trk
   trk_vec_t                  alloc_sel;
   trk_vec_t                  evict_sel;
   trk_vec_t                  untail;
+  trk_vec_t                  untail_alt;
+  trk_vec_t                  alt_vec;
+  trk_vec_t                  alt_tail_vec;
+  line_addr_t [ NUM_TRK-1:0] alt_line_vec;
+  ace_mask_t  [ NUM_TRK-1:0] wcancel_sel;
   trk_vec_t                  lkp_rsp_sel;
   logic       [CMD_SRCS-1:0] cmd_sel         [ NUM_TRK];
   trk_cmd_t                  cmd             [CMD_SRCS];
@@ -150,6 +154,7 @@ module zci_trk
         .i_evict_valid  (evict_sel[t]),
         .i_evict        (evict_info),
         .i_untail       (untail[t]),
+        .i_untail_alt   (untail_alt[t]),
         .i_holds        (holds_vec),
         .i_lkp_rsp      (lkp_rsp_sel[t]),
         .i_cmd_valid    (cmd_sel[t]),
@@ -183,6 +188,7 @@ module zci_trk
         .i_bydone_err   (bydone_err),
         .i_bydone_keep  (bydone_keep),
         .i_bydone_take  (bydone_take[t]),
+        .i_wcancel      (wcancel_sel[t]),
         .o_state        (st[t])
     );
 
@@ -194,6 +200,9 @@ module zci_trk
     assign bypass_done_vec[t] = st[t].bypass_done;
     assign lock_vec[t] = st[t].valid && st[t].lock;
     assign line_vec[t] = st[t].line;
+    assign alt_vec[t] = st[t].alt_valid;
+    assign alt_tail_vec[t] = st[t].alt_valid && st[t].alt_tail;
+    assign alt_line_vec[t] = st[t].alt_line;
     assign way_vec[t] = st[t].lock_way;
     assign mu_wb_port[t] = (st[t].is_mu && st[t].txn != TXN_WRITE_CLEAN) ? port_mask(
         st[t].port
@@ -220,6 +229,7 @@ module zci_trk
   line_addr_t alloc_line;
   trk_vec_t   alloc_onehot;
   trk_vec_t   alloc_match;
+  trk_vec_t   alloc_alt_match;
   trk_vec_t   alloc_pred;
   trk_vec_t   alloc_head;
   logic       alloc_mu;
@@ -242,7 +252,8 @@ module zci_trk
 
   // Compare the new line with every tracker
   assign alloc_match = line_match(valid_vec, line_vec, alloc_line);
-  assign alloc_pred = alloc_match & tail_vec & holds_vec;
+  assign alloc_alt_match = line_match(alt_vec, alt_line_vec, alloc_line);
+  assign alloc_pred = (alloc_match & tail_vec | alloc_alt_match & alt_tail_vec) & holds_vec;
   assign alloc_head = alloc_mu ? alloc_match & holds_vec & ~wait_pred_vec & wpend_has(
       wpend_port, port_mask(i_alloc_req.port)
   ) : '0;
@@ -265,6 +276,7 @@ module zci_trk
 
   assign alloc_sel = i_alloc_valid ? alloc_onehot : '0;
   assign untail    = i_alloc_valid ? alloc_match & tail_vec : '0;
+  assign untail_alt = i_alloc_valid ? alloc_alt_match & alt_tail_vec : '0;
 
   // Allocation accounting
 
@@ -284,19 +296,72 @@ module zci_trk
   int                              reserve_mu;
   int                              mu_after;
 
-  // Keep the eviction and memory-update reserves out of reach of normal requests
+  // Checks for the next cycle, one flop per case of its own allocation and victim
+  logic [          2:0]            normal_ok_r;
+  logic [          2:0]            normal_mu_ok_r;
+  logic [          2:0]            mu_ok_r;
+  logic [NUM_PORTS-1:0]            port_ok_r;
+  logic [NUM_PORTS-1:0]            port_next_ok_r;
+  int                              normal_reserve_mu;
+  logic [          1:0]            check_step;
+
+  // Keep the eviction and memory-update reserves out of reach of normal requests.
+  // The checks are computed a cycle early from the counts after this cycle's
+  // allocation and victim, without the retirement of this cycle, which only frees.
+  // They then need only a select by the next allocation and victim, so the
+  // arbiter's pick sees no arithmetic across the unit boundary.
   always_comb begin
     mu_after = int'(mu_cnt_r) + int'(i_alloc_valid && alloc_mu);
     free_after = int'(free_cnt_r) - int'(i_alloc_valid) - int'(victim_pending);
     reserve_evict = (int'(evict_cnt_r) < TRK_RSV_EVICT) ? TRK_RSV_EVICT - int'(evict_cnt_r) : 0;
     reserve_mu = (mu_after < TRK_RSV_MU) ? TRK_RSV_MU - mu_after : 0;
-    o_can_alloc_normal = free_after > reserve_evict + reserve_mu;
-    o_can_alloc_mu = free_after > reserve_evict;
+    normal_reserve_mu = (mu_after + 1 < TRK_RSV_MU) ? TRK_RSV_MU - mu_after - 1 : 0;
+    check_step = 2'(i_alloc_valid) + 2'(victim_pending);
+    o_can_alloc_normal = (i_alloc_valid && alloc_mu) ? normal_mu_ok_r[check_step] :
+        normal_ok_r[check_step];
+    o_can_alloc_mu = mu_ok_r[check_step];
     for (int p = 0; p < NUM_PORTS; p++) begin
-      o_port_ok[p] = int'(port_cnt_r[p]) + int'(alloc_normal && i_alloc_req.port == port_t'(p))
-          < int'(i_quota);
+      o_port_ok[p] = (alloc_normal && i_alloc_req.port == port_t'(p)) ? port_next_ok_r[p] :
+          port_ok_r[p];
     end
   end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      normal_ok_r    <= '0;
+      normal_mu_ok_r <= '0;
+      mu_ok_r        <= '0;
+      port_ok_r      <= '0;
+      port_next_ok_r <= '0;
+    end else begin
+      for (int k = 0; k < 3; k++) begin
+        normal_ok_r[k]    <= free_after - k > reserve_evict + reserve_mu;
+        normal_mu_ok_r[k] <= free_after - k > reserve_evict + normal_reserve_mu;
+        mu_ok_r[k]        <= free_after - k > reserve_evict;
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_ok_r[p] <= int'(port_cnt_r[p]) +
+            int'(alloc_normal && i_alloc_req.port == port_t'(p)) < int'(i_quota);
+        port_next_ok_r[p] <= int'(port_cnt_r[p]) +
+            int'(alloc_normal && i_alloc_req.port == port_t'(p)) + 1 < int'(i_quota);
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Allow no more than the counts of this cycle allow
+  a_checks_within_counts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (!o_can_alloc_normal || free_after > reserve_evict + reserve_mu) &&
+                   (!o_can_alloc_mu || free_after > reserve_evict));
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_ok_check
+    a_port_ok_within_quota :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_port_ok[p] && $stable(
+        i_quota
+    ) |-> int'(port_cnt_r[p]) + int'(alloc_normal && i_alloc_req.port == port_t'(p)) <
+        int'(i_quota));
+  end
+`endif
 
   // Count trackers by class
   always_comb begin
@@ -628,6 +693,18 @@ module zci_trk
     end
   end
 
+  // Match cancelled write-pending writes with the trackers of their line
+  always_comb begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      wcancel_sel[t] = '0;
+      for (int p = 0; p < NUM_ACE; p++) begin
+        if (i_wcancel_valid[p] && i_wcancel[p].line == line_vec[t]) begin
+          wcancel_sel[t] = wcancel_sel[t] | port_mask(i_wcancel[p].port);
+        end
+      end
+    end
+  end
+
   // Assertions
 
 `ifndef SYNTHESIS
@@ -649,7 +726,7 @@ module zci_trk
 
   a_one_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> $onehot0(
-      alloc_match & tail_vec
+      alloc_match & tail_vec | alloc_alt_match & alt_tail_vec
   ));
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> valid_vec != '1);

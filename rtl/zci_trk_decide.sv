@@ -11,7 +11,7 @@ module zci_trk_decide
 
     // Filter answer and the lookup it belongs to
     input logic                      i_lkp_rsp_valid,
-    // Degraded sets are rebuilt by broadcast snoops in a later release, so their flags are not read
+    // The error flags are counted by the filter itself
     /* verilator lint_off UNUSEDSIGNAL */
     input sf_lkp_rsp_t               i_lkp_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -56,16 +56,6 @@ module zci_trk_decide
     return (note.valid && note.set == set) ? SF_WAYS'(1) << note.way : '0;
   endfunction
 
-  function automatic snp_e snoop_for(txn_e txn);
-    case (txn)
-      TXN_READ_SHARED:           return SNP_READ_SHARED;
-      TXN_READ_CLEAN:            return SNP_READ_CLEAN;
-      TXN_READ_NOT_SHARED_DIRTY: return SNP_READ_NOT_SHARED_DIRTY;
-      TXN_READ_UNIQUE:           return SNP_READ_UNIQUE;
-      default:                   return SNP_READ_ONCE;
-    endcase
-  endfunction
-
   always_comb begin
     ace_mask_t hit_presence;
     logic      hit_owner_unique;
@@ -81,6 +71,10 @@ module zci_trk_decide
     logic      all_poisoned;
     logic      writer_known;
     logic      writes_memory;
+    logic      rebuild;
+    logic      whole_line;
+    logic      poisoned_hit;
+    logic      rebuild_miss;
 
     writer_known = 1'b0;
     writes_memory = 1'b0;
@@ -93,7 +87,13 @@ module zci_trk_decide
     others = hit_presence & ~requester;
     dropped = i_dropped;
     locks_now = i_locks | note_mask(note_lkp_r, set) | note_mask(note_victim_r, set);
-    wants_way = (txn_is_read_shared(txn) || txn == TXN_READ_UNIQUE) && !i_lkp_rsp.hit;
+    whole_line = i_lkp.full_line || txn == TXN_WRITE_LINE_UNIQUE;
+    rebuild_miss = i_lkp_rsp.degraded && !i_lkp_rsp.hit;
+    rebuild = rebuild_miss && txn_rebuilds(txn);
+
+    // A MakeUnique clears poison, so only the other read types stop at a poisoned entry
+    poisoned_hit = i_lkp_rsp.hit && hit_poison && !txn_is_write(txn) && txn != TXN_MAKE_UNIQUE;
+    wants_way = (txn_wants_way(txn) || txn == TXN_BACK_INVAL || rebuild) && !i_lkp_rsp.hit;
     free_ok = i_lkp_rsp.free_valid && !locks_now[i_lkp_rsp.free_way];
     victim_ok = !i_lkp_rsp.free_valid && i_lkp_rsp.victim_valid && !locks_now[i_lkp_rsp.victim_way];
     all_poisoned = !i_lkp_rsp.free_valid && !i_lkp_rsp.victim_valid && i_lkp_rsp.no_way
@@ -116,7 +116,38 @@ module zci_trk_decide
       o_lkp_cmd.lkp_done = 1'b1;
       o_lkp_cmd.resp     = {2'b00, RESP_OKAY};
 
-      if (!txn_is_write(txn) && i_lkp_rsp.hit && hit_poison) begin
+      if (rebuild) begin
+        // Degraded set, so snoop every other ACE port and rebuild the entry from the answers
+        if (victim_ok) begin
+          o_lkp_cmd.lkp_done = 1'b0;
+          o_lkp_cmd.hold     = 1'b1;
+          v1_nxt.valid       = o_lkp_cmd_valid;
+          v1_nxt.trk         = i_lkp.trk;
+          v1_nxt.txn         = txn;
+          v1_nxt.rebuild     = 1'b1;
+          v1_nxt.lost_poison = i_lkp_rsp.lost_poison;
+          v1_nxt.line        = i_lkp.line;
+          v1_nxt.port        = i_lkp.port;
+          v1_nxt.way         = i_lkp_rsp.victim_way;
+          v1_nxt.victim      = i_lkp_rsp.victim_entry;
+        end else if (all_poisoned) begin
+          o_lkp_cmd.cpl  = 1'b1;
+          o_lkp_cmd.resp = {2'b00, RESP_SLVERR};
+          o_lkp_cmd.done = 1'b1;
+          o_flt.valid    = o_lkp_cmd_valid;
+          o_flt.code     = SYN_ALL_WAYS_POISONED;
+        end else begin
+          o_lkp_cmd.lock             = 1'b1;
+          o_lkp_cmd.way              = i_lkp_rsp.free_way;
+          o_lkp_cmd.snoop            = 1'b1;
+          o_lkp_cmd.snoop_type       = txn_snoop(txn);
+          o_lkp_cmd.targets          = ~requester;
+          o_lkp_cmd.hit_presence     = ~requester;
+          o_lkp_cmd.hit_owner_unique = 1'b1;
+          o_lkp_cmd.hit_poison       = i_lkp_rsp.lost_poison;
+          o_lkp_cmd.rebuild          = 1'b1;
+        end
+      end else if (poisoned_hit) begin
         // Poisoned line
         o_lkp_cmd.cpl  = 1'b1;
         o_lkp_cmd.resp = {2'b00, RESP_SLVERR};
@@ -133,22 +164,24 @@ module zci_trk_decide
           end
 
           TXN_READ_ONCE, TXN_READ_CLEAN, TXN_READ_NOT_SHARED_DIRTY, TXN_READ_SHARED,
-          TXN_READ_UNIQUE: begin
+          TXN_READ_UNIQUE, TXN_CLEAN_UNIQUE, TXN_MAKE_UNIQUE: begin
             if (i_lkp_rsp.hit && others != '0) begin
               // Snoop the other holders
               o_lkp_cmd.lock             = 1'b1;
               o_lkp_cmd.way              = i_lkp_rsp.hit_way;
               o_lkp_cmd.snoop            = 1'b1;
-              o_lkp_cmd.snoop_type       = snoop_for(txn);
+              o_lkp_cmd.snoop_type       = txn_snoop(txn);
               o_lkp_cmd.targets          = others;
               o_lkp_cmd.hit_presence     = hit_presence;
               o_lkp_cmd.hit_owner_unique = hit_owner_unique;
+              o_lkp_cmd.hit_poison       = hit_poison;
             end else if (wants_way && victim_ok) begin
               // Hold until the victim check
               o_lkp_cmd.lkp_done = 1'b0;
               o_lkp_cmd.hold     = 1'b1;
               v1_nxt.valid       = o_lkp_cmd_valid;
               v1_nxt.trk         = i_lkp.trk;
+              v1_nxt.txn         = txn;
               v1_nxt.line        = i_lkp.line;
               v1_nxt.port        = i_lkp.port;
               v1_nxt.way         = i_lkp_rsp.victim_way;
@@ -169,10 +202,80 @@ module zci_trk_decide
                 o_lkp_cmd.owner_unique = 1'b1;
                 o_lkp_cmd.touch        = 1'b1;
               end
-              o_lkp_cmd.mem_rd      = 1'b1;
-              o_lkp_cmd.cpl_on_data = 1'b1;
-              o_lkp_cmd.has_data    = 1'b1;
+              if (txn_is_dataless(txn)) begin
+                o_lkp_cmd.cpl = 1'b1;
+              end else begin
+                o_lkp_cmd.mem_rd      = 1'b1;
+                o_lkp_cmd.cpl_on_data = 1'b1;
+                o_lkp_cmd.has_data    = 1'b1;
+              end
+              o_lkp_cmd.done = 1'b1;
+            end
+          end
+
+          TXN_CLEAN_SHARED, TXN_CLEAN_INVALID, TXN_MAKE_INVALID, TXN_WRITE_UNIQUE,
+          TXN_WRITE_LINE_UNIQUE: begin
+            if (i_lkp_rsp.hit && others != '0) begin
+              // Snoop the other holders
+              o_lkp_cmd.lock             = 1'b1;
+              o_lkp_cmd.way              = i_lkp_rsp.hit_way;
+              o_lkp_cmd.snoop            = 1'b1;
+              o_lkp_cmd.snoop_type       = txn_snoop(txn);
+              o_lkp_cmd.targets          = others;
+              o_lkp_cmd.hit_presence     = hit_presence;
+              o_lkp_cmd.hit_owner_unique = hit_owner_unique;
+              o_lkp_cmd.hit_poison       = hit_poison;
+            end else if (txn_is_write(txn)) begin
+              // Write memory, and clear owner-unique, and poison for a whole line
+              if (i_lkp_rsp.hit) begin
+                o_lkp_cmd.lock         = 1'b1;
+                o_lkp_cmd.way          = i_lkp_rsp.hit_way;
+                o_lkp_cmd.upd          = 1'b1;
+                o_lkp_cmd.upd_after_wr = 1'b1;
+                o_lkp_cmd.presence     = hit_presence;
+                o_lkp_cmd.owner_unique = txn == TXN_WRITE_LINE_UNIQUE && hit_owner_unique;
+                o_lkp_cmd.poison       = hit_poison && !whole_line;
+              end
+              o_lkp_cmd.mem_wr      = 1'b1;
+              o_lkp_cmd.cpl         = 1'b1;
+              o_lkp_cmd.cpl_hold_io = 1'b1;
               o_lkp_cmd.done        = 1'b1;
+            end else begin
+              o_lkp_cmd.cpl  = 1'b1;
+              o_lkp_cmd.done = 1'b1;
+            end
+          end
+
+          // A failed eviction enters its line again as poisoned, with no presence bits
+          TXN_BACK_INVAL: begin
+            if (i_lkp_rsp.hit) begin
+              o_lkp_cmd.lock         = 1'b1;
+              o_lkp_cmd.way          = i_lkp_rsp.hit_way;
+              o_lkp_cmd.upd          = 1'b1;
+              o_lkp_cmd.presence     = hit_presence;
+              o_lkp_cmd.owner_unique = hit_owner_unique;
+              o_lkp_cmd.poison       = 1'b1;
+              o_lkp_cmd.done         = 1'b1;
+            end else if (victim_ok) begin
+              o_lkp_cmd.lkp_done = 1'b0;
+              o_lkp_cmd.hold     = 1'b1;
+              v1_nxt.valid       = o_lkp_cmd_valid;
+              v1_nxt.trk         = i_lkp.trk;
+              v1_nxt.txn         = txn;
+              v1_nxt.line        = i_lkp.line;
+              v1_nxt.port        = i_lkp.port;
+              v1_nxt.way         = i_lkp_rsp.victim_way;
+              v1_nxt.victim      = i_lkp_rsp.victim_entry;
+            end else if (all_poisoned) begin
+              o_lkp_cmd.done = 1'b1;
+              o_flt.valid    = o_lkp_cmd_valid;
+              o_flt.code     = SYN_ALL_WAYS_POISONED;
+            end else begin
+              o_lkp_cmd.lock   = 1'b1;
+              o_lkp_cmd.way    = i_lkp_rsp.free_way;
+              o_lkp_cmd.upd    = 1'b1;
+              o_lkp_cmd.poison = 1'b1;
+              o_lkp_cmd.done   = 1'b1;
             end
           end
 
@@ -198,6 +301,9 @@ module zci_trk_decide
 
             // Write only dirty data, because a WriteEvict line is clean and memory is current
             writes_memory = writer_known && txn inside {TXN_WRITE_BACK, TXN_WRITE_CLEAN};
+
+            // A degraded set may have lost the writer's entry, and a cache flush must keep its data
+            if (rebuild_miss && txn inside {TXN_WRITE_BACK, TXN_WRITE_CLEAN}) writes_memory = 1'b1;
             if (writer_known) begin
               o_lkp_cmd.lock         = 1'b1;
               o_lkp_cmd.way          = i_lkp_rsp.hit_way;
@@ -261,11 +367,27 @@ module zci_trk_decide
 
   // Compare the victim line with every tracker, one cycle ahead of the decision
   always_ff @(posedge i_clk) begin
-    {v1_r.trk, v1_r.line, v1_r.port, v1_r.way, v1_r.victim} <= {
-      v1_nxt.trk, v1_nxt.line, v1_nxt.port, v1_nxt.way, v1_nxt.victim
+    {v1_r.trk, v1_r.txn, v1_r.rebuild, v1_r.lost_poison, v1_r.line, v1_r.port, v1_r.way,
+     v1_r.victim} <= {
+      v1_nxt.trk,
+      v1_nxt.txn,
+      v1_nxt.rebuild,
+      v1_nxt.lost_poison,
+      v1_nxt.line,
+      v1_nxt.port,
+      v1_nxt.way,
+      v1_nxt.victim
     };
-    {v2_r.trk, v2_r.line, v2_r.port, v2_r.way, v2_r.victim} <= {
-      v1_r.trk, v1_r.line, v1_r.port, v1_r.way, v1_r.victim
+    {v2_r.trk, v2_r.txn, v2_r.rebuild, v2_r.lost_poison, v2_r.line, v2_r.port, v2_r.way,
+     v2_r.victim} <= {
+      v1_r.trk,
+      v1_r.txn,
+      v1_r.rebuild,
+      v1_r.lost_poison,
+      v1_r.line,
+      v1_r.port,
+      v1_r.way,
+      v1_r.victim
     };
     v2_conflict_r <= |line_match(
         i_valid, i_lines, v1_line
@@ -275,20 +397,73 @@ module zci_trk_decide
 
   always_comb begin
     sf_set_t set;
+    logic    handover;
+    logic    take;
     set = line_set(v2_r.line);
+    handover = v2_r.txn == TXN_BACK_INVAL;
     victim_clash = v2_conflict_r || (i_alloc_valid && i_alloc_line == v2_line);
     victim_locked = v2_locks_r[v2_r.way] || note_mask(note_lkp_r, set) [v2_r.way] ||
         note_mask(note_victim_r, set) [v2_r.way];
-    o_evict_go = v2_r.valid && !victim_clash && !victim_locked && i_evict_room;
+    o_evict_go = v2_r.valid && !victim_clash && !victim_locked && i_evict_room && !handover;
+    take = o_evict_go || (v2_r.valid && handover && !victim_clash && !victim_locked);
 
     o_victim_cmd_valid = v2_r.valid;
     o_victim_cmd = '0;
     o_victim_cmd.trk = v2_r.trk;
     note_victim_nxt = '0;
-    if (!o_evict_go) begin
+    if (!take) begin
       o_victim_cmd.replay = 1'b1;
       o_victim_cmd.avoid  = victim_clash;
       o_victim_cmd.way    = v2_r.way;
+    end else if (handover) begin
+      // Write the poisoned line over the victim and carry on as the victim's eviction tracker
+      o_victim_cmd.lkp_done         = 1'b1;
+      o_victim_cmd.lock             = 1'b1;
+      o_victim_cmd.way              = v2_r.way;
+      o_victim_cmd.upd              = 1'b1;
+      o_victim_cmd.poison           = 1'b1;
+      o_victim_cmd.handover         = 1'b1;
+      o_victim_cmd.line             = v2_line;
+      o_victim_cmd.snoop            = v2_r.victim.presence != '0;
+      o_victim_cmd.snoop_type       = SNP_CLEAN_INVALID;
+      o_victim_cmd.targets          = v2_r.victim.presence;
+      o_victim_cmd.hit_presence     = v2_r.victim.presence;
+      o_victim_cmd.hit_owner_unique = v2_r.victim.owner_unique;
+      o_victim_cmd.done             = v2_r.victim.presence == '0;
+      note_victim_nxt.valid         = 1'b1;
+      note_victim_nxt.set           = set;
+      note_victim_nxt.way           = v2_r.way;
+    end else if (v2_r.rebuild) begin
+      // Clear the victim from the way at once and broadcast, and let the answers decide the entry
+      o_victim_cmd.lkp_done         = 1'b1;
+      o_victim_cmd.lock             = 1'b1;
+      o_victim_cmd.way              = v2_r.way;
+      o_victim_cmd.upd              = 1'b1;
+      o_victim_cmd.touch            = 1'b1;
+      o_victim_cmd.snoop            = 1'b1;
+      o_victim_cmd.snoop_type       = txn_snoop(v2_r.txn);
+      o_victim_cmd.targets          = ~port_mask(v2_r.port);
+      o_victim_cmd.hit_presence     = ~port_mask(v2_r.port);
+      o_victim_cmd.hit_owner_unique = 1'b1;
+      o_victim_cmd.hit_poison       = v2_r.lost_poison;
+      o_victim_cmd.rebuild          = 1'b1;
+      note_victim_nxt.valid         = 1'b1;
+      note_victim_nxt.set           = set;
+      note_victim_nxt.way           = v2_r.way;
+    end else if (txn_is_dataless(v2_r.txn)) begin
+      o_victim_cmd.lkp_done     = 1'b1;
+      o_victim_cmd.lock         = 1'b1;
+      o_victim_cmd.way          = v2_r.way;
+      o_victim_cmd.upd          = 1'b1;
+      o_victim_cmd.presence     = port_mask(v2_r.port);
+      o_victim_cmd.owner_unique = 1'b1;
+      o_victim_cmd.touch        = 1'b1;
+      o_victim_cmd.cpl          = 1'b1;
+      o_victim_cmd.resp         = {2'b00, RESP_OKAY};
+      o_victim_cmd.done         = 1'b1;
+      note_victim_nxt.valid     = 1'b1;
+      note_victim_nxt.set       = set;
+      note_victim_nxt.way       = v2_r.way;
     end else begin
       o_victim_cmd.lkp_done     = 1'b1;
       o_victim_cmd.lock         = 1'b1;
@@ -339,6 +514,11 @@ module zci_trk_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evict_go |-> !set_locks(
       i_lock, i_lines, i_ways, line_set(v2_r.line)
   ) [v2_r.way]);
+  a_handover_untracked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_victim_cmd_valid && o_victim_cmd.handover |-> line_match(
+      i_valid, i_lines, v2_line
+  ) == '0);
   a_answer_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_rsp_valid |-> i_lkp.valid);
   a_distinct_trackers :

@@ -13,6 +13,7 @@ module zci_trk_entry
     input logic                     i_evict_valid,
     input trk_alloc_t               i_evict,
     input logic                     i_untail,
+    input logic                     i_untail_alt,
     input logic       [NUM_TRK-1:0] i_holds,
 
     // Decisions
@@ -57,6 +58,9 @@ module zci_trk_entry
     input logic      i_bydone_keep,
     input logic      i_bydone_take,
 
+    // Write-pending writes of this line cancelled in their ports
+    input ace_mask_t i_wcancel,
+
     output trk_state_t o_state
 );
 
@@ -93,6 +97,13 @@ module zci_trk_entry
   ace_mask_t                    targets_r;
   ace_mask_t                    hit_presence_r;
   logic                         hit_owner_unique_r;
+  logic                         hit_poison_r;
+  logic                         rebuild_r;
+  logic                         alt_valid_r;
+  logic                         alt_tail_r;
+  line_addr_t                   alt_line_r;
+  logic                         upd_alt_r;
+  ace_mask_t                    cancel_seen_r;
   ace_mask_t                    wpend_wait_r;
   logic                         bypass_err_r;
   logic                         need_rd_r;
@@ -155,6 +166,13 @@ module zci_trk_entry
   ace_mask_t                    targets_nxt;
   ace_mask_t                    hit_presence_nxt;
   logic                         hit_owner_unique_nxt;
+  logic                         hit_poison_nxt;
+  logic                         rebuild_nxt;
+  logic                         alt_valid_nxt;
+  logic                         alt_tail_nxt;
+  line_addr_t                   alt_line_nxt;
+  logic                         upd_alt_nxt;
+  ace_mask_t                    cancel_seen_nxt;
   ace_mask_t                    wpend_wait_nxt;
   logic                         bypass_err_nxt;
   logic                         need_rd_nxt;
@@ -201,6 +219,8 @@ module zci_trk_entry
   logic                         beat_fires_cpl;
   ace_mask_t                    requester;
   ace_mask_t                    wait_left;
+  ace_mask_t                    cancel_hit;
+  logic                         wait_failed;
 
   // Select the decision addressed to this tracker
   always_comb begin
@@ -215,17 +235,19 @@ module zci_trk_entry
   assign lkp_dropped = i_lkp_rsp && (wait_pred_r || bypass_r);
   assign requester = port_mask(port_r);
   assign is_write_data = txn_has_wdata(txn_r);
-  assign is_invalidating = txn_r inside {TXN_READ_UNIQUE, TXN_BACK_INVAL};
+  assign is_invalidating = txn_invalidates(txn_r);
   assign io_busy = need_wr_r || wr_busy_r || need_upd_r || upd_busy_r;
   assign beat_fires_cpl = i_rbeat && cpl_on_data_r && (!cpl_at_last_r || i_rbeat_last);
-  assign wait_left = wpend_wait_r & ~(i_bydone ? i_bydone_port : '0);
+  assign cancel_hit = wpend_wait_r & cancel_seen_r;
+  assign wait_left = wpend_wait_r & ~(i_bydone ? i_bydone_port : '0) & ~cancel_hit;
+  assign wait_failed = (i_bydone && i_bydone_err) || cancel_hit != '0;
 
   // Release the line once every step that orders later trackers is over. A bypassing
   // write also waits for its predecessor, so trackers chained behind it never start while
   // the tracker it bypassed still holds the line.
   assign release_ok = holds_r && !wait_pred_r && done_r && !lkp_pending_r && !lkp_busy_r
       && !need_snp_r && !snp_busy_r && !need_rd_r && !rd_busy_r && !io_busy
-      && wpend_wait_r == '0 && !(rel_on_rack_r && wait_rack_r);
+      && wpend_wait_r == '0 && !(rel_on_rack_r && (wait_rack_r || wait_wack_r));
 
   always_comb begin
     valid_nxt            = valid_r;
@@ -256,6 +278,13 @@ module zci_trk_entry
     targets_nxt          = targets_r;
     hit_presence_nxt     = hit_presence_r;
     hit_owner_unique_nxt = hit_owner_unique_r;
+    hit_poison_nxt       = hit_poison_r;
+    rebuild_nxt          = rebuild_r;
+    alt_valid_nxt        = alt_valid_r;
+    alt_tail_nxt         = alt_tail_r;
+    alt_line_nxt         = alt_line_r;
+    upd_alt_nxt          = upd_alt_r;
+    cancel_seen_nxt      = cancel_seen_r | i_wcancel;
     wpend_wait_nxt       = wpend_wait_r;
     bypass_err_nxt       = bypass_err_r;
     need_rd_nxt          = need_rd_r;
@@ -289,6 +318,7 @@ module zci_trk_entry
 
     // Chain and line ownership
     if (i_untail) tail_nxt = 1'b0;
+    if (i_untail_alt) alt_tail_nxt = 1'b0;
     if (wait_pred_r && !i_holds[pred_r]) wait_pred_nxt = 1'b0;
     if (release_ok) holds_nxt = 1'b0;
 
@@ -319,6 +349,29 @@ module zci_trk_entry
         targets_nxt          = cmd.targets;
         hit_presence_nxt     = cmd.hit_presence;
         hit_owner_unique_nxt = cmd.hit_owner_unique;
+        hit_poison_nxt       = cmd.hit_poison;
+        rebuild_nxt          = cmd.rebuild;
+      end
+
+      // Move to the victim line and keep the failed line chained until release
+      if (cmd.handover) begin
+        line_nxt        = cmd.line;
+        alt_valid_nxt   = 1'b1;
+        alt_tail_nxt    = tail_r && !i_untail;
+        alt_line_nxt    = line_r;
+        tail_nxt        = 1'b1;
+        upd_alt_nxt     = 1'b1;
+        wpend_wait_nxt  = '0;
+        ahead_wb_nxt    = '0;
+        ahead_wc_nxt    = '0;
+        cancel_seen_nxt = '0;
+        bypass_err_nxt  = 1'b0;
+      end
+
+      // Look the line up again after a failed eviction
+      if (cmd.reinstall) begin
+        lkp_pending_nxt = 1'b1;
+        avoid_nxt       = '0;
       end
       if (cmd.mem_rd) begin
         need_rd_nxt = !cmd.mem_rd_direct;
@@ -348,7 +401,7 @@ module zci_trk_entry
         cpl_at_last_nxt = cmd.cpl_at_last;
       end
       if (cmd.wpend_wait != '0) wpend_wait_nxt = cmd.wpend_wait;
-      if (cmd.done) done_nxt = 1'b1;
+      if (cmd.done && !cmd.reinstall) done_nxt = 1'b1;
     end
 
     // Start a bypassing write ahead of the tracker that waits for it
@@ -368,6 +421,13 @@ module zci_trk_entry
       end
     end
 
+    // Drop the lock when the last filter write lands, but not during a rebuild broadcast
+    if (i_upd_done) begin
+      upd_busy_nxt = 1'b0;
+      upd_alt_nxt  = 1'b0;
+      if (!need_upd_nxt && !(rebuild_r && (need_snp_nxt || snp_busy_nxt))) lock_nxt = 1'b0;
+    end
+
     // Issue grants
     if (i_grant_snp) begin
       need_snp_nxt = 1'b0;
@@ -384,10 +444,6 @@ module zci_trk_entry
     if (i_grant_upd) begin
       need_upd_nxt = 1'b0;
       upd_busy_nxt = 1'b1;
-    end
-    if (i_upd_done) begin
-      upd_busy_nxt = 1'b0;
-      lock_nxt     = 1'b0;
     end
     if (i_grant_cpl) begin
       cpl_pending_nxt = 1'b0;
@@ -429,19 +485,28 @@ module zci_trk_entry
           need_upd_nxt   = 1'b1;
           upd_poison_nxt = 1'b1;
         end
+        if (txn_r == TXN_BACK_INVAL) begin
+          lkp_pending_nxt = 1'b1;
+          avoid_nxt       = '0;
+        end
       end
     end
     if (i_wdata_done) wdata_ok_nxt = 1'b1;
 
     // Memory write of the tracker this one waits on
-    if (i_bydone) begin
+    // A write cancelled in its port fails the same way as one that got a memory error
+    if (i_bydone || cancel_hit != '0) begin
       wpend_wait_nxt = wait_left;
-      if (i_bydone_keep && !is_invalidating) begin
+      if (i_bydone && i_bydone_keep && !is_invalidating) begin
         upd_presence_nxt     = upd_presence_nxt | i_bydone_port;
         upd_owner_unique_nxt = 1'b0;
       end
-      if (i_bydone_err) bypass_err_nxt = 1'b1;
-      if (wait_left == '0 && (i_bydone_err || bypass_err_r)) begin
+      if (wait_failed) bypass_err_nxt = 1'b1;
+      if (wait_left == '0 && txn_r == TXN_BACK_INVAL && (wait_failed || bypass_err_r)) begin
+        lkp_pending_nxt = 1'b1;
+        avoid_nxt       = '0;
+      end
+      if (wait_left == '0 && (wait_failed || bypass_err_r)) begin
         need_rd_nxt      = 1'b0;
         cpl_on_data_nxt  = 1'b0;
         cpl_pending_nxt  = !(txn_r == TXN_BACK_INVAL);
@@ -503,6 +568,12 @@ module zci_trk_entry
       targets_nxt = alloc.targets;
       hit_presence_nxt = alloc.targets;
       hit_owner_unique_nxt = alloc.owner_unique;
+      hit_poison_nxt = 1'b0;
+      rebuild_nxt = 1'b0;
+      alt_valid_nxt = 1'b0;
+      alt_tail_nxt = 1'b0;
+      upd_alt_nxt = 1'b0;
+      cancel_seen_nxt = '0;
       wpend_wait_nxt = '0;
       bypass_err_nxt = 1'b0;
       need_rd_nxt = 1'b0;
@@ -530,9 +601,11 @@ module zci_trk_entry
       wait_rdone_nxt = 1'b0;
       wait_bdone_nxt = 1'b0;
       b_acked_nxt = 1'b0;
-      wait_rack_nxt = i_alloc_valid && txn_holds_line(alloc.txn) && alloc.port < PORT_W'(NUM_ACE);
+      wait_rack_nxt = i_alloc_valid && txn_holds_line(alloc.txn) && !txn_is_write(alloc.txn) &&
+          alloc.port < PORT_W'(NUM_ACE);
       wait_wack_nxt = i_alloc_valid && alloc.port < PORT_W'(NUM_ACE) &&
-          (txn_is_mem_update(alloc.txn) || alloc.txn == TXN_EVICT);
+          (txn_is_mem_update(alloc.txn) || alloc.txn == TXN_EVICT ||
+           (txn_holds_line(alloc.txn) && txn_is_write(alloc.txn)));
     end
 
     // Retire
@@ -559,6 +632,11 @@ module zci_trk_entry
       snp_busy_r     <= 1'b0;
       wpend_wait_r   <= '0;
       bypass_err_r   <= 1'b0;
+      rebuild_r      <= 1'b0;
+      alt_valid_r    <= 1'b0;
+      alt_tail_r     <= 1'b0;
+      upd_alt_r      <= 1'b0;
+      cancel_seen_r  <= '0;
       need_rd_r      <= 1'b0;
       rd_busy_r      <= 1'b0;
       rd_err_r       <= 1'b0;
@@ -594,6 +672,11 @@ module zci_trk_entry
       snp_busy_r     <= snp_busy_nxt;
       wpend_wait_r   <= wpend_wait_nxt;
       bypass_err_r   <= bypass_err_nxt;
+      rebuild_r      <= rebuild_nxt;
+      alt_valid_r    <= alt_valid_nxt;
+      alt_tail_r     <= alt_tail_nxt;
+      upd_alt_r      <= upd_alt_nxt;
+      cancel_seen_r  <= cancel_seen_nxt;
       need_rd_r      <= need_rd_nxt;
       rd_busy_r      <= rd_busy_nxt;
       rd_err_r       <= rd_err_nxt;
@@ -635,6 +718,8 @@ module zci_trk_entry
     targets_r          <= targets_nxt;
     hit_presence_r     <= hit_presence_nxt;
     hit_owner_unique_r <= hit_owner_unique_nxt;
+    hit_poison_r       <= hit_poison_nxt;
+    alt_line_r         <= alt_line_nxt;
     upd_presence_r     <= upd_presence_nxt;
     upd_owner_unique_r <= upd_owner_unique_nxt;
     upd_poison_r       <= upd_poison_nxt;
@@ -673,6 +758,13 @@ module zci_trk_entry
     o_state.targets          = targets_r;
     o_state.hit_presence     = hit_presence_r;
     o_state.hit_owner_unique = hit_owner_unique_r;
+    o_state.hit_poison       = hit_poison_r;
+    o_state.rebuild          = rebuild_r;
+    o_state.alt_valid        = valid_r && alt_valid_r;
+    o_state.alt_tail         = alt_tail_r;
+    o_state.alt_line         = alt_line_r;
+    o_state.upd_line         = upd_alt_r ? alt_line_r : line_r;
+    o_state.cancel_hit       = cancel_hit;
     o_state.upd_presence     = upd_presence_r;
     o_state.upd_owner_unique = upd_owner_unique_r;
     o_state.upd_poison       = upd_poison_r;
@@ -688,7 +780,7 @@ module zci_trk_entry
     o_state.req_lkp = lkp_pending_r && !lkp_busy_r && !wait_pred_r;
     o_state.req_snp = need_snp_r;
     o_state.req_rd = need_rd_r && wpend_wait_r == '0;
-    o_state.req_wr = need_wr_r && (wdata_ok_r || !is_write_data);
+    o_state.req_wr = need_wr_r && (wdata_ok_r || !is_write_data) && wpend_wait_r == '0;
     o_state.req_upd = need_upd_r && wpend_wait_r == '0
         && !(upd_after_wr_r && (need_wr_r || wr_busy_r));
     o_state.req_cpl = cpl_pending_r && wpend_wait_r == '0 && !(cpl_hold_io_r && io_busy);
@@ -725,6 +817,14 @@ module zci_trk_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_upd |-> lock_r);
   a_rbeat_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rbeat |-> rd_busy_r);
+  a_handover_evict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   cmd_valid && (cmd.handover || cmd.reinstall) |-> txn_r == TXN_BACK_INVAL);
+  a_handover_other_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_r && alt_valid_r |-> alt_line_r != line_r);
+  a_write_after_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_wr |-> wpend_wait_r == '0);
   a_mem_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_b |-> wr_busy_r);
 `endif

@@ -44,6 +44,10 @@ module zci_trk_flt
   trk_vec_t                             wr_pend_nxt;
   port_t    [NUM_TRK-1:0]               data_port_r;
   port_t    [NUM_TRK-1:0]               data_port_nxt;
+  trk_vec_t                             cancel_pend_r;
+  trk_vec_t                             cancel_pend_nxt;
+  port_t    [NUM_TRK-1:0]               cancel_port_r;
+  port_t    [NUM_TRK-1:0]               cancel_port_nxt;
 
   trk_vec_t                             pend_any;
   trk_vec_t                             pick;
@@ -53,7 +57,8 @@ module zci_trk_flt
   flt_t                                 flt_nxt;
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_pend
-    assign pend_any[t] = lkp_pend_r[t] || snp_pend_r[t] || rd_cnt_r[t] != '0 || wr_pend_r[t];
+    assign pend_any[t] = lkp_pend_r[t] || snp_pend_r[t] || rd_cnt_r[t] != '0 || wr_pend_r[t]
+        || cancel_pend_r[t];
   end
 
   zci_rr_pick #(
@@ -73,23 +78,25 @@ module zci_trk_flt
     trk_state_t entry;
     ace_mask_t  source;
 
-    lkp_pend_nxt  = lkp_pend_r;
-    lkp_code_nxt  = lkp_code_r;
-    lkp_chan_nxt  = lkp_chan_r;
-    snp_pend_nxt  = snp_pend_r;
-    snp_port_nxt  = snp_port_r;
-    rd_cnt_nxt    = rd_cnt_r;
-    wr_pend_nxt   = wr_pend_r;
-    data_port_nxt = data_port_r;
+    lkp_pend_nxt    = lkp_pend_r;
+    lkp_code_nxt    = lkp_code_r;
+    lkp_chan_nxt    = lkp_chan_r;
+    snp_pend_nxt    = snp_pend_r;
+    snp_port_nxt    = snp_port_r;
+    rd_cnt_nxt      = rd_cnt_r;
+    wr_pend_nxt     = wr_pend_r;
+    data_port_nxt   = data_port_r;
+    cancel_pend_nxt = cancel_pend_r;
+    cancel_port_nxt = cancel_port_r;
 
     // Log one event of the picked tracker
-    index         = trk_index(pick);
-    entry         = i_state[index];
-    flt_valid_nxt = pick != '0;
-    flt_nxt       = flt_r;
-    flt_nxt.addr  = {entry.line, LINE_OFS_W'(0)};
-    flt_nxt.port  = entry.port;
-    flt_nxt.id    = entry.id;
+    index           = trk_index(pick);
+    entry           = i_state[index];
+    flt_valid_nxt   = pick != '0;
+    flt_nxt         = flt_r;
+    flt_nxt.addr    = {entry.line, LINE_OFS_W'(0)};
+    flt_nxt.port    = entry.port;
+    flt_nxt.id      = entry.id;
 
     // An eviction tracker has no requester, so its events name the snooped port
     if (entry.is_evict) begin
@@ -107,6 +114,12 @@ module zci_trk_flt
       flt_nxt.port = snp_port_r[index];
       flt_nxt.id = id_t'({1'(SLICE), index});
       snp_pend_nxt[index] = 1'b0;
+    end else if (cancel_pend_r[index]) begin
+      flt_nxt.code = SYN_MEM_WRITE_ERROR;
+      flt_nxt.chan = CHAN_W;
+      flt_nxt.port = cancel_port_r[index];
+      flt_nxt.id = id_t'({1'(SLICE), index});
+      cancel_pend_nxt[index] = 1'b0;
     end else if (rd_cnt_r[index] != '0) begin
       flt_nxt.code = SYN_MEM_READ_ERROR;
       flt_nxt.chan = CHAN_R;
@@ -133,6 +146,16 @@ module zci_trk_flt
     end
     if (i_mem_b_valid && i_mem_b.err) wr_pend_nxt[i_mem_b.trk] = 1'b1;
 
+    // Note a waiting tracker whose write-pending write was cancelled, naming the writer
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (i_state[t].cancel_hit != '0) begin
+        cancel_pend_nxt[t] = 1'b1;
+        for (int p = NUM_ACE - 1; p >= 0; p--) begin
+          if (i_state[t].cancel_hit[p]) cancel_port_nxt[t] = port_t'(p);
+        end
+      end
+    end
+
     // Note the port whose data a snoop returned, lowest first, else the lowest target
     source = '0;
     if (i_snp_rsp_valid) begin
@@ -151,22 +174,25 @@ module zci_trk_flt
       snp_pend_r  <= '0;
       rd_cnt_r    <= '0;
       wr_pend_r   <= '0;
+      cancel_pend_r <= '0;
       flt_valid_r <= 1'b0;
     end else begin
       lkp_pend_r  <= lkp_pend_nxt;
       snp_pend_r  <= snp_pend_nxt;
       rd_cnt_r    <= rd_cnt_nxt;
       wr_pend_r   <= wr_pend_nxt;
+      cancel_pend_r <= cancel_pend_nxt;
       flt_valid_r <= flt_valid_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    lkp_code_r  <= lkp_code_nxt;
-    lkp_chan_r  <= lkp_chan_nxt;
-    snp_port_r  <= snp_port_nxt;
-    data_port_r <= data_port_nxt;
-    flt_r       <= flt_nxt;
+    lkp_code_r    <= lkp_code_nxt;
+    lkp_chan_r    <= lkp_chan_nxt;
+    snp_port_r    <= snp_port_nxt;
+    data_port_r   <= data_port_nxt;
+    cancel_port_r <= cancel_port_nxt;
+    flt_r         <= flt_nxt;
   end
 
   assign o_busy      = pend_any;

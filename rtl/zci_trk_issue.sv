@@ -255,9 +255,9 @@ module zci_trk_issue
     upd_nxt       = upd_r;
     if (upd_load && |pick_upd) begin
       upd_valid_nxt              = 1'b1;
-      upd_nxt.set                = line_set(i_state[index].line);
+      upd_nxt.set                = line_set(i_state[index].upd_line);
       upd_nxt.way                = i_state[index].lock_way;
-      upd_nxt.entry.tag          = line_tag(i_state[index].line);
+      upd_nxt.entry.tag          = line_tag(i_state[index].upd_line);
       upd_nxt.entry.presence     = i_state[index].upd_presence;
       upd_nxt.entry.owner_unique = i_state[index].upd_owner_unique;
       upd_nxt.entry.poison       = i_state[index].upd_poison;

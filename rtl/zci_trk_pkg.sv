@@ -36,6 +36,9 @@ package zci_trk_pkg;
   typedef struct packed {
     logic       valid;
     trk_t       trk;
+    txn_e       txn;
+    logic       rebuild;
+    logic       lost_poison;
     line_addr_t line;
     port_t      port;
     sf_way_t    way;
@@ -88,6 +91,11 @@ package zci_trk_pkg;
     ace_mask_t              targets;
     ace_mask_t              hit_presence;
     logic                   hit_owner_unique;
+    logic                   hit_poison;
+    logic                   rebuild;
+    logic                   reinstall;
+    logic                   handover;
+    line_addr_t             line;
     logic                   mem_rd;
     logic                   mem_rd_direct;
     logic                   mem_wr;
@@ -137,6 +145,13 @@ package zci_trk_pkg;
     ace_mask_t              targets;
     ace_mask_t              hit_presence;
     logic                   hit_owner_unique;
+    logic                   hit_poison;
+    logic                   rebuild;
+    logic                   alt_valid;
+    logic                   alt_tail;
+    line_addr_t             alt_line;
+    line_addr_t             upd_line;
+    ace_mask_t              cancel_hit;
     ace_mask_t              upd_presence;
     logic                   upd_owner_unique;
     logic                   upd_poison;
@@ -181,7 +196,45 @@ package zci_trk_pkg;
 
   // Types whose data comes from a port write buffer
   function automatic logic txn_has_wdata(txn_e txn);
-    return txn inside {TXN_WRITE_NO_SNOOP, TXN_WRITE_BACK, TXN_WRITE_CLEAN, TXN_WRITE_EVICT};
+    return txn inside {TXN_WRITE_NO_SNOOP, TXN_WRITE_UNIQUE, TXN_WRITE_LINE_UNIQUE,
+                       TXN_WRITE_BACK, TXN_WRITE_CLEAN, TXN_WRITE_EVICT};
+  endfunction
+
+  // Types that enter the requester in the filter and take a way on a miss
+  function automatic logic txn_wants_way(txn_e txn);
+    return txn inside {TXN_READ_CLEAN, TXN_READ_NOT_SHARED_DIRTY, TXN_READ_SHARED,
+                       TXN_READ_UNIQUE, TXN_CLEAN_UNIQUE, TXN_MAKE_UNIQUE};
+  endfunction
+
+  // Types whose snoop removes every snooped copy
+  function automatic logic txn_invalidates(txn_e txn);
+    return txn inside {TXN_READ_UNIQUE, TXN_CLEAN_UNIQUE, TXN_MAKE_UNIQUE, TXN_CLEAN_INVALID,
+                       TXN_MAKE_INVALID, TXN_WRITE_UNIQUE, TXN_WRITE_LINE_UNIQUE,
+                       TXN_BACK_INVAL};
+  endfunction
+
+  // Types that snoop, so a miss in a degraded set is rebuilt by a broadcast
+  function automatic logic txn_rebuilds(txn_e txn);
+    return !(txn inside {TXN_READ_NO_SNOOP, TXN_WRITE_NO_SNOOP, TXN_WRITE_BACK, TXN_WRITE_CLEAN,
+                         TXN_WRITE_EVICT, TXN_EVICT, TXN_BACK_INVAL});
+  endfunction
+
+  // Snoop sent to the other holders, written as a priority chain so that synthesis builds no ROM
+  function automatic snp_e txn_snoop(txn_e txn);
+    snp_e snoop;
+    snoop = SNP_READ_ONCE;
+    if (txn == TXN_READ_SHARED) snoop = SNP_READ_SHARED;
+    if (txn == TXN_READ_CLEAN) snoop = SNP_READ_CLEAN;
+    if (txn == TXN_READ_NOT_SHARED_DIRTY) snoop = SNP_READ_NOT_SHARED_DIRTY;
+    if (txn == TXN_READ_UNIQUE) snoop = SNP_READ_UNIQUE;
+    if (txn == TXN_CLEAN_SHARED) snoop = SNP_CLEAN_SHARED;
+    if (txn inside {TXN_CLEAN_UNIQUE, TXN_CLEAN_INVALID, TXN_WRITE_UNIQUE, TXN_BACK_INVAL}) begin
+      snoop = SNP_CLEAN_INVALID;
+    end
+    if (txn inside {TXN_MAKE_UNIQUE, TXN_MAKE_INVALID, TXN_WRITE_LINE_UNIQUE}) begin
+      snoop = SNP_MAKE_INVALID;
+    end
+    return snoop;
   endfunction
 
   // Index of the single set bit of a tracker vector

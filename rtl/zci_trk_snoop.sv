@@ -62,16 +62,25 @@ module zci_trk_snoop
     ace_mask_t  kept;
     ace_mask_t  wait_ports;
     ace_mask_t  rogue;
+    ace_mask_t  stays;
     logic       invalidating;
     logic       shared_read;
     logic       poison;
     logic       use_data;
     logic       write_back;
+    logic       dataless;
+    logic       unique_write;
+    logic       replaces;
+    logic       lost;
 
     entry = i_state[s1_r.trk];
     requester = port_mask(entry.port);
-    invalidating = entry.txn inside {TXN_READ_UNIQUE, TXN_BACK_INVAL};
+    invalidating = txn_invalidates(entry.txn);
     shared_read = txn_is_read_shared(entry.txn);
+    dataless = txn_is_dataless(entry.txn);
+    unique_write = entry.txn inside {TXN_WRITE_UNIQUE, TXN_WRITE_LINE_UNIQUE};
+    replaces = entry.txn inside {TXN_MAKE_UNIQUE, TXN_WRITE_LINE_UNIQUE}
+        || (entry.txn == TXN_WRITE_UNIQUE && entry.full_line);
     timed_out = s1_r.timeout & entry.targets;
     failed = s1_r.error & entry.targets & ~timed_out;
     pending = s1_r.wpend & entry.targets & ~timed_out & ~failed;
@@ -82,20 +91,22 @@ module zci_trk_snoop
     rogue = invalidating ? s1_r.kept & good : '0;
 
     // Ports that time out on an owned line, or fail with dirty data, poison it
-    poison = ((timed_out & owner) != '0) || ((failed & (s1_r.pass_dirty | owner)) != '0);
+    lost = ((timed_out & owner) != '0) || ((failed & (s1_r.pass_dirty | owner)) != '0);
+    poison = !replaces && (lost || (entry.hit_poison && !txn_is_write(entry.txn)));
     kept = invalidating ? '0 : (s1_r.kept & good) | failed | (pending & entry.ahead_wc);
     wait_ports = poison ? '0 : pending & ~entry.ahead_wb & ~entry.ahead_wc;
     use_data = good_data != '0 && !poison && wait_ports == '0;
     write_back   = use_data && (dirty != '0 || (shared_read
                    && (s1_r.was_unique & s1_r.kept & good_data) != '0));
-    if (entry.txn == TXN_READ_UNIQUE) write_back = 1'b0;
+    if (entry.txn inside {TXN_READ_UNIQUE, TXN_MAKE_UNIQUE, TXN_MAKE_INVALID}) write_back = 1'b0;
+    if (unique_write) write_back = 1'b1;
 
     o_cmd_valid      = s1_valid_r;
     o_cmd            = '0;
     o_cmd.trk        = s1_r.trk;
     o_cmd.snp_done   = 1'b1;
     o_cmd.done       = 1'b1;
-    o_cmd.has_data   = 1'b1;
+    o_cmd.has_data   = !dataless && !unique_write;
     o_cmd.mem_wr     = write_back;
     o_cmd.wpend_wait = wait_ports;
 
@@ -103,8 +114,16 @@ module zci_trk_snoop
     if (entry.txn == TXN_READ_UNIQUE) begin
       o_cmd.resp[RRESP_PASS_DIRTY] = dirty != '0;
     end
+    if (entry.txn == TXN_CLEAN_SHARED) begin
+      o_cmd.resp[RRESP_IS_SHARED] = kept != '0;
+    end
     o_cmd.cpl_shared_dyn = shared_read;
-    if (entry.txn != TXN_BACK_INVAL) begin
+    if (dataless || unique_write) begin
+      // Answer once every write this tracker caused has its memory B
+      o_cmd.cpl         = 1'b1;
+      o_cmd.cpl_hold_io = 1'b1;
+      if (poison) o_cmd.resp = {2'b00, RESP_SLVERR};
+    end else if (entry.txn != TXN_BACK_INVAL) begin
       if (poison) begin
         o_cmd.cpl      = 1'b1;
         o_cmd.resp     = {2'b00, RESP_SLVERR};
@@ -116,9 +135,12 @@ module zci_trk_snoop
         o_cmd.cpl_at_last = s1_r.data != '0;
       end
     end
-    if (!use_data && !poison && entry.txn != TXN_BACK_INVAL) o_cmd.mem_rd = 1'b1;
+    if (!use_data && !poison && !dataless && !unique_write && entry.txn != TXN_BACK_INVAL) begin
+      o_cmd.mem_rd = 1'b1;
+    end
 
     // Filter update
+    stays              = entry.rebuild ? requester : entry.hit_presence & requester;
     o_cmd.upd_after_wr = write_back;
     o_cmd.touch        = 1'b1;
     o_cmd.poison       = poison;
@@ -126,13 +148,26 @@ module zci_trk_snoop
       o_cmd.upd          = 1'b1;
       o_cmd.presence     = kept | (poison ? '0 : requester);
       o_cmd.owner_unique = !poison && kept == '0;
-    end else if (entry.txn == TXN_READ_UNIQUE) begin
+    end else if (entry.txn inside {TXN_READ_UNIQUE, TXN_CLEAN_UNIQUE, TXN_MAKE_UNIQUE}) begin
       o_cmd.upd          = 1'b1;
-      o_cmd.presence     = poison ? '0 : requester;
+      o_cmd.presence     = poison ? stays : requester;
       o_cmd.owner_unique = !poison;
-    end else if (entry.txn == TXN_READ_ONCE && poison) begin
+    end else if (entry.txn == TXN_CLEAN_SHARED) begin
+      o_cmd.upd          = 1'b1;
+      o_cmd.presence     = kept | stays;
+      o_cmd.owner_unique = !poison && !entry.rebuild && entry.hit_owner_unique && kept != '0;
+    end else if (entry.txn inside {TXN_CLEAN_INVALID, TXN_MAKE_INVALID}) begin
       o_cmd.upd      = 1'b1;
-      o_cmd.presence = entry.hit_presence & ~timed_out;
+      o_cmd.presence = stays;
+    end else if (unique_write) begin
+      o_cmd.upd    = 1'b1;
+      o_cmd.presence = stays;
+      o_cmd.poison = !replaces && (lost || entry.hit_poison);
+    end else if (entry.txn == TXN_READ_ONCE && (poison || entry.rebuild)) begin
+      o_cmd.upd = 1'b1;
+      o_cmd.presence = entry.rebuild ? kept | requester : entry.hit_presence & ~timed_out;
+      o_cmd.owner_unique = entry.rebuild && !poison && requester == '0 && $onehot(kept) &&
+          (kept & s1_r.was_unique) != '0;
     end else if (entry.txn == TXN_READ_ONCE && pending != '0) begin
       // Leave a writer in the state its pending write produces
       o_cmd.upd = 1'b1;
@@ -143,7 +178,10 @@ module zci_trk_snoop
       o_cmd.unlock = 1'b1;
     end
 
-    o_cmd.cpl_direct = o_cmd.cpl && i_cpl_direct_ok;
+    // A failed eviction looks up a way for its line again
+    o_cmd.reinstall  = entry.txn == TXN_BACK_INVAL && lost;
+
+    o_cmd.cpl_direct = o_cmd.cpl && i_cpl_direct_ok && !o_cmd.cpl_hold_io;
 
     o_flt            = '0;
     o_flt.valid      = s1_valid_r && rogue != '0;

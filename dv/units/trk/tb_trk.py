@@ -12,16 +12,20 @@ from cocotb.triggers import FallingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from trk_model import (  # noqa: E402
-    CPL, ENTRY, EVICT, FLT, LKP_REQ, LKP_RSP, MEM_B, MEM_REQ, MEM_UPDATES, NUM_ACE, NUM_PORTS,
-    NUM_TRK, OKAY, RBEAT, READ_CLEAN, READ_NO_SNOOP, READ_NOT_SHARED_DIRTY, READ_ONCE,
-    READ_SHARED, READ_SHARED_FAMILY, READ_UNIQUE, REQ, SLVERR, SNP_CLEAN_INVALID, SNP_READ_ONCE,
+    CLEAN_UNIQUE, CPL, DATALESS, ENTRY, EVICT, FLT, INVALIDATING_SNOOPS, LKP_REQ, LKP_RSP,
+    MAKE_INVALID, MAKE_UNIQUE,
+    MEM_B, MEM_REQ, MEM_UPDATES, NUM_ACE, NUM_PORTS, NUM_TRK, OKAY, RBEAT, READ_CLEAN,
+    READ_NO_SNOOP, READ_NOT_SHARED_DIRTY, READ_ONCE, READ_SHARED, READ_SHARED_FAMILY, READ_UNIQUE,
+    REQ, SLVERR, SNP_CLEAN_INVALID, SNP_CLEAN_SHARED, SNP_MAKE_INVALID, SNP_READ_ONCE,
     SNP_READ_UNIQUE, SNP_REQ, SNP_RSP, SYN_ALL_WAYS_POISONED, SYN_MEM_READ_ERROR,
-    SYN_MEM_WRITE_ERROR, SYN_POISON_READ, SYN_SNOOP_PROTOCOL, UPD, WRITE_BACK, WRITE_CLEAN, WRITE_EVICT,
-    WRITE_NO_SNOOP, WRITES, FilterModel, History, line_data, line_of, set_of,
+    SYN_MEM_WRITE_ERROR, SYN_POISON_READ, SYN_SNOOP_PROTOCOL, UNIQUE_WRITES, UPD, WCANCEL, WRITE_BACK,
+    WRITE_CLEAN, WRITE_EVICT, WRITE_NO_SNOOP, WRITES, FilterModel, History, line_data, line_of,
+    set_of,
 )
 
 VALID_STATES = ("UC", "UD", "SC", "SD")
-HOLDS_LINE = READ_SHARED_FAMILY + (READ_UNIQUE,)
+HOLDS_LINE = READ_SHARED_FAMILY + (READ_UNIQUE,) + DATALESS + UNIQUE_WRITES
+HOLDS_LINE_READS = READ_SHARED_FAMILY + (READ_UNIQUE,) + DATALESS
 FULL_STRB = (1 << 16) - 1
 
 
@@ -88,6 +92,7 @@ class Harness:
         self.rbeats = deque()
         self.mem_bs = deque()
         self.moves = deque()
+        self.cancels = []
         self.port_events = {kind: [deque() for _ in range(NUM_PORTS)]
                             for kind in ("rdone", "bdone", "rack", "wack")}
         self.deliveries = []
@@ -97,6 +102,7 @@ class Harness:
         self.snoops = []
         self.mem_reads = []
         self.mem_writes = []
+        self.mem_b_log = []
         self.errors_sent = {SYN_MEM_READ_ERROR: 0, SYN_MEM_WRITE_ERROR: 0}
         self.snoop_results_sent = 0
         self.wpend_results = 0
@@ -135,8 +141,10 @@ class Harness:
             self.history.start(line, self.mem[line])
         return self.mem[line]
 
-    def lbuf_write(self, trk, beat, data, strobes):
+    def lbuf_write(self, trk, beat, data, strobes, fill=False):
         slot = self.lbuf[trk]
+        if fill:
+            strobes &= ~slot["strb"][beat]
         slot["data"][beat] = merge(slot["data"][beat], data, strobes)
         slot["strb"][beat] |= strobes
 
@@ -188,10 +196,10 @@ class Harness:
                 self.cache[port].pop(line)
         elif txn == EVICT:
             self.cache[port].pop(line, None)
-        elif txn == WRITE_NO_SNOOP:
+        elif txn in (WRITE_NO_SNOOP,) + UNIQUE_WRITES:
             tx.value = value if value is not None else line_data(line, self.new_version())
         self.busy[port].add(line)
-        if port < NUM_ACE and txn in HOLDS_LINE:
+        if port < NUM_ACE and txn in HOLDS_LINE_READS:
             self.open_reads[(port, line)] = tx
         self.queue.append(tx)
         self.trace(line, f"issue {tx}")
@@ -216,7 +224,7 @@ class Harness:
             return {"timeout": 1}
         pend = self.pending[port].get(line)
         if pend is not None:
-            if snoop in (SNP_READ_UNIQUE, SNP_CLEAN_INVALID):
+            if snoop in INVALIDATING_SNOOPS:
                 pend["inval"] = True
             else:
                 pend["shared"] = True
@@ -228,6 +236,9 @@ class Harness:
         unique = state in ("UC", "UD")
         dirty = state in ("UD", "SD")
         if port in self.error_ports:
+            # A failed port is counted as not holding after an invalidating snoop
+            if snoop in INVALIDATING_SNOOPS:
+                self.set_cache(port, line, "I")
             return {"error": 1, "pass_dirty": int(dirty)}
         result = {"was_unique": int(unique)}
         new_state = state
@@ -241,6 +252,13 @@ class Harness:
             result.update(data=int(dirty or snoop == SNP_READ_UNIQUE), pass_dirty=int(dirty))
             if port in self.rogue_ports:
                 result["kept"] = 1
+        elif snoop == SNP_MAKE_INVALID:
+            new_state = "I"
+            if port in self.rogue_ports:
+                result["kept"] = 1
+        elif snoop == SNP_CLEAN_SHARED:
+            new_state = ("UC" if unique else "SC") if dirty else state
+            result.update(kept=1, data=int(dirty), pass_dirty=int(dirty))
         elif dirty:
             choice = self.rng.choice(("keep", "pass_shared", "pass_invalid"))
             if choice == "keep":
@@ -258,7 +276,7 @@ class Harness:
             result.update(kept=int(keep), data=int(self.rng.random() < 0.5))
         if result.get("data"):
             for beat in range(4):
-                self.lbuf_write(trk, beat, value[beat], FULL_STRB)
+                self.lbuf_write(trk, beat, value[beat], FULL_STRB, fill=True)
         self.set_cache(port, line, new_state, value)
         return result
 
@@ -269,10 +287,9 @@ class Harness:
 
         # Check ACPROT, fixed for an eviction tracker that has no request of its own
         owner = self.by_trk.get(req["trk"])
-        if req["snoop"] == SNP_CLEAN_INVALID:
-            expected_prot = 0b010
-        else:
-            expected_prot = owner.prot if owner is not None else None
+        expected_prot = owner.prot if owner is not None else 0b010
+        if owner is not None and owner.port < NUM_ACE and req["targets"] >> owner.port & 1:
+            self.error(f"snoop of the requester of {owner}")
         if req["prot"] != expected_prot:
             self.error(f"snoop trk {req['trk']} prot {req['prot']}, expected {expected_prot}")
         rsp = {name: 0 for name, _ in SNP_RSP.fields}
@@ -393,11 +410,25 @@ class Harness:
         if cpl["is_write"] != int(tx.is_write):
             self.error(f"completion is_write {cpl['is_write']} for {tx}")
         if tx.is_write:
+            if tx.txn in UNIQUE_WRITES and cpl["resp"] & 3 == OKAY:
+                old = self.history.latest(tx.line)
+                self.history.store(tx.line, self.cycle, tuple(
+                    merge(old[b], tx.value[b], tx.strobes[b]) for b in range(4)))
             self.schedule("bdone", tx, self.rng.randint(*self.b_delay))
         elif cpl["has_data"]:
             self.deliveries.append(tx)
         else:
             tx.delivered = self.cycle
+            # MakeInvalid drops dirty data, so memory becomes the latest value
+            if tx.txn == MAKE_INVALID and cpl["resp"] & 3 == OKAY:
+                self.history.store(tx.line, self.cycle, self.mem_value(tx.line))
+            # Make the store of a granted upgrade before RACK; a requester that lost its copy
+            # must ask again with ReadUnique
+            if tx.port < NUM_ACE and cpl["resp"] & 3 == OKAY and (
+                    tx.txn == MAKE_UNIQUE or (tx.txn == CLEAN_UNIQUE
+                                              and self.cache_state(tx.port, tx.line) != "I")):
+                self.store(tx.port, tx.line)
+                self.check_single_writer(tx.line)
             self.schedule("rdone", tx, self.rng.randint(1, 3))
 
     def schedule(self, kind, tx, delay):
@@ -468,6 +499,7 @@ class Harness:
         if self.mem_bs and self.mem_bs[0][0] <= cycle:
             _, trk, line, data, strobes, err = self.mem_bs.popleft()
             self.errors_sent[SYN_MEM_WRITE_ERROR] += err
+            self.mem_b_log.append((cycle, trk, line))
             if not err:
                 old = self.mem_value(line)
                 self.mem[line] = tuple(merge(old[b], data[b], strobes[b]) for b in range(4))
@@ -486,6 +518,16 @@ class Harness:
             dut.i_wdata_done_trk.value = tx.trk
         else:
             dut.i_wdata_done_valid.value = 0
+
+        # Write cancels from the ACE ports
+        valid = 0
+        word = 0
+        for port, line in self.cancels:
+            valid |= 1 << port
+            word |= WCANCEL.pack(port=port, line=line) << (WCANCEL.width * port)
+        self.cancels = []
+        dut.i_wcancel_valid.value = valid
+        dut.i_wcancel.value = word
 
         # Port events
         for kind in ("rdone", "bdone", "rack", "wack"):
@@ -666,6 +708,8 @@ async def start(dut, clock=True, **kwargs):
     for kind in ("rdone", "bdone", "rack", "wack"):
         getattr(dut, f"i_{kind}_valid").value = 0
         getattr(dut, f"i_{kind}").value = 0
+    dut.i_wcancel_valid.value = 0
+    dut.i_wcancel.value = 0
     for _ in range(5):
         await FallingEdge(dut.i_clk)
     dut.i_rst_n.value = 1

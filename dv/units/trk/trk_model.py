@@ -13,7 +13,14 @@ READ_CLEAN = 2
 READ_NOT_SHARED_DIRTY = 3
 READ_SHARED = 4
 READ_UNIQUE = 5
+CLEAN_UNIQUE = 6
+MAKE_UNIQUE = 7
+CLEAN_SHARED = 8
+CLEAN_INVALID = 9
+MAKE_INVALID = 10
 WRITE_NO_SNOOP = 16
+WRITE_UNIQUE = 17
+WRITE_LINE_UNIQUE = 18
 WRITE_CLEAN = 19
 WRITE_BACK = 20
 EVICT = 21
@@ -22,7 +29,10 @@ WRITE_EVICT = 22
 READ_SHARED_FAMILY = (READ_CLEAN, READ_NOT_SHARED_DIRTY, READ_SHARED)
 COHERENT_READS = READ_SHARED_FAMILY + (READ_UNIQUE,)
 MEM_UPDATES = (WRITE_BACK, WRITE_CLEAN, WRITE_EVICT)
-WRITES = (WRITE_NO_SNOOP, WRITE_CLEAN, WRITE_BACK, EVICT, WRITE_EVICT)
+WRITES = (WRITE_NO_SNOOP, WRITE_UNIQUE, WRITE_LINE_UNIQUE, WRITE_CLEAN, WRITE_BACK, EVICT,
+          WRITE_EVICT)
+DATALESS = (CLEAN_UNIQUE, MAKE_UNIQUE, CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID)
+UNIQUE_WRITES = (WRITE_UNIQUE, WRITE_LINE_UNIQUE)
 
 # Snoop types
 SNP_READ_ONCE = 0b0000
@@ -30,19 +40,30 @@ SNP_READ_SHARED = 0b0001
 SNP_READ_CLEAN = 0b0010
 SNP_READ_NOT_SHARED_DIRTY = 0b0011
 SNP_READ_UNIQUE = 0b0111
+SNP_CLEAN_SHARED = 0b1000
 SNP_CLEAN_INVALID = 0b1001
+SNP_MAKE_INVALID = 0b1101
+INVALIDATING_SNOOPS = (SNP_READ_UNIQUE, SNP_CLEAN_INVALID, SNP_MAKE_INVALID)
 SNOOP_OF = {
     READ_ONCE: SNP_READ_ONCE,
     READ_SHARED: SNP_READ_SHARED,
     READ_CLEAN: SNP_READ_CLEAN,
     READ_NOT_SHARED_DIRTY: SNP_READ_NOT_SHARED_DIRTY,
     READ_UNIQUE: SNP_READ_UNIQUE,
+    CLEAN_UNIQUE: SNP_CLEAN_INVALID,
+    MAKE_UNIQUE: SNP_MAKE_INVALID,
+    CLEAN_SHARED: SNP_CLEAN_SHARED,
+    CLEAN_INVALID: SNP_CLEAN_INVALID,
+    MAKE_INVALID: SNP_MAKE_INVALID,
+    WRITE_UNIQUE: SNP_CLEAN_INVALID,
+    WRITE_LINE_UNIQUE: SNP_MAKE_INVALID,
 }
 
 # Responses and syndromes
 OKAY = 0
 SLVERR = 2
 SYN_SNOOP_PROTOCOL = 15
+SYN_SNOOP_TIMEOUT = 13
 SYN_POISON_READ = 19
 SYN_MEM_READ_ERROR = 20
 SYN_MEM_WRITE_ERROR = 21
@@ -79,7 +100,8 @@ LKP_REQ = Packed(("trk", 6), ("line", 34), ("lock_mask", WAYS))
 LKP_RSP = Packed(
     ("trk", 6), ("hit", 1), ("hit_way", 4), ("hit_entry", ENTRY.width), ("free_valid", 1),
     ("free_way", 4), ("victim_valid", 1), ("victim_way", 4), ("victim_entry", ENTRY.width),
-    ("no_way", 1), ("stale", 1), ("degraded", 1), ("ecc_corrected", 1), ("ecc_uncorrectable", 1),
+    ("no_way", 1), ("stale", 1), ("degraded", 1), ("lost_poison", 1), ("ecc_corrected", 1),
+    ("ecc_uncorrectable", 1),
 )
 UPD = Packed(("set", 11), ("way", 4), ("entry", ENTRY.width), ("touch", 1))
 SNP_REQ = Packed(("trk", 6), ("addr", 40), ("snoop", 4), ("targets", 4), ("prot", 3))
@@ -88,6 +110,7 @@ SNP_RSP = Packed(
     ("error", 4), ("timeout", 4),
 )
 MEM_REQ = Packed(("trk", 6), ("line", 34), ("prot", 3))
+WCANCEL = Packed(("port", 3), ("line", 34))
 RBEAT = Packed(("trk", 6), ("beat", 2), ("last", 1), ("err", 1))
 MEM_B = Packed(("trk", 6), ("err", 1))
 CPL = Packed(("port", 3), ("slot", 5), ("trk", 6), ("is_write", 1), ("has_data", 1), ("resp", 4))
@@ -117,6 +140,7 @@ class FilterModel:
     def __init__(self):
         self.sets = {}
         self.order = {}
+        self.degraded = {}
 
     def ways(self, set_index):
         if set_index not in self.sets:
@@ -141,6 +165,8 @@ class FilterModel:
         set_index = set_of(line)
         ways = self.ways(set_index)
         rsp = {"trk": trk}
+        if set_index in self.degraded:
+            rsp.update(degraded=1, lost_poison=self.degraded[set_index])
         way, entry = self.find(line)
         if way is not None:
             rsp.update(hit=1, hit_way=way, hit_entry=ENTRY.pack(**entry))
@@ -156,6 +182,13 @@ class FilterModel:
             else:
                 rsp.update(no_way=1)
         return rsp
+
+    def lose(self, line, lost_poison=0):
+        """Drop the entry of a line as an uncorrectable error does, and mark its set degraded."""
+        way, _ = self.find(line)
+        if way is not None:
+            self.ways(set_of(line))[way] = {"tag": 0, "presence": 0, "owner_unique": 0, "poison": 0}
+        self.degraded[set_of(line)] = lost_poison
 
     def update(self, set_index, way, entry, touch):
         self.ways(set_index)[way] = dict(entry)

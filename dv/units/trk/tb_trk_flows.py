@@ -1,0 +1,585 @@
+"""Tracker tests of the upgrade, cache maintenance and unique write flows, and of filter faults."""
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from tb_trk import FULL_STRB, LINE_A, LINE_B, LINE_C, expect, fill_set, merge, start  # noqa: E402
+from trk_model import (  # noqa: E402
+    CLEAN_INVALID, CLEAN_SHARED, CLEAN_UNIQUE, MAKE_INVALID, MAKE_UNIQUE, OKAY, READ_NO_SNOOP,
+    READ_ONCE, READ_SHARED, READ_UNIQUE, SLVERR, SNP_CLEAN_INVALID, SNP_CLEAN_SHARED,
+    SNP_MAKE_INVALID, SYN_MEM_WRITE_ERROR, WRITE_BACK, WRITE_CLEAN, WRITE_EVICT,
+    WRITE_LINE_UNIQUE, WRITE_UNIQUE, EVICT,
+    line_data, line_of, set_of,
+)
+
+LINE_D = line_of(17, 0x3000)
+CHAN_W = 2
+
+
+def entry_of(h, line):
+    return h.filter.find(line)[1]
+
+
+def make_dirty(h, line, ports):
+    """Give the listed ports a shared copy that is newer than memory."""
+    value = line_data(line, h.new_version())
+    h.history.store(line, h.cycle, value)
+    for port in ports:
+        h.cache[port][line][1] = value
+    return value
+
+
+def snoops_of(h, line):
+    return [(kind, targets) for _, _, snooped, kind, targets in h.snoops if snooped == line]
+
+
+def writes_of(h, line):
+    return [cycle for cycle, _, written in h.mem_writes if written == line]
+
+
+def dataless_ok(h, tx):
+    expect(h, tx.cpl is not None and tx.cpl["resp"] & 3 == OKAY and tx.cpl["has_data"] == 0,
+           f"{tx} completion {tx.cpl}")
+
+
+def answered_after_b(h, tx):
+    """The response of a transaction that wrote memory comes after that write's B."""
+    bs = [cycle for cycle, trk, line in h.mem_b_log if line == tx.line and trk == tx.trk]
+    expect(h, bs and tx.cpl_cycle is not None and tx.cpl_cycle > max(bs),
+           f"{tx} answered at {tx.cpl_cycle}, memory B at {bs}")
+
+
+@cocotb.test()
+async def clean_unique_flows(dut):
+    """CleanUnique invalidates the other holders, writes dirty data and leaves the requester owner."""
+    h = await start(dut)
+    dut._log.info("CleanUnique with a clean sharer")
+    h.preload({0: "SC", 1: "SC"}, LINE_A)
+    cu = h.issue(0, CLEAN_UNIQUE, LINE_A)
+    await h.wait_for([cu])
+    dataless_ok(h, cu)
+    expect(h, snoops_of(h, LINE_A) == [(SNP_CLEAN_INVALID, 0b0010)], f"snoops {snoops_of(h, LINE_A)}")
+    expect(h, h.cache_state(1, LINE_A) == "I", "sharer kept its copy")
+    expect(h, entry_of(h, LINE_A) == {"tag": LINE_A >> 12, "presence": 1, "owner_unique": 1,
+                                     "poison": 0}, f"entry {entry_of(h, LINE_A)}")
+    expect(h, not writes_of(h, LINE_A), "a clean CleanUnique wrote memory")
+
+    dut._log.info("CleanUnique with a dirty sharer")
+    h.preload({2: "SC", 3: "SD"}, LINE_B)
+    dirty = make_dirty(h, LINE_B, (2, 3))
+    cu = h.issue(2, CLEAN_UNIQUE, LINE_B)
+    await h.wait_for([cu])
+    dataless_ok(h, cu)
+    expect(h, h.mem_value(LINE_B) == dirty, "dirty data not written to memory")
+    answered_after_b(h, cu)
+    expect(h, h.cache_state(3, LINE_B) == "I", "dirty sharer kept its copy")
+    entry = entry_of(h, LINE_B)
+    expect(h, entry is not None and entry["presence"] == 0b100 and entry["owner_unique"] == 1,
+           f"entry {entry}")
+
+    dut._log.info("CleanUnique from the only holder sends no snoop")
+    h.preload({1: "SC"}, LINE_C)
+    cu = h.issue(1, CLEAN_UNIQUE, LINE_C)
+    await h.wait_for([cu])
+    dataless_ok(h, cu)
+    expect(h, not snoops_of(h, LINE_C), f"snoops {snoops_of(h, LINE_C)}")
+    entry = entry_of(h, LINE_C)
+    expect(h, entry is not None and entry["presence"] == 0b10 and entry["owner_unique"] == 1,
+           f"entry {entry}")
+    h.finish()
+
+
+@cocotb.test()
+async def clean_unique_race(dut):
+    """Two sharers upgrade at once; the loser completes OKAY with no copy and reissues ReadUnique."""
+    h = await start(dut)
+    dut._log.info("CleanUnique from ports 1 and 2 of one shared line")
+    h.preload({1: "SC", 2: "SC"}, LINE_A)
+    first = h.issue(1, CLEAN_UNIQUE, LINE_A)
+    second = h.issue(2, CLEAN_UNIQUE, LINE_A)
+    await h.wait_for([first, second])
+    winner, loser = sorted((first, second), key=lambda tx: tx.alloc_cycle)
+    dataless_ok(h, winner)
+    dataless_ok(h, loser)
+    dut._log.info(f"  winner port {winner.port}, loser port {loser.port}")
+    expect(h, h.cache_state(loser.port, LINE_A) == "I", "loser still holds the line")
+    expect(h, h.cache_state(winner.port, LINE_A) == "I", "winner kept its copy after the loser's snoop")
+    expect(h, h.mem_value(LINE_A) == h.history.latest(LINE_A), "winner's store not in memory")
+    answered_after_b(h, loser)
+    entry = entry_of(h, LINE_A)
+    expect(h, entry is not None and entry["presence"] == 1 << loser.port
+           and entry["owner_unique"] == 1, f"entry {entry}")
+
+    dut._log.info("The loser reissues ReadUnique and sees the winner's store")
+    ru = h.issue(loser.port, READ_UNIQUE, LINE_A)
+    await h.wait_for([ru])
+    expect(h, ru.data == h.history.latest(LINE_A), "ReadUnique after the race returned stale data")
+    expect(h, h.cache_state(loser.port, LINE_A) == "UC", f"loser {h.cache_state(loser.port, LINE_A)}")
+
+    dut._log.info("CleanUnique whose requester lost the line and whose entry is gone")
+    cu = h.issue(3, CLEAN_UNIQUE, LINE_B)
+    await h.wait_for([cu])
+    dataless_ok(h, cu)
+    entry = entry_of(h, LINE_B)
+    expect(h, entry is not None and entry["presence"] == 0b1000 and entry["owner_unique"] == 1,
+           f"entry {entry}")
+    expect(h, h.cache_state(3, LINE_B) == "I", "requester without a copy made a store")
+    h.finish()
+
+
+@cocotb.test()
+async def make_unique_flows(dut):
+    """MakeUnique drops dirty copies without a memory write and clears poison."""
+    h = await start(dut)
+    dut._log.info("MakeUnique against a dirty owner")
+    h.preload({2: "UD"}, LINE_A)
+    mu = h.issue(0, MAKE_UNIQUE, LINE_A)
+    await h.wait_for([mu])
+    dataless_ok(h, mu)
+    expect(h, snoops_of(h, LINE_A) == [(SNP_MAKE_INVALID, 0b0100)], f"snoops {snoops_of(h, LINE_A)}")
+    expect(h, not writes_of(h, LINE_A), "MakeUnique wrote the dropped dirty data")
+    expect(h, h.cache_state(2, LINE_A) == "I" and h.cache_state(0, LINE_A) == "UD",
+           "states after MakeUnique")
+    expect(h, entry_of(h, LINE_A) == {"tag": LINE_A >> 12, "presence": 1, "owner_unique": 1,
+                                     "poison": 0}, f"entry {entry_of(h, LINE_A)}")
+
+    dut._log.info("MakeUnique of a poisoned line")
+    h.preload({}, LINE_B, poison=1)
+    mu = h.issue(1, MAKE_UNIQUE, LINE_B)
+    await h.wait_for([mu])
+    dataless_ok(h, mu)
+    expect(h, entry_of(h, LINE_B) == {"tag": LINE_B >> 12, "presence": 2, "owner_unique": 1,
+                                     "poison": 0}, f"entry {entry_of(h, LINE_B)}")
+    rd = h.issue(3, READ_SHARED, LINE_B)
+    await h.wait_for([rd])
+    expect(h, rd.cpl["resp"] & 3 == OKAY and rd.data == h.history.latest(LINE_B),
+           f"read after MakeUnique {rd.cpl}")
+
+    dut._log.info("MakeUnique miss in a full set evicts a way")
+    lines = fill_set(h, 5)
+    new = line_of(5, 0x777)
+    mu = h.issue(0, MAKE_UNIQUE, new)
+    await h.wait_for([mu])
+    dataless_ok(h, mu)
+    way, entry = h.filter.find(new)
+    expect(h, entry is not None and entry["presence"] == 1 and entry["owner_unique"] == 1,
+           f"new entry {entry}")
+    expect(h, h.cache_state(1, lines[0]) == "I", "victim holder kept its copy")
+    expect(h, h.mem_value(lines[0]) == h.history.latest(lines[0]), "dirty victim lost")
+    h.finish()
+
+
+@cocotb.test()
+async def clean_shared_flows(dut):
+    """CleanShared writes dirty data to memory and keeps the holders that keep a copy."""
+    h = await start(dut)
+    dut._log.info("ACE-Lite CleanShared of a dirty line")
+    h.preload({1: "UD"}, LINE_A)
+    dirty = h.history.latest(LINE_A)
+    cs = h.issue(5, CLEAN_SHARED, LINE_A)
+    await h.wait_for([cs])
+    dataless_ok(h, cs)
+    expect(h, snoops_of(h, LINE_A) == [(SNP_CLEAN_SHARED, 0b0010)], f"snoops {snoops_of(h, LINE_A)}")
+    expect(h, h.mem_value(LINE_A) == dirty, "dirty data not written")
+    answered_after_b(h, cs)
+    expect(h, h.cache_state(1, LINE_A) == "UC", f"holder {h.cache_state(1, LINE_A)}")
+    entry = entry_of(h, LINE_A)
+    expect(h, entry is not None and entry["presence"] == 0b10 and entry["owner_unique"] == 1,
+           f"entry {entry}")
+
+    dut._log.info("ACE CleanShared from a sharer answers IsShared")
+    h.preload({0: "SC", 3: "SC"}, LINE_B)
+    cs = h.issue(0, CLEAN_SHARED, LINE_B)
+    await h.wait_for([cs])
+    expect(h, cs.cpl["resp"] == 0b1000 and cs.cpl["has_data"] == 0, f"completion {cs.cpl}")
+    expect(h, snoops_of(h, LINE_B) == [(SNP_CLEAN_SHARED, 0b1000)], f"snoops {snoops_of(h, LINE_B)}")
+    entry = entry_of(h, LINE_B)
+    expect(h, entry is not None and entry["presence"] == 0b1001, f"entry {entry}")
+
+    dut._log.info("CleanShared of a line nobody holds")
+    cs = h.issue(6, CLEAN_SHARED, LINE_C)
+    await h.wait_for([cs])
+    dataless_ok(h, cs)
+    expect(h, not snoops_of(h, LINE_C) and not writes_of(h, LINE_C), "work for an uncached line")
+    h.finish()
+
+
+@cocotb.test()
+async def invalidate_flows(dut):
+    """CleanInvalid writes dirty data and MakeInvalid drops it; both remove the other holders."""
+    h = await start(dut)
+    dut._log.info("ACE-Lite CleanInvalid of a line with a dirty and a clean sharer")
+    h.preload({1: "SD", 2: "SC"}, LINE_A)
+    dirty = make_dirty(h, LINE_A, (1, 2))
+    ci = h.issue(4, CLEAN_INVALID, LINE_A)
+    await h.wait_for([ci])
+    dataless_ok(h, ci)
+    expect(h, snoops_of(h, LINE_A) == [(SNP_CLEAN_INVALID, 0b0110)], f"snoops {snoops_of(h, LINE_A)}")
+    expect(h, h.mem_value(LINE_A) == dirty, "dirty data not written")
+    answered_after_b(h, ci)
+    expect(h, entry_of(h, LINE_A) is None, f"entry {entry_of(h, LINE_A)}")
+
+    dut._log.info("ACE-Lite MakeInvalid of a dirty line")
+    h.preload({3: "UD"}, LINE_B)
+    mi = h.issue(5, MAKE_INVALID, LINE_B)
+    await h.wait_for([mi])
+    dataless_ok(h, mi)
+    expect(h, snoops_of(h, LINE_B) == [(SNP_MAKE_INVALID, 0b1000)], f"snoops {snoops_of(h, LINE_B)}")
+    expect(h, not writes_of(h, LINE_B), "MakeInvalid wrote the dropped dirty data")
+    expect(h, entry_of(h, LINE_B) is None, f"entry {entry_of(h, LINE_B)}")
+    h.history.store(LINE_B, h.cycle, h.mem_value(LINE_B))
+
+    dut._log.info("ACE CleanInvalid and MakeInvalid keep the requester")
+    for txn, line in ((CLEAN_INVALID, LINE_C), (MAKE_INVALID, LINE_D)):
+        h.preload({0: "SC", 1: "SC"}, line)
+        tx = h.issue(0, txn, line)
+        await h.wait_for([tx])
+        dataless_ok(h, tx)
+        entry = entry_of(h, line)
+        expect(h, entry is not None and entry["presence"] == 1 and entry["owner_unique"] == 0,
+               f"entry {entry}")
+        expect(h, h.cache_state(1, line) == "I", "sharer kept its copy")
+    h.finish()
+
+
+@cocotb.test()
+async def write_unique_merge(dut):
+    """A partial WriteUnique is merged over the dirty data that came in on CD."""
+    h = await start(dut)
+    strobes = [0x00FF, 0, 0xF0F0, FULL_STRB]
+    for index in range(6):
+        line = line_of(50 + index, 0x40)
+        port = 4 + index % 4 if index < 4 else index - 4
+        dut._log.info(f"Partial WriteUnique from port {port} over a dirty line, try {index}")
+        h.preload({2: "UD"}, line)
+        dirty = h.history.latest(line)
+        wu = h.issue(port, WRITE_UNIQUE, line, strobes=strobes)
+        await h.wait_for([wu])
+        expected = tuple(merge(dirty[b], wu.value[b], strobes[b]) for b in range(4))
+        expect(h, wu.cpl["resp"] & 3 == OKAY, f"B response {wu.cpl}")
+        expect(h, snoops_of(h, line) == [(SNP_CLEAN_INVALID, 0b0100)], f"snoops {snoops_of(h, line)}")
+        expect(h, h.mem_value(line) == expected, "memory is not the write merged over dirty data")
+        expect(h, h.cache_state(2, line) == "I", "owner kept its copy")
+        expect(h, entry_of(h, line) is None, f"entry {entry_of(h, line)}")
+
+    dut._log.info("WriteUnique with no holder writes memory")
+    wu = h.issue(5, WRITE_UNIQUE, LINE_A, strobes=strobes)
+    old = h.mem_value(LINE_A)
+    await h.wait_for([wu])
+    expect(h, h.mem_value(LINE_A) == tuple(merge(old[b], wu.value[b], strobes[b]) for b in range(4)),
+           "uncached partial write")
+    expect(h, not snoops_of(h, LINE_A), "snoop for an uncached line")
+
+    dut._log.info("Partial WriteUnique to a poisoned line keeps the poison, a full one clears it")
+    h.preload({}, LINE_B, poison=1)
+    wu = h.issue(6, WRITE_UNIQUE, LINE_B, strobes=strobes)
+    await h.wait_for([wu])
+    entry = entry_of(h, LINE_B)
+    expect(h, entry is not None and entry["poison"] == 1, f"poison lost: {entry}")
+    wu = h.issue(6, WRITE_UNIQUE, LINE_B)
+    await h.wait_for([wu])
+    expect(h, entry_of(h, LINE_B) is None, f"full write left {entry_of(h, LINE_B)}")
+    h.finish()
+
+
+@cocotb.test()
+async def write_line_unique_flows(dut):
+    """WriteLineUnique invalidates the holders with MakeInvalid and clears poison."""
+    h = await start(dut)
+    dut._log.info("WriteLineUnique of a poisoned line")
+    h.preload({}, LINE_A, poison=1)
+    wlu = h.issue(4, WRITE_LINE_UNIQUE, LINE_A)
+    await h.wait_for([wlu])
+    expect(h, wlu.cpl["resp"] & 3 == OKAY, f"B response {wlu.cpl}")
+    expect(h, entry_of(h, LINE_A) is None, f"poison not cleared: {entry_of(h, LINE_A)}")
+    rd = h.issue(4, READ_NO_SNOOP, LINE_A)
+    await h.wait_for([rd])
+    expect(h, rd.cpl["resp"] & 3 == OKAY and rd.data == wlu.value, f"read after the write {rd.cpl}")
+
+    dut._log.info("ACE WriteLineUnique over a dirty owner")
+    h.preload({2: "UD"}, LINE_B)
+    wlu = h.issue(0, WRITE_LINE_UNIQUE, LINE_B)
+    await h.wait_for([wlu])
+    expect(h, snoops_of(h, LINE_B) == [(SNP_MAKE_INVALID, 0b0100)], f"snoops {snoops_of(h, LINE_B)}")
+    expect(h, h.mem_value(LINE_B) == wlu.value, "memory is not the written line")
+    expect(h, len(writes_of(h, LINE_B)) == 1, f"memory writes {writes_of(h, LINE_B)}")
+    expect(h, h.cache_state(2, LINE_B) == "I" and entry_of(h, LINE_B) is None, "owner left")
+    h.finish()
+
+
+@cocotb.test()
+async def failed_eviction_free_way(dut):
+    """A failed eviction of an owned line is installed again as poisoned in a way that became free."""
+    h = await start(dut, snoop_delay=(40, 40))
+    lines = fill_set(h, 5)
+    victim = lines[0]
+    h.timeout_ports.add(1)
+    dut._log.info("Miss in a full set whose victim owner times out, while another way is evicted")
+    rd = h.issue(0, READ_SHARED, line_of(5, 0x777))
+    await h.cycles(2)
+    ev = h.issue(1, EVICT, lines[5])
+    await h.wait_for([rd, ev])
+    h.timeout_ports.clear()
+    entry = entry_of(h, victim)
+    expect(h, entry is not None and entry["poison"] == 1 and entry["presence"] == 0,
+           f"victim entry {entry}")
+    way, _ = h.filter.find(victim)
+    expect(h, way == 5, f"victim installed in way {way}, expected the freed way 5")
+    expect(h, entry_of(h, line_of(5, 0x777))["presence"] == 1, "miss entry")
+    h.cache[1].pop(victim)
+    h.finish()
+
+
+@cocotb.test()
+async def failed_eviction_handover(dut):
+    """In a full set the failing tracker hands the poisoned line over and evicts the next way."""
+    h = await start(dut)
+    lines = fill_set(h, 5)
+    victim = lines[0]
+    h.timeout_ports.add(1)
+    dut._log.info("Miss in a full set whose victim owner times out")
+    new = line_of(5, 0x777)
+    rd = h.issue(0, READ_SHARED, new)
+    await h.wait_for([rd])
+    h.timeout_ports.clear()
+    entry = entry_of(h, victim)
+    expect(h, entry is not None and entry["poison"] == 1 and entry["presence"] == 0,
+           f"victim entry {entry}")
+    evicted = [line for line in lines[1:] if entry_of(h, line) is None]
+    expect(h, len(evicted) == 1, f"lines evicted by the hand-over: {evicted}")
+    if evicted:
+        expect(h, any(s == (SNP_CLEAN_INVALID, 0b10) for s in snoops_of(h, evicted[0])),
+               "no CleanInvalid for the handed-over line")
+        h.cache[1].pop(evicted[0], None)
+    expect(h, entry_of(h, new)["presence"] == 1, "miss entry")
+    h.cache[1].pop(victim)
+
+    dut._log.info("A read of the failed victim line is answered SLVERR")
+    rd = h.issue(2, READ_SHARED, victim)
+    await h.wait_for([rd])
+    expect(h, rd.cpl["resp"] & 3 == SLVERR, f"read of the poisoned victim {rd.cpl}")
+    h.finish()
+
+
+@cocotb.test()
+async def failed_eviction_write_error(dut):
+    """An eviction whose dirty-data write fails installs the victim again as poisoned."""
+    h = await start(dut)
+    lines = fill_set(h, 5)
+    victim = lines[0]
+    h.write_error_lines.add(victim)
+    dut._log.info("Miss in a full set whose dirty victim gets a memory write error")
+    rd = h.issue(0, READ_SHARED, line_of(5, 0x777))
+    await h.wait_for([rd])
+    entry = entry_of(h, victim)
+    expect(h, entry is not None and entry["poison"] == 1 and entry["presence"] == 0,
+           f"victim entry {entry}")
+    expect(h, h.cache_state(1, victim) == "I", "victim holder kept its copy")
+    for line in lines[1:]:
+        if entry_of(h, line) is None:
+            h.cache[1].pop(line, None)
+    h.finish()
+
+
+@cocotb.test()
+async def four_failed_evictions(dut):
+    """Four evictions fail at once against one port that answers every snoop with an error."""
+    h = await start(dut)
+    sets = (5, 6, 7, 8)
+    filled = {}
+    for set_index in sets:
+        filled[set_index] = []
+        for way in range(16):
+            line = line_of(set_index, 0x300 + way)
+            h.preload({1: "UC"}, line, way=way)
+            filled[set_index].append(line)
+    h.error_ports.add(1)
+    dut._log.info("Four misses into four full sets owned by a failing port")
+    misses = [h.issue(0, READ_SHARED, line_of(s, 0x777)) for s in sets]
+    await h.wait_for(misses, limit=20000)
+    for tx in misses:
+        expect(h, tx.cpl is not None and tx.cpl["resp"] & 3 == OKAY, f"{tx} completion {tx.cpl}")
+    for set_index in sets:
+        poisoned = sum(1 for line in filled[set_index]
+                       if entry_of(h, line) is not None and entry_of(h, line)["poison"])
+        dut._log.info(f"  set {set_index}: {poisoned} lines poisoned")
+        expect(h, poisoned == 16, f"set {set_index}: {poisoned} of 16 failed lines poisoned")
+    dut._log.info("Reads of a line in a set of poisoned ways are answered SLVERR")
+    rd = h.issue(2, READ_SHARED, line_of(5, 0x778))
+    await h.wait_for([rd])
+    expect(h, rd.cpl["resp"] & 3 == SLVERR, f"read {rd.cpl}")
+    h.error_ports.clear()
+    h.finish()
+
+
+@cocotb.test()
+async def degraded_rebuild(dut):
+    """A miss in a degraded set snoops every other ACE port and rebuilds the entry."""
+    h = await start(dut)
+    dut._log.info("ReadShared miss in a degraded set, two clean sharers")
+    h.preload({1: "SC", 2: "SC"}, LINE_A)
+    h.filter.lose(LINE_A)
+    rd = h.issue(0, READ_SHARED, LINE_A)
+    await h.wait_for([rd])
+    expect(h, rd.cpl["resp"] & 3 == OKAY and rd.data == h.history.latest(LINE_A), f"read {rd.cpl}")
+    expect(h, snoops_of(h, LINE_A) == [(1, 0b1110)], f"snoops {snoops_of(h, LINE_A)}")
+    kept = sum(1 << p for p in (1, 2) if h.cache_state(p, LINE_A) != "I")
+    entry = entry_of(h, LINE_A)
+    expect(h, entry is not None and entry["presence"] == kept | 1 and entry["poison"] == 0,
+           f"rebuilt entry {entry}, kept {kept:04b}")
+
+    dut._log.info("Miss in a degraded set whose lost way was poisoned")
+    h.preload({3: "UD"}, LINE_C)
+    h.filter.lose(LINE_C, lost_poison=1)
+    rd = h.issue(0, READ_SHARED, LINE_C)
+    await h.wait_for([rd])
+    expect(h, rd.cpl["resp"] & 3 == SLVERR, f"read {rd.cpl}")
+    entry = entry_of(h, LINE_C)
+    expect(h, entry is not None and entry["poison"] == 1, f"rebuilt entry {entry}")
+
+    dut._log.info("Miss in a degraded set where a port times out")
+    line = line_of(set_of(LINE_A), 0x4444)
+    h.preload({2: "SC"}, line)
+    h.filter.lose(line, lost_poison=0)
+    h.timeout_ports.add(3)
+    rd = h.issue(4, READ_ONCE, line)
+    await h.wait_for([rd])
+    h.timeout_ports.clear()
+    expect(h, rd.cpl["resp"] & 3 == SLVERR, f"read {rd.cpl}")
+    entry = entry_of(h, line)
+    expect(h, entry is not None and entry["poison"] == 1 and entry["presence"] == 0b100,
+           f"rebuilt entry {entry}")
+
+    dut._log.info("Miss in a full degraded set takes a victim and broadcasts")
+    lines = fill_set(h, 11, dirty_way=None)
+    h.cache[1].pop(lines[15])
+    lost = line_of(11, 0x999)
+    h.preload({3: "SC"}, lost, way=15)
+    h.filter.lose(lost)
+    h.preload({1: "SC"}, line_of(11, 0x998), way=15)
+    rd = h.issue(0, READ_UNIQUE, lost)
+    await h.wait_for([rd])
+    expect(h, rd.cpl["resp"] & 3 == OKAY and rd.data == h.history.latest(lost), f"read {rd.cpl}")
+    expect(h, h.cache_state(3, lost) == "I", "lost holder kept its copy after ReadUnique")
+    entry = entry_of(h, lost)
+    expect(h, entry is not None and entry["presence"] == 1 and entry["owner_unique"] == 1,
+           f"rebuilt entry {entry}")
+    expect(h, h.cache_state(1, lines[0]) == "I", "victim holder kept its copy")
+
+    dut._log.info("WriteBack whose entry was lost in a degraded set is written")
+    line = line_of(set_of(LINE_A), 0x5555)
+    h.preload({2: "UD"}, line)
+    h.filter.lose(line)
+    wb = h.issue(2, WRITE_BACK, line)
+    await h.wait_for([wb])
+    expect(h, wb.cpl["resp"] & 3 == OKAY and h.mem_value(line) == h.history.latest(line),
+           f"WriteBack in a degraded set {wb.cpl}")
+
+    dut._log.info("WriteUnique miss in a degraded set with no holder")
+    h.filter.lose(LINE_D)
+    wu = h.issue(5, WRITE_UNIQUE, LINE_D)
+    await h.wait_for([wu])
+    expect(h, wu.cpl["resp"] & 3 == OKAY and h.mem_value(LINE_D) == wu.value, f"write {wu.cpl}")
+    expect(h, snoops_of(h, LINE_D) == [(SNP_CLEAN_INVALID, 0b1111)], f"snoops {snoops_of(h, LINE_D)}")
+    h.finish()
+
+
+async def cancel_run(dut, before_result):
+    h = await start(dut, snoop_delay=(30, 30) if before_result else (2, 8), clock=not before_result)
+    h.preload({1: "UD"}, LINE_A)
+    rd = h.issue(0, READ_SHARED, LINE_A)
+    wb = h.issue(1, WRITE_BACK, LINE_A, hold=True)
+    while not snoops_of(h, LINE_A):
+        await h.cycles(1)
+    if not before_result:
+        while h.snoop_results_sent == 0:
+            await h.cycles(1)
+    dut._log.info("Cancel of the same line in the other slice is ignored")
+    h.cancels.append((1, LINE_A ^ 1))
+    await h.cycles(10)
+    expect(h, rd.cpl is None, f"reader answered before the cancel: {rd.cpl}")
+    dut._log.info("Cancel of the pending WriteBack")
+    h.queue.remove(wb)
+    h.pending[1].pop(LINE_A)
+    h.busy[1].discard(LINE_A)
+    h.cancels.append((1, LINE_A))
+    h.errors_sent[SYN_MEM_WRITE_ERROR] += 1
+    await h.wait_for([rd])
+    expect(h, rd.cpl["resp"] & 3 == SLVERR and rd.cpl["has_data"] == 0, f"reader {rd.cpl}")
+    entry = entry_of(h, LINE_A)
+    expect(h, entry is not None and entry["poison"] == 1 and not entry["presence"] & 1,
+           f"entry {entry}")
+    expect(h, not [line for _, _, line in h.mem_reads if line == LINE_A], "memory read after cancel")
+    logged = [f for f in h.faults if f["code"] == SYN_MEM_WRITE_ERROR]
+    expect(h, len(logged) == 1 and logged[0]["port"] == 1 and logged[0]["chan"] == CHAN_W
+           and logged[0]["id"] == rd.trk and logged[0]["addr"] >> 6 == LINE_A,
+           f"syndromes {logged}")
+    h.finish()
+    return h
+
+
+@cocotb.test()
+async def write_cancel(dut):
+    """A reader waiting on a cancelled write-pending WriteBack answers SLVERR and poisons the line."""
+    dut._log.info("Cancel while the reader waits for the bypass")
+    h = await cancel_run(dut, before_result=False)
+    h.task.cancel()
+    dut._log.info("Cancel before the snoop result reaches the reader")
+    await cancel_run(dut, before_result=True)
+
+
+@cocotb.test()
+async def random_all_types(dut):
+    """Random traffic of every carried type on six lines of one set."""
+    seed = 21
+    h = await start(dut, seed=seed, backpressure=0.1, b_delay=(1, 20))
+    rng = random.Random(seed)
+    lines = [line_of(26, 0x500 + i) for i in range(6)]
+    h.store_lines = lines
+    h.store_rate = 0.2
+    for line in lines:
+        h.mem_value(line)
+    issued = []
+    ace_choices = {
+        "I": (READ_SHARED, READ_UNIQUE, READ_ONCE, MAKE_UNIQUE, CLEAN_UNIQUE, CLEAN_SHARED,
+              CLEAN_INVALID, WRITE_UNIQUE, WRITE_LINE_UNIQUE),
+        "SC": (READ_UNIQUE, EVICT, CLEAN_UNIQUE, MAKE_UNIQUE, CLEAN_SHARED),
+        "SD": (WRITE_BACK, WRITE_CLEAN, CLEAN_UNIQUE),
+        "UC": (WRITE_EVICT, EVICT, CLEAN_SHARED),
+        "UD": (WRITE_BACK, WRITE_CLEAN),
+    }
+    lite_choices = (READ_ONCE, CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID, WRITE_UNIQUE,
+                    WRITE_LINE_UNIQUE)
+    dut._log.info(f"Random run of every type: seed {seed}, 4000 cycles")
+    for cycle in range(4000):
+        await h.cycles(1)
+        if rng.random() < 0.5 and len(h.queue) < 16:
+            port = rng.randrange(8)
+            line = rng.choice(lines)
+            if line in h.busy[port]:
+                continue
+            if port >= 4:
+                txn = rng.choice(lite_choices)
+            else:
+                txn = rng.choice(ace_choices[h.cache_state(port, line)])
+            strobes = None
+            if txn == WRITE_UNIQUE and rng.random() < 0.7:
+                strobes = [rng.choice((0, 0x00FF, 0xFF00, FULL_STRB)) for _ in range(4)]
+            issued.append(h.issue(port, txn, line, strobes=strobes))
+        if cycle % 1000 == 999:
+            dut._log.info(f"  cycle {cycle + 1}: {len([t for t in issued if t.retired])} retired")
+    h.store_rate = 0.0
+    await h.wait_for(issued, limit=20000)
+    counts = {}
+    for tx in issued:
+        counts[tx.txn] = counts.get(tx.txn, 0) + 1
+    dut._log.info(f"Random run done: {len(issued)} transactions by type {counts}, "
+                  f"{len(h.snoops)} snoops, {h.wpend_results} write-pending results")
+    expect(h, all(tx.cpl is not None for tx in issued), "lost completions")
+    expect(h, all(tx.cpl["resp"] & 3 == OKAY for tx in issued if tx.cpl is not None),
+           "error response without a fault")
+    h.finish()
