@@ -94,13 +94,15 @@ module zci_ace_port
     input  logic               i_wbuf_free_valid,
     input  logic  [WBUF_W-1:0] i_wbuf_free_line,
 
-    input  logic      [NUM_SLICES-1:0] i_cpl_valid,
-    input  cpl_t      [NUM_SLICES-1:0] i_cpl,
-    output logic                       o_lbr_valid,
-    output lbuf_ref_t                  o_lbr,
-    input  logic                       i_lbr_ready,
-    input  logic                       i_lbr_data_valid,
-    input  data_t                      i_lbr_data,
+    input  logic      [NUM_SLICES-1:0]                         i_cpl_valid,
+    input  cpl_t      [NUM_SLICES-1:0]                         i_cpl,
+    output logic                                               o_lbr_valid,
+    output lbuf_ref_t                                          o_lbr,
+    input  logic                                               i_lbr_ready,
+    input  logic                                               i_lbr_data_valid,
+    input  data_t                                              i_lbr_data,
+    input  logic                                               i_lbr_err,
+    input  logic      [NUM_SLICES-1:0][NUM_TRK*LINE_BEATS-1:0] i_lb_beat_valid,
 
     output logic     o_rdone_valid,
     output trk_ref_t o_rdone,
@@ -124,21 +126,31 @@ module zci_ace_port
     input  logic     i_enable,
     input  timeout_t i_ack_timeout,
     input  timeout_t i_resp_timeout,
+    input  timeout_t i_wdata_timeout,
+    input  logic     i_quar,
+    input  logic     i_rd_interleave_off,
+    output logic     o_drained,
+    output logic     o_wcancel_valid,
+    output wcancel_t o_wcancel,
     output logic     o_flt_valid,
     output flt_t     o_flt
 );
   // Only the checker sources wait for room, because a timeout fires once per wait
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [5:0] flt_room;
+  logic       [6:0] flt_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic       [2:0] rd_flt_valid;
   flt_t       [2:0] rd_flt;
-  logic       [2:0] wr_flt_valid;
-  flt_t       [2:0] wr_flt;
+  logic       [3:0] wr_flt_valid;
+  flt_t       [3:0] wr_flt;
+  logic             wr_drained;
+  logic             rd_drained;
   line_addr_t       snp_line;
   logic             snp_open;
   logic             wpend;
+  logic             snp_idle;
+  logic             drained_r;
 
   // Read channel
   zci_port_rd #(
@@ -148,49 +160,54 @@ module zci_ace_port
       .SLOTS     (ACE_RD_SLOTS),
       .RRESP_BITS(RRESP_ACE_W)
   ) u_rd (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_init_done     (i_init_done),
-      .i_enable        (i_enable),
-      .i_ack_timeout   (i_ack_timeout),
-      .i_resp_timeout  (i_resp_timeout),
-      .i_flt_room      (flt_room[0]),
-      .i_arvalid       (i_arvalid),
-      .o_arready       (o_arready),
-      .i_arid          (i_arid),
-      .i_araddr        (i_araddr),
-      .i_arlen         (i_arlen),
-      .i_arsize        (i_arsize),
-      .i_arburst       (i_arburst),
-      .i_arlock        (i_arlock),
-      .i_arprot        (i_arprot),
-      .i_arqos         (i_arqos),
-      .i_arsnoop       (i_arsnoop),
-      .i_ardomain      (i_ardomain),
-      .i_arbar         (i_arbar),
-      .o_rvalid        (o_rvalid),
-      .i_rready        (i_rready),
-      .o_rid           (o_rid),
-      .o_rdata         (o_rdata),
-      .o_rresp         (o_rresp),
-      .o_rlast         (o_rlast),
-      .i_rack          (i_rack),
-      .o_req_valid     (o_ar_req_valid),
-      .o_req           (o_ar_req),
-      .i_req_ready     (i_ar_req_ready),
-      .i_cpl_valid     (i_cpl_valid),
-      .i_cpl           (i_cpl),
-      .o_lbr_valid     (o_lbr_valid),
-      .o_lbr           (o_lbr),
-      .i_lbr_ready     (i_lbr_ready),
-      .i_lbr_data_valid(i_lbr_data_valid),
-      .i_lbr_data      (i_lbr_data),
-      .o_rdone_valid   (o_rdone_valid),
-      .o_rdone         (o_rdone),
-      .o_rack_valid    (o_rack_valid),
-      .o_rack          (o_rack),
-      .o_flt_valid     (rd_flt_valid),
-      .o_flt           (rd_flt)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_init_done        (i_init_done),
+      .i_enable           (i_enable),
+      .i_ack_timeout      (i_ack_timeout),
+      .i_resp_timeout     (i_resp_timeout),
+      .i_flt_room         (flt_room[0]),
+      .i_arvalid          (i_arvalid),
+      .o_arready          (o_arready),
+      .i_arid             (i_arid),
+      .i_araddr           (i_araddr),
+      .i_arlen            (i_arlen),
+      .i_arsize           (i_arsize),
+      .i_arburst          (i_arburst),
+      .i_arlock           (i_arlock),
+      .i_arprot           (i_arprot),
+      .i_arqos            (i_arqos),
+      .i_arsnoop          (i_arsnoop),
+      .i_ardomain         (i_ardomain),
+      .i_arbar            (i_arbar),
+      .o_rvalid           (o_rvalid),
+      .i_rready           (i_rready),
+      .o_rid              (o_rid),
+      .o_rdata            (o_rdata),
+      .o_rresp            (o_rresp),
+      .o_rlast            (o_rlast),
+      .i_rack             (i_rack),
+      .o_req_valid        (o_ar_req_valid),
+      .o_req              (o_ar_req),
+      .i_req_ready        (i_ar_req_ready),
+      .i_cpl_valid        (i_cpl_valid),
+      .i_cpl              (i_cpl),
+      .o_lbr_valid        (o_lbr_valid),
+      .o_lbr              (o_lbr),
+      .i_lbr_ready        (i_lbr_ready),
+      .i_lbr_data_valid   (i_lbr_data_valid),
+      .i_lbr_data         (i_lbr_data),
+      .i_lbr_err          (i_lbr_err),
+      .i_lb_beat_valid    (i_lb_beat_valid),
+      .i_quar             (i_quar),
+      .i_rd_interleave_off(i_rd_interleave_off),
+      .o_drained          (rd_drained),
+      .o_rdone_valid      (o_rdone_valid),
+      .o_rdone            (o_rdone),
+      .o_rack_valid       (o_rack_valid),
+      .o_rack             (o_rack),
+      .o_flt_valid        (rd_flt_valid),
+      .o_flt              (rd_flt)
   );
 
   // Write channel
@@ -208,7 +225,10 @@ module zci_ace_port
       .i_enable         (i_enable),
       .i_ack_timeout    (i_ack_timeout),
       .i_resp_timeout   (i_resp_timeout),
+      .i_quar           (i_quar),
+      .i_wdata_timeout  (i_wdata_timeout),
       .i_flt_room       (flt_room[3]),
+      .i_wdata_flt_room (flt_room[6]),
       .i_awvalid        (i_awvalid),
       .o_awready        (o_awready),
       .i_awid           (i_awid),
@@ -250,6 +270,9 @@ module zci_ace_port
       .i_snp_line       (snp_line),
       .i_snp_open       (snp_open),
       .o_wpend          (wpend),
+      .o_wcancel_valid  (o_wcancel_valid),
+      .o_wcancel        (o_wcancel),
+      .o_drained        (wr_drained),
       .o_flt_valid      (wr_flt_valid),
       .o_flt            (wr_flt)
   );
@@ -259,6 +282,7 @@ module zci_ace_port
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_init_done(i_init_done),
+      .i_quar     (i_quar),
       .i_snp_valid(i_snp_valid),
       .i_snp      (i_snp),
       .o_snp_ready(o_snp_ready),
@@ -281,12 +305,21 @@ module zci_ace_port
       .i_cd_ready (i_cd_ready),
       .o_snp_line (snp_line),
       .o_snp_open (snp_open),
+      .o_idle     (snp_idle),
       .i_wpend    (wpend)
   );
 
+  // Report the port drained
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) drained_r <= 1'b0;
+    else drained_r <= rd_drained && wr_drained && snp_idle;
+  end
+
+  assign o_drained = drained_r;
+
   // Fault events
   zci_port_flt #(
-      .SRCS(6)
+      .SRCS(7)
   ) u_flt (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),

@@ -6,6 +6,7 @@ module zci_ace_snoop
     input logic i_clk,
     input logic i_rst_n,
     input logic i_init_done,
+    input logic i_quar,
 
     input  logic i_snp_valid,
     input  ac_t  i_snp,
@@ -34,6 +35,7 @@ module zci_ace_snoop
 
     output line_addr_t o_snp_line,
     output logic       o_snp_open,
+    output logic       o_idle,
     input  logic       i_wpend
 );
 
@@ -67,6 +69,7 @@ module zci_ace_snoop
   logic                cr_valid_r;
   cr_t                 cr_r;
   logic                wpend_ac_r;
+  logic                quar_r;
 
   // Take a snoop only when the previous one has fully finished
   assign snp_hs = i_snp_valid && snp_ready_r;
@@ -76,10 +79,12 @@ module zci_ace_snoop
 
   // The snoop ends at its CR, or at its last CD beat passed on when it moves
   // data. Stray CD beats of a snoop without data are flushed before the next one.
+  // A quarantined port drops its open snoop and every CR and CD it sends.
   assign finish = cr_done_r && (data_r ? cd_fwd && cd_head.last : !cd_valid);
-  assign busy_nxt = snp_hs || (busy_r && !finish);
-  assign cr_wait_nxt = ac_hs || (cr_wait_r && !cr_hs);
-  assign cd_open_nxt = ac_hs || (cd_open_r && !(cd_hs && i_cdlast) && !(cr_hs && !i_crresp[0]));
+  assign busy_nxt = !i_quar && (snp_hs || (busy_r && !finish));
+  assign cr_wait_nxt = !i_quar && (ac_hs || (cr_wait_r && !cr_hs));
+  assign cd_open_nxt = !i_quar &&
+                       (ac_hs || (cd_open_r && !(cd_hs && i_cdlast) && !(cr_hs && !i_crresp[0])));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -92,19 +97,23 @@ module zci_ace_snoop
       cd_open_r   <= 1'b0;
       cdready_r   <= 1'b0;
       cr_valid_r  <= 1'b0;
+      quar_r      <= 1'b0;
     end else begin
       busy_r      <= busy_nxt;
       snp_ready_r <= i_init_done && !busy_nxt;
-      if (snp_hs) acvalid_r <= 1'b1;
+      if (i_quar) snp_ready_r <= 1'b0;
+      if (i_quar) acvalid_r <= 1'b0;
+      else if (snp_hs) acvalid_r <= 1'b1;
       else if (ac_hs) acvalid_r <= 1'b0;
       cr_wait_r <= cr_wait_nxt;
-      crready_r <= i_init_done && cr_wait_nxt;
-      if (snp_hs) cr_done_r <= 1'b0;
+      crready_r <= i_init_done && (cr_wait_nxt || i_quar);
+      if (snp_hs || i_quar) cr_done_r <= 1'b0;
       else if (cr_hs) cr_done_r <= 1'b1;
       cd_open_r <= cd_open_nxt;
-      cdready_r <= i_init_done && cd_open_nxt &&
-                   (cd_count + CD_CNT_W'(cd_push) - CD_CNT_W'(cd_pop)) < CD_CNT_W'(CD_DEPTH);
-      cr_valid_r <= cr_hs;
+      cdready_r <= i_init_done && (i_quar || (cd_open_nxt &&
+                   (cd_count + CD_CNT_W'(cd_push) - CD_CNT_W'(cd_pop)) < CD_CNT_W'(CD_DEPTH)));
+      cr_valid_r <= cr_hs && cr_wait_r && !i_quar;
+      quar_r <= i_quar;
     end
   end
 
@@ -132,9 +141,10 @@ module zci_ace_snoop
   assign o_cr        = cr_r;
   assign o_snp_line  = ac_r.addr[ADDR_W-1:LINE_OFS_W];
   assign o_snp_open  = acvalid_r || cr_wait_r;
+  assign o_idle      = !busy_r && !cd_valid;
 
   // Buffer a whole line of CD so that data sent ahead of CR never stalls
-  assign cd_push     = cd_hs;
+  assign cd_push     = cd_hs && cd_open_r && !i_quar;
 
   zci_fifo #(
       .WIDTH($bits(cd_t)),
@@ -151,26 +161,27 @@ module zci_ace_snoop
   );
 
   // Pass CD on after the CR pulse, and drop it when CR moved no data
-  assign o_cd_valid = cd_valid && cr_done_r && data_r;
+  assign o_cd_valid = cd_valid && cr_done_r && data_r && !i_quar;
   assign o_cd = cd_head;
   assign cd_fwd = o_cd_valid && i_cd_ready;
-  assign cd_pop = cd_fwd || (cd_valid && cr_done_r && !data_r);
+  assign cd_pop = cd_fwd || (cd_valid && ((cr_done_r && !data_r) || i_quar || quar_r));
 
 `ifndef SYNTHESIS
   a_one_outstanding :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) snp_hs |-> !busy_r);
   a_ac_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_acvalid && !i_acready |=> o_acvalid && $stable(
+                   o_acvalid && !i_acready |=> (o_acvalid && $stable(
       o_acaddr
-  ));
+  )) || quar_r);
   a_cr_after_ac :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_crready |-> busy_r && !acvalid_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_crready |-> (busy_r && !acvalid_r) || quar_r);
   a_cd_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_cd_valid && !i_cd_ready |=> o_cd_valid && $stable(
+                   o_cd_valid && !i_cd_ready |=> (o_cd_valid && $stable(
       o_cd
-  ));
+  )) || i_quar);
   a_cr_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cr_valid |=> !o_cr_valid);
   a_no_ready_before_init :

@@ -79,13 +79,15 @@ module zci_lite_port
     input  logic               i_wbuf_free_valid,
     input  logic  [WBUF_W-1:0] i_wbuf_free_line,
 
-    input  logic      [NUM_SLICES-1:0] i_cpl_valid,
-    input  cpl_t      [NUM_SLICES-1:0] i_cpl,
-    output logic                       o_lbr_valid,
-    output lbuf_ref_t                  o_lbr,
-    input  logic                       i_lbr_ready,
-    input  logic                       i_lbr_data_valid,
-    input  data_t                      i_lbr_data,
+    input  logic      [NUM_SLICES-1:0]                         i_cpl_valid,
+    input  cpl_t      [NUM_SLICES-1:0]                         i_cpl,
+    output logic                                               o_lbr_valid,
+    output lbuf_ref_t                                          o_lbr,
+    input  logic                                               i_lbr_ready,
+    input  logic                                               i_lbr_data_valid,
+    input  data_t                                              i_lbr_data,
+    input  logic                                               i_lbr_err,
+    input  logic      [NUM_SLICES-1:0][NUM_TRK*LINE_BEATS-1:0] i_lb_beat_valid,
 
     output logic     o_rdone_valid,
     output trk_ref_t o_rdone,
@@ -95,18 +97,24 @@ module zci_lite_port
     input  logic     i_init_done,
     input  logic     i_enable,
     input  timeout_t i_resp_timeout,
+    input  timeout_t i_wdata_timeout,
+    input  logic     i_quar,
+    input  logic     i_rd_interleave_off,
+    output logic     o_drained,
     output logic     o_flt_valid,
     output flt_t     o_flt
 );
   // Only the checker sources wait for room, because a timeout fires once per wait
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [5:0] flt_room;
+  logic     [6:0] flt_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic     [2:0] rd_flt_valid;
   flt_t     [2:0] rd_flt;
-  logic     [2:0] wr_flt_valid;
-  flt_t     [2:0] wr_flt;
+  logic     [3:0] wr_flt_valid;
+  flt_t     [3:0] wr_flt;
+  logic           wr_drained;
+  logic           rd_drained;
   // Nothing snoops an ACE-Lite port, so the write-pending compare is unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic           wpend;
@@ -115,6 +123,11 @@ module zci_lite_port
   trk_ref_t       rack_unused;
   logic           wack_valid_unused;
   trk_ref_t       wack_unused;
+  logic           wcancel_valid_unused;
+  // Only memory-update writes are reported cancelled, and an ACE-Lite port has none
+  /* verilator lint_off UNUSEDSIGNAL */
+  wcancel_t       wcancel_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Read channel
   zci_port_rd #(
@@ -124,49 +137,54 @@ module zci_lite_port
       .SLOTS     (LITE_RD_SLOTS),
       .RRESP_BITS(RESP_W)
   ) u_rd (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_init_done     (i_init_done),
-      .i_enable        (i_enable),
-      .i_ack_timeout   ('0),
-      .i_resp_timeout  (i_resp_timeout),
-      .i_flt_room      (flt_room[0]),
-      .i_arvalid       (i_arvalid),
-      .o_arready       (o_arready),
-      .i_arid          (i_arid),
-      .i_araddr        (i_araddr),
-      .i_arlen         (i_arlen),
-      .i_arsize        (i_arsize),
-      .i_arburst       (i_arburst),
-      .i_arlock        (i_arlock),
-      .i_arprot        (i_arprot),
-      .i_arqos         (i_arqos),
-      .i_arsnoop       (i_arsnoop),
-      .i_ardomain      (i_ardomain),
-      .i_arbar         (i_arbar),
-      .o_rvalid        (o_rvalid),
-      .i_rready        (i_rready),
-      .o_rid           (o_rid),
-      .o_rdata         (o_rdata),
-      .o_rresp         (o_rresp),
-      .o_rlast         (o_rlast),
-      .i_rack          (1'b0),
-      .o_req_valid     (o_ar_req_valid),
-      .o_req           (o_ar_req),
-      .i_req_ready     (i_ar_req_ready),
-      .i_cpl_valid     (i_cpl_valid),
-      .i_cpl           (i_cpl),
-      .o_lbr_valid     (o_lbr_valid),
-      .o_lbr           (o_lbr),
-      .i_lbr_ready     (i_lbr_ready),
-      .i_lbr_data_valid(i_lbr_data_valid),
-      .i_lbr_data      (i_lbr_data),
-      .o_rdone_valid   (o_rdone_valid),
-      .o_rdone         (o_rdone),
-      .o_rack_valid    (rack_valid_unused),
-      .o_rack          (rack_unused),
-      .o_flt_valid     (rd_flt_valid),
-      .o_flt           (rd_flt)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_init_done        (i_init_done),
+      .i_enable           (i_enable),
+      .i_ack_timeout      ('0),
+      .i_resp_timeout     (i_resp_timeout),
+      .i_flt_room         (flt_room[0]),
+      .i_arvalid          (i_arvalid),
+      .o_arready          (o_arready),
+      .i_arid             (i_arid),
+      .i_araddr           (i_araddr),
+      .i_arlen            (i_arlen),
+      .i_arsize           (i_arsize),
+      .i_arburst          (i_arburst),
+      .i_arlock           (i_arlock),
+      .i_arprot           (i_arprot),
+      .i_arqos            (i_arqos),
+      .i_arsnoop          (i_arsnoop),
+      .i_ardomain         (i_ardomain),
+      .i_arbar            (i_arbar),
+      .o_rvalid           (o_rvalid),
+      .i_rready           (i_rready),
+      .o_rid              (o_rid),
+      .o_rdata            (o_rdata),
+      .o_rresp            (o_rresp),
+      .o_rlast            (o_rlast),
+      .i_rack             (1'b0),
+      .o_req_valid        (o_ar_req_valid),
+      .o_req              (o_ar_req),
+      .i_req_ready        (i_ar_req_ready),
+      .i_cpl_valid        (i_cpl_valid),
+      .i_cpl              (i_cpl),
+      .o_lbr_valid        (o_lbr_valid),
+      .o_lbr              (o_lbr),
+      .i_lbr_ready        (i_lbr_ready),
+      .i_lbr_data_valid   (i_lbr_data_valid),
+      .i_lbr_data         (i_lbr_data),
+      .i_lbr_err          (i_lbr_err),
+      .i_lb_beat_valid    (i_lb_beat_valid),
+      .i_quar             (i_quar),
+      .i_rd_interleave_off(i_rd_interleave_off),
+      .o_drained          (rd_drained),
+      .o_rdone_valid      (o_rdone_valid),
+      .o_rdone            (o_rdone),
+      .o_rack_valid       (rack_valid_unused),
+      .o_rack             (rack_unused),
+      .o_flt_valid        (rd_flt_valid),
+      .o_flt              (rd_flt)
   );
 
   // Write channel
@@ -184,7 +202,10 @@ module zci_lite_port
       .i_enable         (i_enable),
       .i_ack_timeout    ('0),
       .i_resp_timeout   (i_resp_timeout),
+      .i_quar           (i_quar),
+      .i_wdata_timeout  (i_wdata_timeout),
       .i_flt_room       (flt_room[3]),
+      .i_wdata_flt_room (flt_room[6]),
       .i_awvalid        (i_awvalid),
       .o_awready        (o_awready),
       .i_awid           (i_awid),
@@ -226,13 +247,19 @@ module zci_lite_port
       .i_snp_line       ('0),
       .i_snp_open       (1'b0),
       .o_wpend          (wpend),
+      .o_wcancel_valid  (wcancel_valid_unused),
+      .o_wcancel        (wcancel_unused),
+      .o_drained        (wr_drained),
       .o_flt_valid      (wr_flt_valid),
       .o_flt            (wr_flt)
   );
 
+  // Report the port drained
+  assign o_drained = rd_drained && wr_drained;
+
   // Fault events
   zci_port_flt #(
-      .SRCS(6)
+      .SRCS(7)
   ) u_flt (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -251,7 +278,8 @@ module zci_lite_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !i_init_done |=> !o_arready && !o_awready && !o_wready);
   a_no_ack_events :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !rack_valid_unused && !wack_valid_unused);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !rack_valid_unused && !wack_valid_unused && !wcancel_valid_unused);
   a_flt_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_flt_valid |-> o_flt.port == port_t'(PORT));

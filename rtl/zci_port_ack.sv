@@ -5,6 +5,7 @@ module zci_port_ack
 #(
     parameter int SLOTS = 16,
     parameter bit ACKS = 1'b1,
+    parameter bit RETIRE = 1'b0,
     localparam int SW = $clog2(SLOTS)
 ) (
     // Ports without acknowledges pass slots straight through and leave these unused
@@ -17,6 +18,7 @@ module zci_port_ack
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic              i_ack,
     input  timeout_t          i_timeout,
+    input  logic              i_flush = 1'b0,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic              o_free,
     output logic     [SW-1:0] o_free_slot,
@@ -27,6 +29,7 @@ module zci_port_ack
 
   if (ACKS) begin : g_ack
     logic             q_valid;
+    logic             retired_r;
     // The queue checks its own bound
     /* verilator lint_off UNUSEDSIGNAL */
     logic [CNT_W-1:0] q_count;
@@ -47,13 +50,20 @@ module zci_port_ack
         .o_count(q_count)
     );
 
-    assign o_free = q_valid && i_ack;
+    // A timed-out or flushed slot frees as if acknowledged, so its tracker retires
+    assign o_free = q_valid && (i_ack || (RETIRE && (o_fire || i_flush)));
 
-    // Time the acknowledge of the oldest delivered slot
+    // Time the acknowledge of the oldest delivered slot. A gap cycle after a
+    // retirement restarts the timer for the next slot.
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) retired_r <= 1'b0;
+      else retired_r <= RETIRE && o_fire;
+    end
+
     zci_port_wait u_wait (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
-        .i_wait   (q_valid && !i_ack),
+        .i_wait   (q_valid && !i_ack && !retired_r && !(RETIRE && i_flush)),
         .i_timeout(i_timeout),
         .o_fire   (o_fire)
     );

@@ -3,30 +3,35 @@
 module zci_port_check
   import zci_pkg::*;
 #(
-    parameter bit LITE  = 1'b0,
-    parameter bit WRITE = 1'b0
+    parameter bit LITE = 1'b0,
+    parameter bit WRITE = 1'b0,
+    localparam int PAGE_LINE_W = 6,
+    localparam int PIECE_W = 7
 ) (
-    input  logic                  i_enable,
-    input  logic [ ARSNOOP_W-1:0] i_snoop,
-    input  logic [  DOMAIN_W-1:0] i_domain,
+    input  logic                   i_enable,
+    input  logic [  ARSNOOP_W-1:0] i_snoop,
+    input  logic [   DOMAIN_W-1:0] i_domain,
     // Memory and synchronization barriers are answered alike until barriers are carried
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [     BAR_W-1:0] i_bar,
+    input  logic [      BAR_W-1:0] i_bar,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                  i_lock,
-    input  logic [LINE_OFS_W-1:0] i_offset,
-    input  logic [     LEN_W-1:0] i_len,
-    input  logic [    SIZE_W-1:0] i_size,
-    input  logic [   BURST_W-1:0] i_burst,
-    output txn_e                  o_txn,
-    output logic                  o_local,
-    output logic [    RESP_W-1:0] o_resp,
-    output syn_e                  o_syn,
-    output logic                  o_one_beat,
-    output logic                  o_no_wdata
+    input  logic                   i_lock,
+    input  logic [ LINE_OFS_W-1:0] i_offset,
+    input  logic [PAGE_LINE_W-1:0] i_line = '0,
+    input  logic [      LEN_W-1:0] i_len,
+    input  logic [     SIZE_W-1:0] i_size,
+    input  logic [    BURST_W-1:0] i_burst,
+    output txn_e                   o_txn,
+    output logic                   o_local,
+    output logic [     RESP_W-1:0] o_resp,
+    output syn_e                   o_syn,
+    output logic                   o_one_beat,
+    output logic                   o_no_wdata,
+    output logic [    PIECE_W-1:0] o_pieces
 );
 
   localparam int BYTES_W = LEN_W + 8;
+  localparam int PAGE_BYTES = 4096;
 
   logic                  legal;
   logic                  snoop_domain;
@@ -43,6 +48,12 @@ module zci_port_check
   logic                  whole_line;
   logic                  crosses;
   logic                  over_four_lines;
+  logic                  crosses_page;
+  logic [   BYTES_W-1:0] wrap_lines;
+  // A burst within a 4 KB page touches at most 64 lines
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [   BYTES_W-1:0] incr_lines;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Decode AxSNOOP, AxDOMAIN and AxBAR
   assign snoop_domain = i_domain == DOMAIN_INNER || i_domain == DOMAIN_OUTER;
@@ -123,6 +134,15 @@ module zci_port_check
   assign crosses = i_burst == BURST_WRAP ? total_bytes > BYTES_W'(LINE_BYTES)
                                          : burst_end > BYTES_W'(LINE_BYTES);
   assign over_four_lines = i_burst != BURST_WRAP && burst_end > BYTES_W'(4 * LINE_BYTES);
+  assign crosses_page = i_burst == BURST_INCR &&
+                        BYTES_W'({i_line, LINE_OFS_W'(0)}) + burst_end > BYTES_W'(PAGE_BYTES);
+
+  // Count the lines the burst touches
+  assign incr_lines = (burst_end + BYTES_W'(LINE_BYTES - 1)) >> LINE_OFS_W;
+  assign wrap_lines = total_bytes >> LINE_OFS_W;
+  assign o_pieces = i_burst == BURST_INCR ? PIECE_W'(incr_lines) :
+                    i_burst == BURST_WRAP && wrap_lines > BYTES_W'(1) ? PIECE_W'(wrap_lines) :
+                    PIECE_W'(1);
 
   // Pick the first failing check
   always_comb begin
@@ -146,7 +166,7 @@ module zci_port_check
     end else if (!no_burst_check && line_type && crosses) begin
       o_resp = RESP_DECERR;
       o_syn  = SYN_LINE_CROSS;
-    end else if (!no_burst_check && !line_type && bad_form) begin
+    end else if (!no_burst_check && !line_type && (bad_form || crosses_page)) begin
       o_resp = RESP_DECERR;
       o_syn  = SYN_BAD_SIZE_LEN;
     end else if (!no_burst_check && i_burst == BURST_FIXED) begin
@@ -159,8 +179,6 @@ module zci_port_check
     end else if (WRITE && !LITE && !no_burst_check && over_four_lines) begin
       o_syn = SYN_WRITE_TOO_LONG;
     end else if (!txn_supported(o_txn) || i_lock) begin
-      o_syn = SYN_NOT_SUPPORTED;
-    end else if (!no_burst_check && crosses) begin
       o_syn = SYN_NOT_SUPPORTED;
     end else begin
       o_local = 1'b0;

@@ -15,9 +15,12 @@ module zci_port_wr
     input logic     i_rst_n,
     input logic     i_init_done,
     input logic     i_enable,
+    input logic     i_quar,
     input timeout_t i_ack_timeout,
     input timeout_t i_resp_timeout,
+    input timeout_t i_wdata_timeout,
     input logic     i_flt_room,
+    input logic     i_wdata_flt_room,
 
     input  logic                  i_awvalid,
     output logic                  o_awready,
@@ -68,26 +71,34 @@ module zci_port_wr
     input  logic       i_snp_open,
     output logic       o_wpend,
 
-    output logic [2:0] o_flt_valid,
-    output flt_t [2:0] o_flt
+    output logic     o_wcancel_valid,
+    output wcancel_t o_wcancel,
+    output logic     o_drained,
+
+    output logic [3:0] o_flt_valid,
+    output flt_t [3:0] o_flt
 );
 
   localparam int PCNT_W = $clog2(SLOTS + 1);
   localparam int BDEPTH = 2;
   localparam int BCNT_W = $clog2(BDEPTH + 1);
-  localparam int STEER_W = SW + 1 + WBUF_W + LINE_OFS_W + SIZE_W + BURST_W + LEN_W;
   localparam int BENTRY_W = ID_BITS + RESP_W + SW;
+  localparam int PAGE_W = 12;
+  localparam int LIDX_W = PAGE_W - LINE_OFS_W;
+  localparam int PIECE_W = 7;
+  localparam int PROM_W = 3;
+  localparam int DONE_BITS = NUM_SLICES * NUM_TRK;
 
-  // Request checker
-  txn_e              in_txn;
-  logic              in_local;
-  logic [RESP_W-1:0] in_resp;
-  syn_e              in_syn;
-  logic              in_no_wdata;
-  logic              in_mu;
+  // Request checker on the offered AW
+  txn_e               chk_txn;
+  logic               chk_local;
+  logic [ RESP_W-1:0] chk_resp;
+  syn_e               chk_syn;
+  logic               chk_no_wdata;
+  logic [PIECE_W-1:0] chk_pieces;
   // Writes answer with one B whatever the type
   /* verilator lint_off UNUSEDSIGNAL */
-  logic              in_one_beat;
+  logic               chk_one_beat;
   /* verilator lint_on UNUSEDSIGNAL */
 
   zci_port_check #(
@@ -100,67 +111,52 @@ module zci_port_wr
       .i_bar     (i_awbar),
       .i_lock    (i_awlock),
       .i_offset  (i_awaddr[LINE_OFS_W-1:0]),
+      .i_line    (i_awaddr[PAGE_W-1:LINE_OFS_W]),
       .i_len     (i_awlen),
       .i_size    (i_awsize),
       .i_burst   (i_awburst),
-      .o_txn     (in_txn),
-      .o_local   (in_local),
-      .o_resp    (in_resp),
-      .o_syn     (in_syn),
-      .o_one_beat(in_one_beat),
-      .o_no_wdata(in_no_wdata)
+      .o_txn     (chk_txn),
+      .o_local   (chk_local),
+      .o_resp    (chk_resp),
+      .o_syn     (chk_syn),
+      .o_one_beat(chk_one_beat),
+      .o_no_wdata(chk_no_wdata),
+      .o_pieces  (chk_pieces)
   );
 
-  // AW holding register
-  logic                awready_r;
-  logic                awready_nxt;
-  logic                aw_hs;
-  logic                hold_valid_r;
-  logic  [ID_BITS-1:0] hold_id_r;
-  addr_t               hold_addr_r;
-  logic  [  LEN_W-1:0] hold_len_r;
-  logic  [ SIZE_W-1:0] hold_size_r;
-  logic  [BURST_W-1:0] hold_burst_r;
-  logic  [ PROT_W-1:0] hold_prot_r;
-  logic  [  QOS_W-1:0] hold_qos_r;
-  logic                alloc;
-  txn_e                chk_txn;
-  logic                chk_local;
-  logic  [ RESP_W-1:0] chk_resp;
-  syn_e                chk_syn;
-  logic                chk_no_wdata;
-  logic                can_normal_next;
-  logic                can_mu_next;
-  logic                flt_room_r;
+  // Classify the offered AW; a quarantined port answers everything with SLVERR
+  logic              in_local;
+  logic [RESP_W-1:0] in_resp;
+  logic              in_event;
+  logic              in_mu;
+  logic              in_revisit;
+  logic [PROM_W-1:0] in_lines;
+  logic [LIDX_W-1:0] in_lidx0;
+  logic              aw_hs;
+  logic              awready_r;
+  logic              awready_nxt;
+  logic              quar_r;
 
+  assign in_local = chk_local || i_quar;
+  assign in_resp = i_quar ? RESP_SLVERR : chk_resp;
+  assign in_event = chk_local && !i_quar;
+  assign in_mu = !LITE && txn_is_mem_update(chk_txn) && !in_local;
+  assign in_revisit = i_awburst == BURST_WRAP && chk_pieces > PIECE_W'(1) &&
+                      i_awaddr[LINE_OFS_W-1:0] != '0;
+  assign in_lines = in_local || chk_no_wdata ? '0 :
+                    LITE ? (in_revisit ? PROM_W'(2) : PROM_W'(1)) : PROM_W'(chk_pieces);
+  assign in_lidx0 = i_awburst == BURST_WRAP ?
+      i_awaddr[PAGE_W-1:LINE_OFS_W] & ~(LIDX_W'(chk_pieces) - LIDX_W'(1)) :
+      i_awaddr[PAGE_W-1:LINE_OFS_W];
   assign aw_hs = i_awvalid && awready_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_valid_r <= 1'b0;
-      awready_r    <= 1'b0;
-      flt_room_r   <= 1'b0;
+      awready_r <= 1'b0;
+      quar_r    <= 1'b0;
     end else begin
-      flt_room_r   <= i_flt_room;
-      hold_valid_r <= aw_hs || (hold_valid_r && !alloc);
-      awready_r    <= awready_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (aw_hs) begin
-      hold_id_r    <= i_awid;
-      hold_addr_r  <= i_awaddr;
-      hold_len_r   <= i_awlen;
-      hold_size_r  <= i_awsize;
-      hold_burst_r <= i_awburst;
-      hold_prot_r  <= i_awprot;
-      hold_qos_r   <= i_awqos;
-      chk_txn      <= in_txn;
-      chk_local    <= in_local;
-      chk_resp     <= in_resp;
-      chk_syn      <= in_syn;
-      chk_no_wdata <= in_no_wdata;
+      awready_r <= awready_nxt;
+      quar_r    <= i_quar;
     end
   end
 
@@ -172,25 +168,35 @@ module zci_port_wr
   txn_e                           txn_r            [SLOTS];
   logic  [  QOS_W-1:0]            qos_r            [SLOTS];
   logic  [ PROT_W-1:0]            prot_r           [SLOTS];
-  logic  [ WBUF_W-1:0]            line_r           [SLOTS];
   logic  [ RESP_W-1:0]            lresp_r          [SLOTS];
   logic  [ RESP_W-1:0]            cresp_r          [SLOTS];
   trk_t                           trk_r            [SLOTS];
+  logic  [PIECE_W-1:0]            pieces_r         [SLOTS];
+  logic  [PIECE_W-1:0]            left_r           [SLOTS];
+  logic  [ LIDX_W-1:0]            lidx0_r          [SLOTS];
   logic  [  SLOTS-1:0]            local_r;
   logic  [  SLOTS-1:0]            mu_r;
   logic  [  SLOTS-1:0]            nodata_r;
+  logic  [  SLOTS-1:0]            multi_r;
+  logic  [  SLOTS-1:0]            qnew_r;
   logic  [  SLOTS-1:0]            wfull_r;
-  logic  [  SLOTS-1:0]            wfull_set;
+  logic  [  SLOTS-1:0]            queued_r;
+  logic  [  SLOTS-1:0]            cancel_r;
   logic  [  SLOTS-1:0]            sent_r;
-  logic  [  SLOTS-1:0]            sent_set;
+  logic  [  SLOTS-1:0]            sent_any_r;
   logic  [  SLOTS-1:0]            delivered_r;
-  logic  [  SLOTS-1:0]            delivered_set;
   logic  [  SLOTS-1:0]            slice_vec;
   logic  [  SLOTS-1:0]            done_set;
-  logic  [  SLOTS-1:0]            cpl_vec;
+  logic                           offer_taken;
+  logic  [ WBUF_W-1:0]            offer_line_r;
+  logic                           b_pop;
+  logic  [     SW-1:0]            b_slot;
 
   // Slot table
+  // Checked by assertions only, because AWREADY already promised the slot
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                           free_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic  [     SW-1:0]            free_slot;
   logic                           free_next;
   // Writes check same-ID order at the queue head instead
@@ -211,20 +217,9 @@ module zci_port_wr
   logic  [  SLOTS-1:0]            busy;
   logic  [  SLOTS-1:0][SLOTS-1:0] older;
   logic  [     SW-1:0]            nf_head;
-  logic                           is_mu;
-  logic                           needs_line;
-  logic                           can_normal;
-  logic                           can_mu;
-  logic  [ WBUF_W-1:0]            alloc_line;
-  logic                           steer_push;
-  logic  [  LINES-1:0]            line_full;
+  logic                           alloc;
 
-  // Allocate a slot and, for stored data, a buffer line
-  assign is_mu = !LITE && txn_is_mem_update(chk_txn);
-  assign needs_line = !chk_local && !chk_no_wdata;
-  assign alloc = hold_valid_r && free_valid && (!needs_line || (is_mu ? can_mu : can_normal)) &&
-                 (!chk_local || flt_room_r);
-  assign steer_push = alloc && !chk_no_wdata;
+  assign alloc = aw_hs;
 
   zci_slot_table #(
       .SLOTS  (SLOTS),
@@ -234,8 +229,8 @@ module zci_port_wr
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_alloc       (alloc),
-      .i_alloc_id    (hold_id_r),
-      .i_alloc_done  (chk_local && chk_no_wdata),
+      .i_alloc_id    (i_awid),
+      .i_alloc_done  (in_local && chk_no_wdata),
       .o_free_valid  (free_valid),
       .o_free_slot   (free_slot),
       .o_free_next   (free_next),
@@ -257,200 +252,119 @@ module zci_port_wr
       .o_older       (older)
   );
 
-  always_ff @(posedge i_clk) begin
-    if (alloc) begin
-      addr_r[free_slot]   <= hold_addr_r;
-      id_r[free_slot]     <= hold_id_r;
-      txn_r[free_slot]    <= chk_txn;
-      qos_r[free_slot]    <= hold_qos_r;
-      prot_r[free_slot]   <= hold_prot_r;
-      line_r[free_slot]   <= alloc_line;
-      lresp_r[free_slot]  <= chk_resp;
-      local_r[free_slot]  <= chk_local;
-      mu_r[free_slot]     <= is_mu;
-      nodata_r[free_slot] <= chk_no_wdata;
-    end
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      if (i_cpl_valid[s] && i_cpl[s].is_write) begin
-        trk_r[i_cpl[s].slot[SW-1:0]]   <= i_cpl[s].trk;
-        cresp_r[i_cpl[s].slot[SW-1:0]] <= i_cpl[s].resp[RESP_W-1:0];
-      end
-    end
-  end
+  // W data, buffer lines and their accounting
+  logic                           steer_pop;
+  logic                           cancel;
+  logic                           wto_fire;
+  logic [     SW-1:0]             head_slot;
+  logic                           head_drain;
+  logic                           head_mu;
+  logic [PIECE_W-1:0]             closed_cnt;
+  logic                           room_worst;
+  logic                           room_offered;
+  logic [  LINES-1:0]             own;
+  logic [  LINES-1:0][    SW-1:0] owner;
+  logic [  LINES-1:0][LIDX_W-1:0] line_lidx;
+  logic [  LINES-1:0]             line_start;
+  logic [  LINES-1:0]             closed;
+  logic [  LINES-1:0]             lsent;
+  logic [  LINES-1:0]             line_full;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wfull_r     <= '0;
-      sent_r      <= '0;
-      delivered_r <= '0;
-    end else begin
-      wfull_r     <= wfull_r | wfull_set;
-      sent_r      <= sent_r | sent_set;
-      delivered_r <= delivered_r | delivered_set;
-      if (alloc) begin
-        wfull_r[free_slot]     <= chk_no_wdata;
-        sent_r[free_slot]      <= 1'b0;
-        delivered_r[free_slot] <= 1'b0;
-      end
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) slice_vec[i] = addr_r[i][SLICE_BIT];
-  end
-
-  // W steering in AW order
-  logic [   STEER_W-1:0] steer_in;
-  logic [   STEER_W-1:0] steer_head;
-  // Checked by assertions only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                  steer_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                  steer_pop;
-  logic [    PCNT_W-1:0] steer_count;
-  logic [        SW-1:0] steer_slot;
-  logic                  steer_drain;
-  logic [    WBUF_W-1:0] steer_line;
-  logic [LINE_OFS_W-1:0] steer_off;
-  logic [    SIZE_W-1:0] steer_size;
-  logic [   BURST_W-1:0] steer_burst;
-  logic [     LEN_W-1:0] steer_len;
-  logic                  wready_r;
-  logic                  w_hs;
-  logic                  w_last;
-  logic                  wb_wr_valid;
-  logic [     LEN_W-1:0] w_cnt_r;
-  logic [LINE_OFS_W-1:0] w_off_r;
-  logic [LINE_OFS_W-1:0] cur_off;
-  logic [LINE_OFS_W-1:0] size_mask;
-  logic [LINE_OFS_W-1:0] wrap_mask;
-  logic [LINE_OFS_W-1:0] next_off;
-
-  assign steer_in = {
-    free_slot,
-    chk_local,
-    alloc_line,
-    hold_addr_r[LINE_OFS_W-1:0],
-    hold_size_r,
-    hold_burst_r,
-    hold_len_r
-  };
-
-  zci_fifo #(
-      .WIDTH(STEER_W),
-      .DEPTH(SLOTS)
-  ) u_steer (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (steer_push),
-      .i_data (steer_in),
-      .i_pop  (steer_pop),
-      .o_valid(steer_valid),
-      .o_data (steer_head),
-      .o_count(steer_count)
-  );
-
-  assign {steer_slot, steer_drain, steer_line, steer_off, steer_size, steer_burst, steer_len} =
-      steer_head;
-
-  assign w_hs = i_wvalid && wready_r;
-  assign w_last = w_cnt_r == steer_len;
-  assign steer_pop = w_hs && w_last;
-  assign wb_wr_valid = w_hs && !steer_drain;
-
-  // Place each beat where its address falls in the line
-  assign cur_off = w_cnt_r == '0 ? steer_off : w_off_r;
-  assign size_mask = LINE_OFS_W'((7'd1 << steer_size) - 7'd1);
-  assign wrap_mask = steer_burst == BURST_WRAP ?
-      LINE_OFS_W'((({1'b0, steer_len} + 9'd1) << steer_size) - 9'd1) : '1;
-  assign next_off = (cur_off & ~wrap_mask) |
-                    (((cur_off & ~size_mask) + (size_mask + LINE_OFS_W'(1))) & wrap_mask);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      w_cnt_r  <= '0;
-      wready_r <= 1'b0;
-    end else begin
-      if (steer_pop) w_cnt_r <= '0;
-      else if (w_hs) w_cnt_r <= w_cnt_r + LEN_W'(1);
-      wready_r <= i_init_done && (steer_count + PCNT_W'(steer_push) - PCNT_W'(steer_pop)) != '0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (w_hs) w_off_r <= next_off;
-  end
-
-  assign o_wready = wready_r;
-
-  // Take an AW only when its slot and buffer line are certain. AXI holds the
-  // payload of a waiting AW, so the class seen now is the class taken next
-  // cycle, and a memory-update write can use the line kept for it.
-  assign in_mu = !LITE && txn_is_mem_update(in_txn);
-  assign awready_nxt = i_init_done && !(aw_hs || (hold_valid_r && !alloc)) && free_next &&
-                       (can_normal_next || (i_awvalid && in_mu && can_mu_next));
-
-  // Write buffer
-  zci_wbuf #(
+  zci_port_wdata #(
+      .LITE   (LITE),
+      .SLOTS  (SLOTS),
       .LINES  (LINES),
       .RESERVE(RESERVE)
-  ) u_wbuf (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_alloc           (alloc && needs_line),
-      .i_alloc_mu        (is_mu),
-      .o_alloc_line      (alloc_line),
-      .o_can_alloc_normal(can_normal),
-      .o_can_alloc_mu    (can_mu),
-      .o_can_normal_next (can_normal_next),
-      .o_can_mu_next     (can_mu_next),
-      .i_wr_valid        (wb_wr_valid),
-      .i_wr_line         (steer_line),
-      .i_wr_beat         (cur_off[LINE_OFS_W-1-:BEAT_W]),
-      .i_wr_data         (i_wdata),
-      .i_wr_strb         (i_wstrb),
-      .i_rd_valid        (i_wbuf_rd_valid),
-      .i_rd_line         (i_wbuf_rd_line),
-      .i_rd_beat         (i_wbuf_rd_beat),
-      .o_rd_data         (o_wbuf_rd_data),
-      .o_rd_strb         (o_wbuf_rd_strb),
-      .i_free_valid      (i_wbuf_free_valid),
-      .i_free_line       (i_wbuf_free_line),
-      .o_line_full       (line_full)
+  ) u_wdata (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_init_done    (i_init_done),
+      .i_quar         (i_quar),
+      .i_wdata_timeout(i_wdata_timeout),
+      .i_flt_room     (i_wdata_flt_room),
+      .i_alloc        (alloc),
+      .i_push         (alloc && !chk_no_wdata),
+      .i_slot         (free_slot),
+      .i_drain        (in_local),
+      .i_mu           (in_mu),
+      .i_off          (i_awaddr[PAGE_W-1:0]),
+      .i_size         (i_awsize),
+      .i_burst        (i_awburst),
+      .i_len          (i_awlen),
+      .i_lines        (in_lines),
+      .i_revisit      (in_revisit),
+      .o_room_worst   (room_worst),
+      .o_room_offered (room_offered),
+      .i_wvalid       (i_wvalid),
+      .o_wready       (o_wready),
+      .i_wdata        (i_wdata),
+      .i_wstrb        (i_wstrb),
+      .i_rd_valid     (i_wbuf_rd_valid),
+      .i_rd_line      (i_wbuf_rd_line),
+      .i_rd_beat      (i_wbuf_rd_beat),
+      .o_rd_data      (o_wbuf_rd_data),
+      .o_rd_strb      (o_wbuf_rd_strb),
+      .i_free_valid   (i_wbuf_free_valid),
+      .i_free_line    (i_wbuf_free_line),
+      .i_sent_valid   (offer_taken),
+      .i_sent_line    (offer_line_r),
+      .o_own          (own),
+      .o_owner        (owner),
+      .o_lidx         (line_lidx),
+      .o_start        (line_start),
+      .o_closed       (closed),
+      .o_sent         (lsent),
+      .o_full         (line_full),
+      .o_pop          (steer_pop),
+      .o_cancel       (cancel),
+      .o_wto          (wto_fire),
+      .o_head_slot    (head_slot),
+      .o_head_drain   (head_drain),
+      .o_head_mu      (head_mu),
+      .o_closed_cnt   (closed_cnt)
   );
 
-  always_comb begin
-    wfull_set = '0;
-    cpl_vec   = '0;
-    if (steer_pop && !steer_drain) wfull_set[steer_slot] = 1'b1;
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      if (i_cpl_valid[s] && i_cpl[s].is_write) cpl_vec[i_cpl[s].slot[SW-1:0]] = 1'b1;
-    end
-    done_set = cpl_vec;
-    if (steer_pop && steer_drain) done_set[steer_slot] = 1'b1;
-  end
-
+  // Take an AW only when its slot and buffer room are certain. After a
+  // handshake the next AW is unknown, so room for the largest one is needed;
+  // otherwise the AW being offered is held by AXI and its own room decides.
+  assign awready_nxt = i_init_done && free_next && i_flt_room &&
+                       (room_worst || (i_awvalid && !aw_hs && room_offered));
   // Request presentation
-  logic              nf_push;
-  logic              nf_pop;
-  logic              nf_valid;
+  logic                nf_push;
+  logic                nf_pop;
+  logic                nf_valid;
   // The queues check their own bounds
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [PCNT_W-1:0] nf_count;
+  logic  [ PCNT_W-1:0] nf_count;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic              mf_valid;
-  logic [    SW-1:0] mf_head;
-  logic              normal_go;
-  logic              mu_go;
-  logic              dr1_block;
-  logic              accepted;
-  logic              offer_mu_r;
-  logic              req_valid_r;
-  req_t              req_r;
-  logic [    SW-1:0] go_slot;
-  logic [ SLOTS-1:0] line_eq;
+  logic                mf_valid;
+  logic  [     SW-1:0] mf_head;
+  // An ACE-Lite port has no memory-update queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                mf_pop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                normal_go;
+  logic                mu_go;
+  logic                n_skip;
+  logic                m_skip;
+  logic                dr1_block;
+  logic                accepted;
+  logic                offer_mu_r;
+  logic                offer_nodata_r;
+  logic                req_valid_r;
+  req_t                req_r;
+  logic  [     SW-1:0] go_slot;
+  logic  [ WBUF_W-1:0] go_line;
+  logic  [  SLOTS-1:0] line_eq;
+  logic  [PIECE_W-1:0] head_sent_r;
+  logic  [  LINES-1:0] n_cand;
+  logic  [  LINES-1:0] m_cand;
+  logic  [ WBUF_W-1:0] n_line;
+  logic  [ WBUF_W-1:0] m_line;
+  logic                n_final;
+  addr_t               go_addr;
 
-  assign nf_push = alloc && !chk_local && !is_mu;
+  assign nf_push = alloc && !in_local && !in_mu;
 
   zci_fifo #(
       .WIDTH(SW),
@@ -471,13 +385,11 @@ module zci_port_wr
     logic [PCNT_W-1:0] mf_count;
     /* verilator lint_on UNUSEDSIGNAL */
     logic              mf_push;
-    logic              mf_pop;
 
     // Memory-update writes get a queue of their own so they can pass older
     // writes that wait for normal trackers. The reserved trackers would
     // otherwise be unreachable behind them.
-    assign mf_push = alloc && !chk_local && is_mu;
-    assign mf_pop  = accepted && offer_mu_r;
+    assign mf_push = alloc && in_mu;
 
     zci_fifo #(
         .WIDTH(SW),
@@ -497,57 +409,91 @@ module zci_port_wr
     assign mf_head  = '0;
   end
 
+  // Find the next closed piece of each queue head
+  always_comb begin
+    for (int l = 0; l < LINES; l++) begin
+      n_cand[l] = own[l] && closed[l] && !lsent[l] && owner[l] == nf_head;
+      m_cand[l] = own[l] && closed[l] && !lsent[l] && owner[l] == mf_head;
+    end
+    n_line = '0;
+    m_line = '0;
+    for (int l = LINES - 1; l >= 0; l--) begin
+      if (n_cand[l]) n_line = WBUF_W'(l);
+      if (m_cand[l]) m_line = WBUF_W'(l);
+    end
+  end
+
+  // Compare a memory-update line with every line an older write covers
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      line_eq[i] = addr_r[i][ADDR_W-1:LINE_OFS_W] == addr_r[mf_head][ADDR_W-1:LINE_OFS_W];
+      line_eq[i] = addr_r[i][ADDR_W-1:PAGE_W] == addr_r[mf_head][ADDR_W-1:PAGE_W] &&
+                   PIECE_W'(addr_r[mf_head][PAGE_W-1:LINE_OFS_W] - lidx0_r[i]) < pieces_r[i];
     end
   end
 
   // A memory-update write never passes an older write to its own line
-  assign mu_go = mf_valid && wfull_r[mf_head] &&
+  assign m_skip = mf_valid && cancel_r[mf_head];
+  assign mu_go = mf_valid && !cancel_r[mf_head] && wfull_r[mf_head] && |m_cand &&
                  !(|(older[mf_head] & busy & ~mu_r & ~local_r & ~sent_r & line_eq));
 
   // Other writes keep their place behind older memory-update writes, and a
   // line-holding write waits while an older same-ID write is open in the other slice
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++)
+    slice_vec[i] = multi_r[i] || addr_r[i][SLICE_BIT] != addr_r[nf_head][SLICE_BIT];
+  end
+
   assign dr1_block = !LITE && txn_holds_line(
       txn_r[nf_head]
-  ) && |(older[nf_head] & query_match & sent_r & ~delivered_r &
-         (slice_vec ^{SLOTS{addr_r[nf_head][SLICE_BIT]}}));
-  assign normal_go = nf_valid && wfull_r[nf_head] && !(mf_valid && older[nf_head][mf_head]) &&
-                     !dr1_block;
+  ) && |(older[nf_head] & query_match & sent_any_r & ~delivered_r & slice_vec);
+
+  // An ACE write enters only once all its data is in; an ACE-Lite piece as soon as it closes
+  assign n_skip = nf_valid && (LITE ? head_sent_r == pieces_r[nf_head] : cancel_r[nf_head]);
+  assign normal_go = nf_valid && !n_skip && (LITE || wfull_r[nf_head]) &&
+                     (nodata_r[nf_head] ? head_sent_r == '0 : |n_cand) &&
+                     !(mf_valid && older[nf_head][mf_head]) && !dr1_block;
+  assign n_final = head_sent_r + PIECE_W'(1) == pieces_r[nf_head];
 
   // Offer the best queue head again every cycle until the arbiter takes it.
   // The offer can change while it waits, so a memory-update write overtakes a
   // normal write that the arbiter holds back for lack of normal trackers.
   assign accepted = req_valid_r && i_req_ready;
-  assign nf_pop = accepted && !offer_mu_r;
+  assign offer_taken = accepted && !offer_nodata_r;
+  assign nf_pop = (accepted && !offer_mu_r && n_final) || (n_skip && !(req_valid_r && !offer_mu_r));
+  assign mf_pop = (accepted && offer_mu_r) || m_skip;
   assign go_slot = mu_go ? mf_head : nf_head;
-
-  always_comb begin
-    sent_set = '0;
-    if (accepted) sent_set[req_r.slot[SW-1:0]] = 1'b1;
-  end
+  assign go_line = mu_go ? m_line : n_line;
+  assign go_addr = nodata_r[go_slot] ? addr_r[go_slot] : {
+    addr_r[go_slot][ADDR_W-1:PAGE_W],
+    line_lidx[go_line],
+    line_start[go_line] ? addr_r[go_slot][LINE_OFS_W-1:0] : LINE_OFS_W'(0)
+  };
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
       offer_mu_r  <= 1'b0;
+      head_sent_r <= '0;
     end else begin
       req_valid_r <= !accepted && (mu_go || normal_go);
-      offer_mu_r  <= mu_go;
+      if (!accepted) offer_mu_r <= mu_go;
+      if (nf_pop) head_sent_r <= '0;
+      else if (accepted && !offer_mu_r) head_sent_r <= head_sent_r + PIECE_W'(1);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!accepted) begin
       req_r.txn       <= txn_r[go_slot];
-      req_r.addr      <= addr_r[go_slot];
+      req_r.addr      <= go_addr;
       req_r.slot      <= slot_t'(go_slot);
       req_r.id        <= id_t'(id_r[go_slot]);
       req_r.qos       <= qos_r[go_slot];
       req_r.prot      <= prot_r[go_slot];
-      req_r.full_line <= !nodata_r[go_slot] && line_full[line_r[go_slot]];
-      req_r.wbuf_line <= line_r[go_slot];
+      req_r.full_line <= !nodata_r[go_slot] && line_full[go_line];
+      req_r.wbuf_line <= go_line;
+      offer_line_r    <= go_line;
+      offer_nodata_r  <= nodata_r[go_slot];
     end
     req_r.port <= port_t'(PORT);
     req_r.excl <= 1'b0;
@@ -556,21 +502,117 @@ module zci_port_wr
   assign o_req_valid = req_valid_r;
   assign o_req = req_r;
 
+  // Slot state
+  logic [ SLOTS-1:0][1:0] cpl_hits;
+  logic [RESP_W-1:0]      cpl_worst[SLOTS];
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      cpl_hits[i]  = '0;
+      cpl_worst[i] = cresp_r[i];
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (i_cpl_valid[s] && i_cpl[s].is_write) begin
+        cpl_hits[i_cpl[s].slot[SW-1:0]][s] = 1'b1;
+        if (i_cpl[s].resp[RESP_W-1:0] > cpl_worst[i_cpl[s].slot[SW-1:0]]) begin
+          cpl_worst[i_cpl[s].slot[SW-1:0]] = i_cpl[s].resp[RESP_W-1:0];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (alloc) begin
+      addr_r[free_slot]   <= i_awaddr;
+      id_r[free_slot]     <= i_awid;
+      txn_r[free_slot]    <= chk_txn;
+      qos_r[free_slot]    <= i_awqos;
+      prot_r[free_slot]   <= i_awprot;
+      lresp_r[free_slot]  <= in_resp;
+      lidx0_r[free_slot]  <= in_lidx0;
+      local_r[free_slot]  <= in_local;
+      mu_r[free_slot]     <= in_mu;
+      nodata_r[free_slot] <= chk_no_wdata;
+      multi_r[free_slot]  <= !in_local && chk_pieces > PIECE_W'(1);
+    end
+    for (int i = 0; i < SLOTS; i++) begin
+      if (alloc && free_slot == SW'(i)) begin
+        cresp_r[i]  <= RESP_OKAY;
+        left_r[i]   <= in_local ? '0 : chk_pieces;
+        pieces_r[i] <= chk_pieces;
+      end else begin
+        cresp_r[i] <= cpl_worst[i];
+        left_r[i]  <= left_r[i] - PIECE_W'(cpl_hits[i][0]) - PIECE_W'(cpl_hits[i][1]);
+        if (cancel && LITE && !head_drain && head_slot == SW'(i)) begin
+          left_r[i]   <= left_r[i] - PIECE_W'(cpl_hits[i][0]) - PIECE_W'(cpl_hits[i][1]) -
+                         (pieces_r[i] - closed_cnt);
+          pieces_r[i] <= closed_cnt;
+        end
+        if (cancel && !LITE && !head_drain && head_slot == SW'(i)) left_r[i] <= '0;
+      end
+    end
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (i_cpl_valid[s] && i_cpl[s].is_write) trk_r[i_cpl[s].slot[SW-1:0]] <= i_cpl[s].trk;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wfull_r     <= '0;
+      queued_r    <= '0;
+      cancel_r    <= '0;
+      sent_r      <= '0;
+      sent_any_r  <= '0;
+      delivered_r <= '0;
+      qnew_r      <= '0;
+    end else begin
+      if (steer_pop) wfull_r[head_slot] <= 1'b1;
+      if (cancel && !head_drain) cancel_r[head_slot] <= 1'b1;
+      if (accepted) sent_any_r[req_r.slot[SW-1:0]] <= 1'b1;
+      if (accepted && (offer_mu_r || n_final)) begin
+        sent_r[req_r.slot[SW-1:0]]   <= 1'b1;
+        queued_r[req_r.slot[SW-1:0]] <= 1'b0;
+      end
+      if (n_skip && nf_pop) queued_r[nf_head] <= 1'b0;
+      if (m_skip) queued_r[mf_head] <= 1'b0;
+      if (b_pop) delivered_r[b_slot] <= 1'b1;
+      if (alloc) begin
+        wfull_r[free_slot]     <= chk_no_wdata;
+        queued_r[free_slot]    <= !in_local;
+        cancel_r[free_slot]    <= 1'b0;
+        sent_r[free_slot]      <= 1'b0;
+        sent_any_r[free_slot]  <= 1'b0;
+        delivered_r[free_slot] <= 1'b0;
+        qnew_r[free_slot]      <= i_quar;
+      end
+    end
+  end
+
+  // A write is done when its data is in, its pieces are sent and all have completed
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) begin
+      done_set[i] = busy[i] && wfull_r[i] && !queued_r[i] && left_r[i] == '0;
+    end
+  end
+
   // B queue
   logic [BENTRY_W-1:0] bq_in;
   logic [BENTRY_W-1:0] bq_head;
   logic                bq_valid;
   logic [  BCNT_W-1:0] bq_count;
-  logic                b_hs;
-  logic [      SW-1:0] b_slot;
+  logic                b_drop;
+  logic                bdrop_r;
+  logic [  RESP_W-1:0] b_resp;
+  logic                b_snp_hold;
 
   // Hold the B of a memory-update write while a snoop of its line waits for its CR
-  logic b_snp_hold;
-
   assign pick_take = pick_valid && !b_snp_hold && bq_count < BCNT_W'(BDEPTH);
-  assign bq_in = {
-    id_r[pick_slot], local_r[pick_slot] ? lresp_r[pick_slot] : cresp_r[pick_slot], pick_slot
-  };
+
+  // A cancelled write answers SLVERR unless a piece already did worse
+  assign b_resp = local_r[pick_slot] ? lresp_r[pick_slot] :
+                  cancel_r[pick_slot] && cresp_r[pick_slot] < RESP_SLVERR ? RESP_SLVERR :
+                  cresp_r[pick_slot];
+  assign bq_in = {id_r[pick_slot], b_resp, pick_slot};
 
   zci_fifo #(
       .WIDTH(BENTRY_W),
@@ -580,20 +622,17 @@ module zci_port_wr
       .i_rst_n(i_rst_n),
       .i_push (pick_take),
       .i_data (bq_in),
-      .i_pop  (b_hs),
+      .i_pop  (b_pop),
       .o_valid(bq_valid),
       .o_data (bq_head),
       .o_count(bq_count)
   );
 
+  // Drop open responses of a quarantined port, and every B after an accept timeout
   assign {o_bid, o_bresp, b_slot} = bq_head;
-  assign o_bvalid = bq_valid;
-  assign b_hs = bq_valid && i_bready;
-
-  always_comb begin
-    delivered_set = '0;
-    if (b_hs) delivered_set[b_slot] = 1'b1;
-  end
+  assign b_drop = bdrop_r || (quar_r && !qnew_r[b_slot]);
+  assign o_bvalid = bq_valid && !b_drop;
+  assign b_pop = bq_valid && (i_bready || b_drop);
 
   // Tell the tracker that the B went out
   logic     bdone_valid_r;
@@ -601,20 +640,52 @@ module zci_port_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) bdone_valid_r <= 1'b0;
-    else bdone_valid_r <= b_hs && !local_r[b_slot];
+    else bdone_valid_r <= b_pop && !local_r[b_slot] && !multi_r[b_slot] && !cancel_r[b_slot];
   end
 
   always_ff @(posedge i_clk) begin
-    if (b_hs) begin
+    if (b_pop) begin
       bdone_r.slice <= addr_r[b_slot][SLICE_BIT];
       bdone_r.trk   <= trk_r[b_slot];
     end
   end
 
-  assign o_bdone_valid = bdone_valid_r;
-  assign o_bdone = bdone_r;
+  // Pieces of a split write retire as they complete; the B follows the last
+  logic     [DONE_BITS-1:0] pdone_r;
+  logic     [DONE_BITS-1:0] pdone_set;
+  logic     [DONE_BITS-1:0] pdone_clr;
+  logic                     pdone_any;
+  trk_ref_t                 pdone_pick;
 
-  // B acceptance timeout
+  always_comb begin
+    pdone_set = '0;
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (i_cpl_valid[s] && i_cpl[s].is_write && multi_r[i_cpl[s].slot[SW-1:0]]) begin
+        pdone_set[s*NUM_TRK+int'(i_cpl[s].trk)] = 1'b1;
+      end
+    end
+    pdone_pick = '0;
+    for (int i = DONE_BITS - 1; i >= 0; i--) begin
+      if (pdone_r[i]) pdone_pick = trk_ref_t'(i);
+    end
+  end
+
+  assign pdone_any = |pdone_r;
+
+  always_comb begin
+    pdone_clr = '0;
+    if (!bdone_valid_r && pdone_any) pdone_clr[$bits(trk_ref_t)'(pdone_pick)] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pdone_r <= '0;
+    else pdone_r <= (pdone_r & ~pdone_clr) | pdone_set;
+  end
+
+  assign o_bdone_valid = bdone_valid_r || pdone_any;
+  assign o_bdone = bdone_valid_r ? bdone_r : pdone_pick;
+
+  // B acceptance timeout; B responses are then dropped until release
   logic bacc_fire;
 
   zci_port_wait u_bacc (
@@ -625,6 +696,12 @@ module zci_port_wr
       .o_fire   (bacc_fire)
   );
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) bdrop_r <= 1'b0;
+    else if (bacc_fire) bdrop_r <= 1'b1;
+    else if (quar_r && !i_quar) bdrop_r <= 1'b0;
+  end
+
   // Snooped line against pending memory-update writes. A write counts from the
   // cycle its AWVALID is seen, because the master already answers snoops to
   // that line as write-pending while the AW waits.
@@ -632,7 +709,7 @@ module zci_port_wr
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      pending_hit[i] = busy[i] && mu_r[i] && !local_r[i] && !delivered_r[i] &&
+      pending_hit[i] = busy[i] && mu_r[i] && !delivered_r[i] && !cancel_r[i] &&
                        addr_r[i][ADDR_W-1:LINE_OFS_W] == i_snp_line;
     end
   end
@@ -640,10 +717,26 @@ module zci_port_wr
   assign b_snp_hold = i_snp_open && pending_hit[pick_slot];
 
   assign o_wpend = |pending_hit ||
-                   (hold_valid_r && is_mu && !chk_local &&
-                    hold_addr_r[ADDR_W-1:LINE_OFS_W] == i_snp_line) ||
-                   (i_awvalid && in_mu && !in_local &&
-                    i_awaddr[ADDR_W-1:LINE_OFS_W] == i_snp_line);
+                   (i_awvalid && in_mu && i_awaddr[ADDR_W-1:LINE_OFS_W] == i_snp_line);
+
+  // Tell the trackers about a cancelled memory-update write
+  logic     wcancel_valid_r;
+  wcancel_t wcancel_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wcancel_valid_r <= 1'b0;
+    else wcancel_valid_r <= cancel && !head_drain && head_mu;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cancel) begin
+      wcancel_r.port <= port_t'(PORT);
+      wcancel_r.line <= addr_r[head_slot][ADDR_W-1:LINE_OFS_W];
+    end
+  end
+
+  assign o_wcancel_valid = wcancel_valid_r;
+  assign o_wcancel = wcancel_r;
 
   // WACK order and slot release
   logic              ack_fire;
@@ -652,15 +745,17 @@ module zci_port_wr
   trk_ref_t          wack_r;
 
   zci_port_ack #(
-      .SLOTS(SLOTS),
-      .ACKS (!LITE)
+      .SLOTS (SLOTS),
+      .ACKS  (!LITE),
+      .RETIRE(1'b1)
   ) u_ack (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_done     (b_hs),
+      .i_done     (b_pop),
       .i_done_slot(b_slot),
       .i_ack      (i_wack),
       .i_timeout  (i_ack_timeout),
+      .i_flush    (quar_r || bdrop_r),
       .o_free     (free_valid_in),
       .o_free_slot(ack_slot),
       .o_fire     (ack_fire)
@@ -672,7 +767,7 @@ module zci_port_wr
     if (!i_rst_n) begin
       wack_valid_r <= 1'b0;
     end else begin
-      wack_valid_r <= !LITE && free_valid_in && !local_r[ack_slot] &&
+      wack_valid_r <= !LITE && free_valid_in && !local_r[ack_slot] && !cancel_r[ack_slot] &&
           (txn_holds_line(txn_r[ack_slot]) || mu_r[ack_slot] || txn_r[ack_slot] == TXN_EVICT);
     end
   end
@@ -687,13 +782,23 @@ module zci_port_wr
   assign o_wack_valid = wack_valid_r;
   assign o_wack = wack_r;
 
-  // Fault events: checker, WACK timeout, B acceptance timeout
+  // Report the write side idle
+  logic drained_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) drained_r <= 1'b0;
+    else drained_r <= !(|busy) && !pdone_any && !bdone_valid_r && !wack_valid_r && !wcancel_valid_r;
+  end
+
+  assign o_drained = drained_r;
+
+  // Fault events: checker, WACK timeout, B acceptance timeout, W data timeout
   always_comb begin
-    o_flt_valid   = {bacc_fire, ack_fire, alloc && chk_local};
+    o_flt_valid   = {wto_fire, bacc_fire, ack_fire, alloc && in_event};
     o_flt[0].code = chk_syn;
     o_flt[0].port = port_t'(PORT);
-    o_flt[0].id   = id_t'(hold_id_r);
-    o_flt[0].addr = hold_addr_r;
+    o_flt[0].id   = id_t'(i_awid);
+    o_flt[0].addr = i_awaddr;
     o_flt[0].chan = CHAN_AW;
     o_flt[1].code = SYN_WACK_TIMEOUT;
     o_flt[1].port = port_t'(PORT);
@@ -705,31 +810,27 @@ module zci_port_wr
     o_flt[2].id   = id_t'(o_bid);
     o_flt[2].addr = addr_r[b_slot];
     o_flt[2].chan = CHAN_B;
+    o_flt[3].code = SYN_WDATA_TIMEOUT;
+    o_flt[3].port = port_t'(PORT);
+    o_flt[3].id   = id_t'(id_r[head_slot]);
+    o_flt[3].addr = addr_r[head_slot];
+    o_flt[3].chan = CHAN_W;
   end
 
 `ifndef SYNTHESIS
-  a_hold_has_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   hold_valid_r |-> free_valid && (!needs_line || (is_mu ? can_mu : can_normal)));
-  a_aw_hold_empty :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_hs |-> !hold_valid_r);
-  a_w_has_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_hs |-> steer_valid);
-  a_steer_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) steer_count <= PCNT_W'(SLOTS));
-  a_cpl_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cpl_vec & ~(busy & sent_r)) == '0);
+  a_alloc_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> free_valid);
   a_offer_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_req_valid |-> (offer_mu_r ? mf_valid && req_r.slot[SW-1:0] == mf_head
                                                : nf_valid && req_r.slot[SW-1:0] == nf_head));
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_bvalid && !i_bready |=> o_bvalid && $stable(
+                   o_bvalid && !i_bready |=> (o_bvalid && $stable(
       o_bid
   ) && $stable(
       o_bresp
-  ));
+  )) || b_drop);
   a_fabric_supported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> txn_supported(
       o_req.txn
@@ -742,8 +843,22 @@ module zci_port_wr
       o_req.txn
   ));
   a_no_ready_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |=> !o_awready);
+  a_cancel_not_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !i_init_done |=> !o_awready && !o_wready);
+                   cancel && !head_drain && !LITE |-> !sent_any_r[head_slot]);
+`endif
+
+`ifndef SYNTHESIS
+  // A slot gets completions only for pieces it sent, and never more than it sent
+  for (genvar i = 0; i < SLOTS; i++) begin : g_check
+    a_cpl_sent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     cpl_hits[i] != '0 |-> busy[i] && sent_any_r[i]);
+    a_cpl_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     PIECE_W'(cpl_hits[i][0]) + PIECE_W'(cpl_hits[i][1]) <= left_r[i]);
+  end
 `endif
 
 endmodule

@@ -3,18 +3,13 @@
 module zci_wbuf
   import zci_pkg::*;
 #(
-    parameter int LINES   = ACE_WBUF_LINES,
-    parameter int RESERVE = 1
+    parameter int LINES = ACE_WBUF_LINES,
+    parameter bit RAM   = 1'b0
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
-    input  logic               i_alloc,
-    input  logic               i_alloc_mu,
-    output logic  [WBUF_W-1:0] o_alloc_line,
-    output logic               o_can_alloc_normal,
-    output logic               o_can_alloc_mu,
-    output logic               o_can_normal_next,
-    output logic               o_can_mu_next,
+    input  logic               i_take,
+    output logic  [WBUF_W-1:0] o_take_line,
     input  logic               i_wr_valid,
     input  logic  [WBUF_W-1:0] i_wr_line,
     input  beat_t              i_wr_beat,
@@ -27,88 +22,106 @@ module zci_wbuf
     output strb_t              o_rd_strb,
     input  logic               i_free_valid,
     input  logic  [WBUF_W-1:0] i_free_line,
+    input  logic  [ LINES-1:0] i_drop,
+    output logic  [ LINES-1:0] o_busy,
     output logic  [ LINES-1:0] o_line_full
 );
 
-  localparam int CNT_W = $clog2(LINES + 1);
+  // The smallest register-file macro holds 64 words, twice what eight lines need
+  localparam int RAM_DEPTH = 64;
+  localparam int RAM_ADDR_W = $clog2(RAM_DEPTH);
 
   logic  [LINES-1:0] busy_r;
   logic  [LINES-1:0] busy_nxt;
-  logic  [LINES-1:0] mu_r;
-  logic  [CNT_W-1:0] normal_r;
-  logic  [CNT_W-1:0] normal_nxt;
-  data_t             data_r      [LINES][LINE_BEATS];
-  strb_t             strb_r      [LINES][LINE_BEATS];
-  data_t             rd_data_r;
+  strb_t             strb_r    [LINES][LINE_BEATS];
   strb_t             rd_strb_r;
-  logic              free_normal;
 
   // Choose the lowest free line
   always_comb begin
-    o_alloc_line = '0;
+    o_take_line = '0;
     for (int i = LINES - 1; i >= 0; i--) begin
-      if (!busy_r[i]) o_alloc_line = WBUF_W'(i);
+      if (!busy_r[i]) o_take_line = WBUF_W'(i);
     end
   end
-
-  // Normal writes leave the reserved lines to memory-update writes
-  assign o_can_alloc_mu = !(&busy_r);
-  assign o_can_alloc_normal = o_can_alloc_mu && normal_r < CNT_W'(LINES - RESERVE);
 
   // Track line ownership
-  assign free_normal = i_free_valid && !mu_r[i_free_line];
-  assign normal_nxt = normal_r + CNT_W'(i_alloc && !i_alloc_mu) - CNT_W'(free_normal);
-
-  // Room after this cycle's allocation and free, for a registered AWREADY
   always_comb begin
-    busy_nxt = busy_r;
+    busy_nxt = busy_r & ~i_drop;
     if (i_free_valid) busy_nxt[i_free_line] = 1'b0;
-    if (i_alloc) busy_nxt[o_alloc_line] = 1'b1;
-  end
-
-  assign o_can_mu_next = !(&busy_nxt);
-  assign o_can_normal_next = o_can_mu_next && normal_nxt < CNT_W'(LINES - RESERVE);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      busy_r   <= '0;
-      normal_r <= '0;
-    end else begin
-      busy_r   <= busy_nxt;
-      normal_r <= normal_nxt;
-    end
+    if (i_take) busy_nxt[o_take_line] = 1'b1;
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_alloc) mu_r[o_alloc_line] <= i_alloc_mu;
+    if (!i_rst_n) busy_r <= '0;
+    else busy_r <= busy_nxt;
   end
 
-  // Merge write beats byte by byte and clear strobes on allocation
+  assign o_busy = busy_r;
+
+  // Collect strobes; a newly taken line starts with clear strobes
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LINES; l++) begin
       for (int b = 0; b < LINE_BEATS; b++) begin
-        if (i_alloc && o_alloc_line == WBUF_W'(l)) begin
+        if (i_wr_valid && i_wr_line == WBUF_W'(l) && i_wr_beat == BEAT_W'(b)) begin
+          if (i_take && o_take_line == WBUF_W'(l)) strb_r[l][b] <= i_wr_strb;
+          else strb_r[l][b] <= strb_r[l][b] | i_wr_strb;
+        end else if (i_take && o_take_line == WBUF_W'(l)) begin
           strb_r[l][b] <= '0;
-        end else if (i_wr_valid && i_wr_line == WBUF_W'(l) && i_wr_beat == BEAT_W'(b)) begin
-          strb_r[l][b] <= strb_r[l][b] | i_wr_strb;
-          for (int i = 0; i < STRB_W; i++) begin
-            if (i_wr_strb[i]) data_r[l][b][8*i+:8] <= i_wr_data[8*i+:8];
-          end
         end
       end
     end
   end
 
-  // Read one beat for the mover
+  // Read the strobes of one beat for the mover
   always_ff @(posedge i_clk) begin
-    if (i_rd_valid) begin
-      rd_data_r <= data_r[i_rd_line][i_rd_beat];
-      rd_strb_r <= strb_r[i_rd_line][i_rd_beat];
-    end
+    if (i_rd_valid) rd_strb_r <= strb_r[i_rd_line][i_rd_beat];
   end
 
-  assign o_rd_data = rd_data_r;
   assign o_rd_strb = rd_strb_r;
+
+  // Data in a register-file macro, or in flops for a small buffer
+  if (RAM) begin : g_ram
+    data_t wmask;
+
+    if (LINES * LINE_BEATS > RAM_DEPTH) begin : g_bad_depth
+      $fatal(1, "zci_wbuf: %0d lines do not fit the macro", LINES);
+    end
+
+    always_comb begin
+      for (int i = 0; i < STRB_W; i++) wmask[8*i+:8] = {8{i_wr_strb[i]}};
+    end
+
+    zci_ram_1r1w #(
+        .DEPTH(RAM_DEPTH),
+        .WIDTH(DATA_W)
+    ) u_data (
+        .i_clk  (i_clk),
+        .i_ren  (i_rd_valid),
+        .i_raddr(RAM_ADDR_W'({i_rd_line, i_rd_beat})),
+        .o_rdata(o_rd_data),
+        .i_wen  (i_wr_valid),
+        .i_waddr(RAM_ADDR_W'({i_wr_line, i_wr_beat})),
+        .i_wdata(i_wr_data),
+        .i_wmask(wmask)
+    );
+  end else begin : g_flops
+    data_t data_r   [LINES][LINE_BEATS];
+    data_t rd_data_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_wr_valid) begin
+        for (int i = 0; i < STRB_W; i++) begin
+          if (i_wr_strb[i]) data_r[i_wr_line][i_wr_beat][8*i+:8] <= i_wr_data[8*i+:8];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_valid) rd_data_r <= data_r[i_rd_line][i_rd_beat];
+    end
+
+    assign o_rd_data = rd_data_r;
+  end
 
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
@@ -117,17 +130,19 @@ module zci_wbuf
   end
 
 `ifndef SYNTHESIS
-  a_alloc_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_alloc |-> (i_alloc_mu ? o_can_alloc_mu : o_can_alloc_normal));
+  a_take_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> !(&busy_r));
   a_free_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid |-> busy_r[i_free_line]);
+  a_drop_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_drop & ~busy_r) == '0);
+  a_free_not_dropped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free_valid |-> !i_drop[i_free_line]);
   a_write_busy :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> busy_r[i_wr_line]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_wr_valid |-> busy_r[i_wr_line] || (i_take && i_wr_line == o_take_line));
   a_read_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> busy_r[i_rd_line]);
-  a_normal_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) normal_r <= CNT_W'(LINES - RESERVE));
 `endif
 
 endmodule

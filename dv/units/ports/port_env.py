@@ -11,7 +11,7 @@ from cocotb.triggers import FallingEdge
 RNS, RO, RC, RNSD, RS, RU, CU, MU, CS, CI, MI, DVMC, DVMM, RBAR = range(14)
 WNS, WU, WLU, WC, WB, EV, WE, WBAR = 16, 17, 18, 19, 20, 21, 22, 23
 
-SUPPORTED = {RNS, RO, RC, RNSD, RS, RU, WNS, WB, WC, WE, EV}
+SUPPORTED = {RNS, RO, RC, RNSD, RS, RU, CU, MU, CS, CI, MI, WNS, WU, WLU, WB, WC, WE, EV}
 HOLDS_LINE = {RC, RNSD, RS, RU, CU, MU, CS, CI, MI, WU, WLU}
 MEM_UPDATE = {WB, WC, WE}
 DATALESS = {CU, MU, CS, CI, MI, DVMC, DVMM, RBAR}
@@ -51,7 +51,8 @@ SYN_RACK_TIMEOUT = 11
 SYN_WACK_TIMEOUT = 12
 SYN_R_ACCEPT_TIMEOUT = 16
 SYN_B_ACCEPT_TIMEOUT = 17
-CHAN_AR, CHAN_AW, CHAN_R, CHAN_B = 0, 1, 3, 4
+SYN_WDATA_TIMEOUT = 18
+CHAN_AR, CHAN_AW, CHAN_W, CHAN_R, CHAN_B = 0, 1, 2, 3, 4
 
 
 class Packed:
@@ -84,6 +85,7 @@ AC = Packed(("addr", 40), ("snoop", 4), ("prot", 3))
 CR = Packed(("resp", 5), ("wpend", 1))
 CD = Packed(("data", 128), ("last", 1))
 FLT = Packed(("code", 5), ("port", 3), ("id", 8), ("addr", 40), ("chan", 3))
+WCANCEL = Packed(("port", 3), ("line", 34))
 
 
 def decode(write, snoop, domain, bar):
@@ -128,8 +130,10 @@ def expect_outcome(write, lite, enable, snoop, domain, bar, lock, addr, length, 
         if crosses:
             return txn, False, DECERR, SYN_LINE_CROSS
     if burst_checked and txn not in LINE_SIZED:
+        page_end = addr % 4096 - offset + aligned + total
         bad = burst == 3 or size > 4 or (
-            burst == WRAP and (length not in (1, 3, 7, 15) or offset % nbytes != 0))
+            burst == WRAP and (length not in (1, 3, 7, 15) or offset % nbytes != 0)) or (
+            burst == INCR and page_end > 4096)
         if bad:
             return txn, False, DECERR, SYN_BAD_SIZE_LEN
     if burst_checked and burst == FIXED:
@@ -142,9 +146,16 @@ def expect_outcome(write, lite, enable, snoop, domain, bar, lock, addr, length, 
         return txn, False, SLVERR, SYN_WRITE_TOO_LONG
     if txn not in SUPPORTED or lock:
         return txn, False, SLVERR, SYN_NOT_SUPPORTED
-    if burst_checked and crosses:
-        return txn, False, SLVERR, SYN_NOT_SUPPORTED
     return txn, True, OKAY, 0
+
+
+def line_pieces(addr, length, size, burst):
+    """Line addresses a burst touches, in the order its transfers first reach them."""
+    lines = []
+    for a in transfer_addresses(addr, length, size, burst):
+        if a >> 6 not in lines:
+            lines.append(a >> 6)
+    return lines
 
 
 def transfer_addresses(addr, length, size, burst):
@@ -196,6 +207,29 @@ class Txn:
         self.cpl_resp = 0
         self.has_data = 1
         self.cpl_delay = None
+        self.cancel_expected = False
+        self.w_hold = False
+        self.w_limit = None
+        self.quar_local = False
+        self.cancelled = False
+
+
+class Part:
+    """One line piece of a write."""
+
+    def __init__(self, line, addr, resp):
+        self.line = line
+        self.addr = addr
+        self.resp = resp
+        self.slice = line & 1
+        self.image = [[0] * 16 for _ in range(4)]
+        self.image_strb = [0] * 4
+        self.beats_total = 0
+        self.beats_sent = 0
+        self.presented = False
+        self.cpl_sent = False
+        self.trk = None
+        self.wbuf_line = None
 
 
 class PortEnv:
@@ -229,6 +263,14 @@ class PortEnv:
         self.enable = 1
         self.ack_timeout = 0
         self.resp_timeout = 0
+        self.wdata_timeout = 0
+        self.quar = 0
+        self.wcancel_log = []
+        self.piece_trk = set()
+        # The master never sends RACK or WACK, or never takes R or B
+        self.ack_lost = False
+        self.resp_drop = False
+        self.dropped = []
         # Master queues
         self.ar_queue = deque()
         self.aw_queue = deque()
@@ -253,7 +295,7 @@ class PortEnv:
         self.mover_beat = None
         self.mover_free = None
         self.expect_rdone = deque()
-        self.expect_bdone = deque()
+        self.expect_bdone = []
         self.expect_rack = deque()
         self.expect_wack = deque()
         self.expect_flt = []
@@ -292,6 +334,11 @@ class PortEnv:
             getattr(dut, name).value = 0
         dut.i_enable.value = 1
         dut.i_resp_timeout.value = 0
+        dut.i_wdata_timeout.value = 0
+        dut.i_quar.value = 0
+        dut.i_rd_interleave_off.value = 0
+        dut.i_lbr_err.value = 0
+        dut.i_lb_beat_valid.value = (1 << len(dut.i_lb_beat_valid)) - 1
         if self.ace:
             for name in ("i_rack", "i_wack", "i_acready", "i_crvalid", "i_crresp", "i_cdvalid",
                          "i_cddata", "i_cdlast", "i_snp_valid", "i_snp", "i_cd_ready",
@@ -324,7 +371,8 @@ class PortEnv:
         names = ["o_rvalid", "o_bvalid", "o_ar_req_valid", "o_aw_req_valid", "o_lbr_valid",
                  "o_flt_valid", "o_rdone_valid", "o_bdone_valid"]
         if self.ace:
-            names += ["o_acvalid", "o_cr_valid", "o_cd_valid", "o_rack_valid", "o_wack_valid"]
+            names += ["o_acvalid", "o_cr_valid", "o_cd_valid", "o_rack_valid", "o_wack_valid",
+                      "o_wcancel_valid"]
         for name in names:
             if int(getattr(self.dut, name).value):
                 self.error(f"{name} high during {phase}")
@@ -355,11 +403,13 @@ class PortEnv:
             snoop, domain = READ_ENC[txn]
         kind, carried, resp, syn = expect_outcome(
             False, not self.ace, self.enable, snoop, domain, bar, lock, addr, length, size, burst)
+        if self.quar:
+            carried, resp, syn = False, SLVERR, 0
         rec = Txn(False, id=rid, addr=addr, len=length, size=size, burst=burst, lock=lock,
                   qos=qos, prot=prot, snoop=snoop, domain=domain, bar=bar, txn=kind,
                   carried=carried, resp=resp, syn=syn)
         rec.cpl_delay = cpl_delay
-        rec.has_data = has_data
+        rec.has_data = 0 if kind in DATALESS else has_data
         if cpl_resp is None:
             cpl_resp = self.rng.choice([0, 0, 0, 0b1000, 0b0100, 0b1100]) if self.ace else 0
         rec.cpl_resp = cpl_resp
@@ -367,31 +417,43 @@ class PortEnv:
         return rec
 
     def write(self, txn=None, addr=0, length=3, size=4, burst=INCR, wid=0, lock=0, qos=0, prot=0,
-              snoop=None, domain=None, bar=0, strobes=None, cpl_delay=None, cpl_resp=OKAY):
+              snoop=None, domain=None, bar=0, strobes=None, cpl_delay=None, cpl_resp=OKAY,
+              part_resp=None):
         if snoop is None:
             snoop, domain = WRITE_ENC[txn]
         kind, carried, resp, syn = expect_outcome(
             True, not self.ace, self.enable, snoop, domain, bar, lock, addr, length, size, burst)
+        if self.quar:
+            carried, resp, syn = False, SLVERR, 0
         rec = Txn(True, id=wid, addr=addr, len=length, size=size, burst=burst, lock=lock,
                   qos=qos, prot=prot, snoop=snoop, domain=domain, bar=bar, txn=kind,
                   carried=carried, resp=resp, syn=syn)
         rec.cpl_delay = cpl_delay
         rec.cpl_resp = cpl_resp
+        rec.quar_local = bool(self.quar)
         no_data = bool(bar & 1) or decode(True, snoop, domain, bar) == EV
         rec.beats = []
-        rec.image = [[0] * 16 for _ in range(4)]
-        rec.image_strb = [0] * 4
+        lines = [addr >> 6] if no_data else line_pieces(addr, length, size, burst)
+        rec.parts = []
+        for n, line in enumerate(lines):
+            resp = cpl_resp if part_resp is None else part_resp[n]
+            rec.parts.append(Part(line, addr if line == addr >> 6 else line << 6, resp))
         if not no_data:
+            parts = {part.line: part for part in rec.parts}
             for n, a in enumerate(transfer_addresses(addr, length, size, burst)):
                 data = self.rng.getrandbits(128)
                 strb = lane_strobe(a, size) if strobes is None else strobes[n]
                 last = n == length
-                rec.beats.append((data, strb, last))
+                part = parts[a >> 6]
+                rec.beats.append((data, strb, last, part))
+                part.beats_total += 1
                 beat = (a >> 4) & 3
                 for b in range(16):
                     if strb >> b & 1:
-                        rec.image[beat][b] = (data >> (8 * b)) & 0xFF
-                rec.image_strb[beat] |= strb
+                        part.image[beat][b] = (data >> (8 * b)) & 0xFF
+                part.image_strb[beat] |= strb
+        rec.image = rec.parts[0].image
+        rec.image_strb = rec.parts[0].image_strb
         self.aw_queue.append(rec)
         return rec
 
@@ -457,6 +519,8 @@ class PortEnv:
         self.fabric_lbr()
         dut.i_enable.value = self.enable
         dut.i_resp_timeout.value = self.resp_timeout
+        dut.i_wdata_timeout.value = self.wdata_timeout
+        dut.i_quar.value = self.quar
         if self.ace:
             dut.i_ack_timeout.value = self.ack_timeout
 
@@ -465,17 +529,45 @@ class PortEnv:
         if int(dut.o_rdone_valid.value):
             ref = TRK_REF.unpack(int(dut.o_rdone.value))
             got = (ref["slice"], ref["trk"])
-            if not self.expect_rdone or self.expect_rdone[0] != got:
+            rec = None
+            if self.resp_drop and got not in self.expect_rdone:
+                rec = self.drop_match(self.rd_by_id, got)
+            if rec is not None:
+                self.rd_done.append(rec)
+                if not self.ace or rec.txn not in HOLDS_LINE:
+                    self.trk_free[rec.slice].append(rec.trk)
+                if self.ace:
+                    self.master_rack(rec)
+            elif not self.expect_rdone or self.expect_rdone[0] != got:
                 self.error(f"unexpected rdone {got}, expected {list(self.expect_rdone)[:2]}")
             else:
                 self.expect_rdone.popleft()
         if int(dut.o_bdone_valid.value):
             ref = TRK_REF.unpack(int(dut.o_bdone.value))
             got = (ref["slice"], ref["trk"])
-            if not self.expect_bdone or self.expect_bdone[0] != got:
+            # Pieces of a split write retire as they complete, so the order is free
+            rec = None
+            if self.resp_drop and got not in self.expect_bdone:
+                rec = self.drop_match(self.wr_by_id, got)
+                if rec is not None:
+                    self.wr_done.append(rec)
+                    self.write_delivered(rec)
+            if rec is not None:
+                self.expect_bdone.remove(got)
+            elif got not in self.expect_bdone:
                 self.error(f"unexpected bdone {got}, expected {list(self.expect_bdone)[:2]}")
             else:
-                self.expect_bdone.popleft()
+                self.expect_bdone.remove(got)
+                if got in self.piece_trk:
+                    self.piece_trk.remove(got)
+                    self.trk_free[got[0]].append(got[1])
+        if self.ace and int(dut.o_wcancel_valid.value):
+            wc = WCANCEL.unpack(int(dut.o_wcancel.value))
+            self.wcancel_log.append((wc["port"], wc["line"], self.cycle))
+            for queue in self.wr_by_id.values():
+                for rec in queue:
+                    if rec.cancel_expected and rec.addr >> 6 == wc["line"]:
+                        rec.cancelled = True
         if self.ace:
             for sig, val, q, name in ((dut.o_rack_valid, dut.o_rack, self.expect_rack, "rack"),
                                       (dut.o_wack_valid, dut.o_wack, self.expect_wack, "wack")):
@@ -525,7 +617,7 @@ class PortEnv:
             self.rd_by_id.setdefault(rec.id, deque()).append(rec)
             if rec.carried:
                 self.rd_unpresented.append(rec)
-            else:
+            elif rec.syn:
                 self.expect_flt.append((rec.syn, self.port, rec.id, rec.addr, CHAN_AR))
 
     def master_aw(self):
@@ -561,18 +653,21 @@ class PortEnv:
             self.wr_by_id.setdefault(rec.id, deque()).append(rec)
             if rec.carried:
                 self.wr_unpresented.append(rec)
-            else:
+            elif rec.syn:
                 self.expect_flt.append((rec.syn, self.port, rec.id, rec.addr, CHAN_AW))
 
     def master_w(self):
         dut = self.dut
         ready = int(dut.o_wready.value)
         if self.w_cur is None and self.w_queue and self.rng.random() >= self.p_w_gap:
-            self.w_cur = self.w_queue.popleft()
+            rec = self.w_queue[0][0]
+            held = rec.w_hold or (rec.w_limit is not None and rec.wbeats_sent >= rec.w_limit)
+            if not held:
+                self.w_cur = self.w_queue.popleft()
         if self.w_cur is None:
             dut.i_wvalid.value = 0
             return
-        rec, (data, strb, last) = self.w_cur
+        rec, (data, strb, last, part) = self.w_cur
         dut.i_wvalid.value = 1
         dut.i_wdata.value = data
         dut.i_wstrb.value = strb
@@ -582,6 +677,7 @@ class PortEnv:
                 self.error("W beat taken before its AW")
             self.w_cur = None
             rec.wbeats_sent += 1
+            part.beats_sent += 1
             if rec.wbeats_sent == len(rec.beats):
                 rec.w_done = True
 
@@ -635,7 +731,7 @@ class PortEnv:
                 if not self.ace or rec.txn not in HOLDS_LINE:
                     self.trk_free[rec.slice].append(rec.trk)
             if self.ace:
-                self.rack_queue.append((self.cycle + self.rng.randint(*self.ack_delay), rec))
+                self.master_rack(rec)
 
     def master_b(self):
         dut = self.dut
@@ -650,23 +746,59 @@ class PortEnv:
             self.error(f"B for ID {bid} with no write open")
             return
         rec = queue.popleft()
-        if not rec.w_done:
+        if not rec.w_done and not rec.cancel_expected and not rec.quar_local:
             self.error(f"B of ID {bid} before its W data")
-        exp = rec.cpl_resp if rec.carried else rec.resp
-        if rec.carried and not rec.cpl_sent:
+        exp = max(part.resp for part in rec.parts) if rec.carried else rec.resp
+        if rec.cancel_expected:
+            exp = max([SLVERR] + [part.resp for part in rec.parts if part.presented])
+        if rec.carried and any(p.presented and not p.cpl_sent for p in rec.parts):
             self.error(f"B of ID {bid} before its completion")
+        if rec.carried and not rec.cpl_sent and not rec.cancel_expected:
+            self.error(f"B of ID {bid} before all its pieces completed")
         if bresp != exp:
             self.error(f"BRESP of ID {bid} is {bresp}, expected {exp}")
         rec.delivered = True
         rec.last_cycle = self.cycle
         self.b_log.append(rec)
         self.wr_done.append(rec)
-        if rec.carried:
+        self.write_delivered(rec)
+
+    def write_delivered(self, rec):
+        """Expect the done pulse and the acknowledge of a write whose B went out or was dropped."""
+        entered = rec.carried and rec.presented
+        if entered and len(rec.parts) == 1:
             self.expect_bdone.append((rec.slice, rec.trk))
-            if not self.ace or not (rec.txn in MEM_UPDATE or rec.txn == EV):
+            if not self.ace or not (rec.txn in MEM_UPDATE or rec.txn in HOLDS_LINE
+                                    or rec.txn == EV):
                 self.trk_free[rec.slice].append(rec.trk)
-        if self.ace:
+        if not self.ace:
+            return
+        if self.ack_lost or self.resp_drop:
+            if entered and (rec.txn in MEM_UPDATE or rec.txn in HOLDS_LINE or rec.txn == EV):
+                self.expect_wack.append((rec.slice, rec.trk))
+                self.trk_free[rec.slice].append(rec.trk)
+        else:
             self.wack_queue.append((self.cycle + self.rng.randint(*self.ack_delay), rec))
+
+    def master_rack(self, rec):
+        if self.ack_lost or self.resp_drop:
+            if rec.carried and rec.txn in HOLDS_LINE:
+                self.expect_rack.append((rec.slice, rec.trk))
+                self.trk_free[rec.slice].append(rec.trk)
+        else:
+            self.rack_queue.append((self.cycle + self.rng.randint(*self.ack_delay), rec))
+
+    def drop_match(self, by_id, got):
+        """Find the open request whose response the port dropped, by its tracker."""
+        for queue in by_id.values():
+            if queue and queue[0].carried and queue[0].cpl_sent and not queue[0].delivered \
+                    and (queue[0].slice, queue[0].trk) == got:
+                rec = queue.popleft()
+                rec.delivered = True
+                rec.last_cycle = self.cycle
+                self.dropped.append(rec)
+                return rec
+        return None
 
     def master_acks(self):
         dut = self.dut
@@ -681,7 +813,8 @@ class PortEnv:
         if self.wack_queue and self.wack_queue[0][0] <= self.cycle and not self.hold_wack:
             _, rec = self.wack_queue.popleft()
             dut.i_wack.value = 1
-            if rec.carried and (rec.txn in MEM_UPDATE or rec.txn == EV):
+            if rec.carried and rec.presented and (rec.txn in MEM_UPDATE or rec.txn in HOLDS_LINE
+                                                  or rec.txn == EV):
                 self.expect_wack.append((rec.slice, rec.trk))
                 self.trk_free[rec.slice].append(rec.trk)
 
@@ -694,9 +827,10 @@ class PortEnv:
             return 0
         return free.pop(self.rng.randrange(len(free)))
 
-    def schedule_cpl(self, rec):
+    def schedule_cpl(self, rec, part=None):
         delay = rec.cpl_delay if rec.cpl_delay is not None else self.rng.randint(*self.cpl_delay)
-        self.cpl_sched[rec.slice].append((self.cycle + delay, rec))
+        slice_ = rec.slice if part is None else part.slice
+        self.cpl_sched[slice_].append((self.cycle + delay, rec, part))
 
     def fabric_ar(self):
         dut = self.dut
@@ -748,13 +882,18 @@ class PortEnv:
             return
         match = None
         for rec in self.wr_unpresented:
-            if (rec.id, rec.addr, rec.txn) == (req["id"], req["addr"], req["txn"]):
-                match = rec
+            if (rec.id, rec.txn) != (req["id"], req["txn"]):
+                continue
+            for part in rec.parts:
+                if part.addr == req["addr"] and not part.presented:
+                    match = (rec, part)
+                    break
+            if match is not None:
                 break
         if match is None:
             self.error(f"unexpected write request {req}")
             return
-        rec = match
+        rec, part = match
         index = self.wr_unpresented.index(rec)
         older = self.wr_unpresented[:index]
         mu = rec.txn in MEM_UPDATE
@@ -763,60 +902,73 @@ class PortEnv:
                 self.error(f"write {rec.txn} ID {rec.id} passed an older write of its class")
             elif not mu:
                 self.error(f"write {rec.txn} ID {rec.id} passed an older memory-update write")
-            elif old.addr >> 6 == rec.addr >> 6:
+            elif any(p.line == part.line for p in old.parts):
                 self.error(f"memory-update write passed an older write to its own line")
-        if not rec.w_done:
+        # An ACE write enters once all its data is in, an ACE-Lite piece once its line is
+        if self.ace and not rec.w_done:
             self.error(f"write ID {rec.id} presented before its W data was in")
-        self.wr_unpresented.remove(rec)
-        full = all(s == 0xFFFF for s in rec.image_strb) and rec.txn != EV
+        if part.beats_sent != part.beats_total:
+            self.error(f"piece {part.addr:#x} of write ID {rec.id} presented before its data")
+        part.presented = True
+        if all(p.presented for p in rec.parts):
+            self.wr_unpresented.remove(rec)
+        full = all(x == 0xFFFF for x in part.image_strb) and rec.txn != EV
         if req["full_line"] != int(full):
-            self.error(f"full_line {req['full_line']} for write ID {rec.id}, expected {int(full)}")
+            self.error(f"full_line {req['full_line']} for write ID {rec.id} piece "
+                       f"{part.addr:#x}, expected {int(full)}")
         if (req["port"], req["qos"], req["prot"], req["excl"]) != (self.port, rec.qos, rec.prot, 0):
             self.error(f"write request fields wrong: {req}")
+        if not rec.presented:
+            rec.present_cycle = self.cycle
+            rec.slot = req["slot"]
+        elif rec.slot != req["slot"]:
+            self.error(f"pieces of write ID {rec.id} carry different slots")
         rec.presented = True
-        rec.present_cycle = self.cycle
-        rec.slot = req["slot"]
-        rec.wbuf_line = req["wbuf_line"]
-        rec.trk = self.take_trk(rec)
+        part.present_cycle = self.cycle
+        part.wbuf_line = req["wbuf_line"]
+        part.trk = self.take_trk(part)
+        if len(rec.parts) == 1:
+            rec.trk = part.trk
+            rec.wbuf_line = part.wbuf_line
         self.aw_req_log.append(rec)
         if rec.txn == EV:
-            self.schedule_cpl(rec)
+            self.schedule_cpl(rec, part)
         else:
-            self.mover.append(rec)
+            self.mover.append((rec, part))
 
     def fabric_mover(self):
         dut = self.dut
         dut.i_wbuf_rd_valid.value = 0
         dut.i_wbuf_free_valid.value = 0
         if self.mover_beat is not None:
-            rec, beat = self.mover_beat
+            rec, part, beat = self.mover_beat
             data = int(dut.o_wbuf_rd_data.value)
             strb = int(dut.o_wbuf_rd_strb.value)
-            if strb != rec.image_strb[beat]:
-                self.error(f"write buffer strobes of ID {rec.id} beat {beat}: {strb:#x}, "
-                           f"expected {rec.image_strb[beat]:#x}")
+            if strb != part.image_strb[beat]:
+                self.error(f"write buffer strobes of ID {rec.id} piece {part.addr:#x} beat "
+                           f"{beat}: {strb:#x}, expected {part.image_strb[beat]:#x}")
             for b in range(16):
-                if strb >> b & 1 and (data >> (8 * b)) & 0xFF != rec.image[beat][b]:
+                if strb >> b & 1 and (data >> (8 * b)) & 0xFF != part.image[beat][b]:
                     self.error(f"write buffer byte {b} of ID {rec.id} beat {beat} wrong")
                     break
             self.mover_beat = None
             if beat == 3:
-                self.mover_free = rec
+                self.mover_free = (rec, part)
         if self.mover_free is not None:
-            rec = self.mover_free
+            rec, part = self.mover_free
             self.mover_free = None
             dut.i_wbuf_free_valid.value = 1
-            dut.i_wbuf_free_line.value = rec.wbuf_line
-            self.schedule_cpl(rec)
+            dut.i_wbuf_free_line.value = part.wbuf_line
+            self.schedule_cpl(rec, part)
             return
         if self.mover and self.rng.random() < 0.8:
-            rec = self.mover[0]
-            beat = getattr(rec, "move_beat", 0)
+            rec, part = self.mover[0]
+            beat = getattr(part, "move_beat", 0)
             dut.i_wbuf_rd_valid.value = 1
-            dut.i_wbuf_rd_line.value = rec.wbuf_line
+            dut.i_wbuf_rd_line.value = part.wbuf_line
             dut.i_wbuf_rd_beat.value = beat
-            self.mover_beat = (rec, beat)
-            rec.move_beat = beat + 1
+            self.mover_beat = (rec, part, beat)
+            part.move_beat = beat + 1
             if beat == 3:
                 self.mover.popleft()
 
@@ -830,11 +982,20 @@ class PortEnv:
                 continue
             item = min(due, key=lambda it: it[0])
             self.cpl_sched[s].remove(item)
-            rec = item[1]
-            rec.cpl_sent = True
+            _, rec, part = item
+            if part is None:
+                trk, resp = rec.trk, rec.cpl_resp
+                rec.cpl_sent = True
+            else:
+                trk, resp = part.trk, part.resp
+                part.cpl_sent = True
+                rec.cpl_sent = all(p.cpl_sent for p in rec.parts)
+                if len(rec.parts) > 1:
+                    self.expect_bdone.append((part.slice, trk))
+                    self.piece_trk.add((part.slice, trk))
             rec.cpl_cycle = self.cycle
-            cpl = CPL.pack(port=self.port, slot=rec.slot, trk=rec.trk, is_write=int(rec.write),
-                           has_data=0 if rec.write else rec.has_data, resp=rec.cpl_resp)
+            cpl = CPL.pack(port=self.port, slot=rec.slot, trk=trk, is_write=int(rec.write),
+                           has_data=0 if rec.write else rec.has_data, resp=resp)
             valid |= 1 << s
             word |= cpl << (CPL.width * s)
         dut.i_cpl_valid.value = valid
@@ -868,7 +1029,8 @@ class PortEnv:
             return 1
         for queue in self.wr_by_id.values():
             for rec in queue:
-                if rec.carried and rec.txn in MEM_UPDATE and rec.addr >> 6 == line:
+                if rec.carried and rec.txn in MEM_UPDATE and rec.addr >> 6 == line \
+                        and not rec.cancelled:
                     return 1
         return 0
 

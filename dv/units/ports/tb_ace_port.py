@@ -2,9 +2,10 @@
 
 import cocotb
 
-from port_env import (CHAN_B, CHAN_R, CI, CS, CU, DVMM, EV, FIXED, INCR, MI, MU, RC, RNS, RNSD,
-                      RO, RS, RU, SLVERR, SYN_B_ACCEPT_TIMEOUT, SYN_R_ACCEPT_TIMEOUT,
-                      SYN_RACK_TIMEOUT, SYN_WACK_TIMEOUT, WB, WC, WE, WLU, WNS, WRAP, WU, PortEnv)
+from port_env import (CHAN_B, CHAN_R, CHAN_W, CI, CS, CU, DECERR, DVMM, EV, FIXED, INCR, MI, MU,
+                      OKAY, RC, RNS, RNSD, RO, RS, RU, SLVERR, SYN_B_ACCEPT_TIMEOUT,
+                      SYN_R_ACCEPT_TIMEOUT, SYN_RACK_TIMEOUT, SYN_WACK_TIMEOUT,
+                      SYN_WDATA_TIMEOUT, WB, WC, WE, WLU, WNS, WRAP, WU, PortEnv)
 
 
 def addr_in(slice_, line, offset=0):
@@ -118,12 +119,12 @@ async def test_read_checker(dut):
         dict(txn=RNS, burst=FIXED, length=1),       # FIXED burst
         dict(txn=RO, size=2, length=3),             # narrow multi-beat coherent
         dict(txn=RO, addr=base + 0x20, length=3),   # ReadOnce crossing
-        dict(txn=RNS, addr=base + 0x20, length=3),  # non-snooping crossing
+        dict(txn=RNS, addr=0x1FE0, length=3),       # crossing 4 KB
         dict(txn=RNS, size=5, length=0),            # size above the bus
         dict(txn=RNS, burst=WRAP, length=2),        # WRAP length 3
         dict(txn=RNS, burst=3),                     # reserved burst
         dict(txn=RS, lock=1),                       # exclusive not built
-        dict(txn=CU), dict(txn=MU), dict(txn=CS), dict(txn=CI), dict(txn=MI),
+        dict(txn=CU, lock=1),                       # exclusive CleanUnique not built
         dict(txn=DVMM, length=0),
         dict(snoop=0, domain=0b01, bar=1, length=0),  # barrier
         dict(snoop=0, domain=0b11, bar=1, length=0),  # barrier in the system domain
@@ -159,10 +160,11 @@ async def test_write_checker(dut):
         dict(txn=WB, lock=1),                       # lock on WriteBack
         dict(txn=WNS, burst=FIXED, length=2),       # FIXED burst
         dict(txn=WU, size=2, length=1),             # narrow coherent
-        dict(txn=WU),                               # WriteUnique not carried
-        dict(txn=WLU),                              # WriteLineUnique not carried
-        dict(txn=WNS, length=7),                    # two lines, not split yet
+        dict(txn=WU, addr=base + 0x30, length=1),   # WriteUnique crossing
+        dict(txn=WLU, length=0),                    # WriteLineUnique of one beat
         dict(txn=WNS, length=63),                   # sixteen lines
+        dict(txn=WNS, addr=base + 0x10, length=15), # five lines
+        dict(txn=WU, lock=1, length=0),             # exclusive WriteUnique not built
         dict(txn=WNS, lock=1, length=0),            # exclusive not built
         dict(snoop=0, domain=0b10, bar=1, length=0),  # barrier, no W data
     ]
@@ -295,33 +297,48 @@ async def test_port_disabled(dut):
 
 @cocotb.test()
 async def test_timeouts(dut):
-    """Missing RACK or WACK and R or B held off raise one fault event each."""
+    """A missing RACK or WACK retires its tracker; an R or B held off is dropped from then on."""
     env = await make_env(dut, seed=13)
     env.ack_timeout = 16
     env.resp_timeout = 12
-    env.hold_rack = True
-    env.hold_wack = True
+    env.ack_lost = True
     env.p_rready = 1.0
     env.p_bready = 1.0
     rd = env.read(RS, addr=addr_in(0, 120), rid=9)
     wr = env.write(WB, addr=addr_in(1, 121), wid=9)
     env.expect_flt.append((SYN_RACK_TIMEOUT, 0, 9, rd.addr, CHAN_R))
     env.expect_flt.append((SYN_WACK_TIMEOUT, 0, 9, wr.addr, CHAN_B))
-    await env.run(150, until_idle=False)
-    env.hold_rack = False
-    env.hold_wack = False
     await env.run()
+    env.ack_lost = False
     env.p_rready = 0.0
     env.p_bready = 0.0
+    env.resp_drop = True
     rd2 = env.read(RNS, addr=addr_in(1, 122), rid=3, length=0)
     wr2 = env.write(WNS, addr=addr_in(0, 123), wid=3, length=0)
     env.expect_flt.append((SYN_R_ACCEPT_TIMEOUT, 0, 3, rd2.addr, CHAN_R))
     env.expect_flt.append((SYN_B_ACCEPT_TIMEOUT, 0, 3, wr2.addr, CHAN_B))
-    await env.run(120, until_idle=False)
+    await env.run(150, until_idle=False)
+    # A ready master gets no B any more until the port is released
     env.p_rready = 1.0
     env.p_bready = 1.0
+    wr3 = env.write(WB, addr=addr_in(1, 124), wid=4)
     await env.run()
-    dut._log.info("timeouts: fault events seen %s", [f[0] for f in env.seen_flt])
+    for rec in (rd2, wr2, wr3):
+        if rec not in env.dropped:
+            env.error(f"response of ID {rec.id} was not dropped after the accept timeout")
+
+    # A release ends the drop mode
+    env.quar = 1
+    await env.run(5, until_idle=False)
+    env.quar = 0
+    env.resp_drop = False
+    await env.step()
+    wr4 = env.write(WNS, addr=addr_in(0, 125), wid=4, length=0)
+    await env.run()
+    if not wr4.delivered or wr4 in env.dropped:
+        env.error("B responses still dropped after the release")
+    dut._log.info("timeouts: fault events seen %s, %d responses dropped",
+                  [f[0] for f in env.seen_flt], len(env.dropped))
     env.finish()
 
 
@@ -455,4 +472,174 @@ async def test_latency(dut):
                       to_fabric, to_data)
         if to_fabric != 1 or to_data != 3:
             env.error(f"latency {to_fabric} and {to_data}, expected 1 and 3")
+    env.finish()
+
+
+@cocotb.test()
+async def test_new_types(dut):
+    """CleanUnique, MakeUnique, cache maintenance, WriteUnique and WriteLineUnique enter the fabric."""
+    env = await make_env(dut, seed=18)
+    reads = [env.read(txn, addr=addr_in(i % 2, 190 + i), rid=i)
+             for i, txn in enumerate([CU, MU, CS, CI, MI])]
+    writes = [env.write(WU, addr=addr_in(0, 196, 0x10), wid=1, length=1),
+              env.write(WU, addr=addr_in(1, 197, 0x04), wid=1, length=0, size=2),
+              env.write(WLU, addr=addr_in(0, 198), wid=2),
+              env.write(WLU, addr=addr_in(1, 199, 0x20), wid=2, burst=WRAP)]
+    local = [env.read(CU, addr=addr_in(0, 200), rid=6, lock=1),
+             env.write(WU, addr=addr_in(1, 201), wid=3, lock=1, length=0)]
+    await env.run()
+    for rec in reads + writes:
+        if not rec.presented:
+            env.error(f"type {rec.txn} ID {rec.id} did not enter the fabric")
+    for rec in local:
+        if rec.presented or rec.resp != SLVERR:
+            env.error(f"exclusive type {rec.txn} was not answered locally with SLVERR")
+    dut._log.info("new types: %d reads and %d writes carried, %d exclusives answered locally",
+                  len(reads), len(writes), len(local))
+    env.finish()
+
+
+@cocotb.test()
+async def test_split_write(dut):
+    """WriteNoSnoop bursts over several lines go out as line pieces with one worst-case B."""
+    env = await make_env(dut, seed=19)
+    recs = [
+        env.write(WNS, addr=addr_in(0, 210, 0x20), wid=1, length=5, part_resp=[OKAY, SLVERR]),
+        env.write(WNS, addr=addr_in(1, 212), wid=1, length=15,
+                  part_resp=[OKAY, OKAY, DECERR, SLVERR]),
+        env.write(WNS, addr=addr_in(0, 214, 0x30), wid=2, length=7, burst=WRAP),
+        env.write(WNS, 0x3090, wid=3, length=15, burst=WRAP, part_resp=[OKAY, SLVERR, OKAY, OKAY]),
+        env.write(WNS, addr=addr_in(1, 216, 0x38), wid=4, length=9, size=3),
+        env.write(WNS, addr=addr_in(0, 218, 0x10), wid=5, length=11,
+                  strobes=[0xFFFF] * 3 + [0x0F0F] + [0xFFFF] * 8),
+    ]
+    env.write(WB, addr=addr_in(1, 220), wid=1)
+    await env.run()
+    for rec in recs:
+        presented = sum(1 for part in rec.parts if part.presented)
+        if presented != len(rec.parts):
+            env.error(f"write ID {rec.id}: {presented} of {len(rec.parts)} pieces entered")
+    dut._log.info("split writes: pieces per write %s, B responses %s",
+                  [len(r.parts) for r in recs], [max(p.resp for p in r.parts) for r in recs])
+    env.finish()
+
+
+@cocotb.test()
+async def test_aw_every_cycle(dut):
+    """AWs are taken in back-to-back cycles while the buffer has room for any write."""
+    env = await make_env(dut, seed=20)
+    env.p_ar_gap = 0.0
+    env.p_w_gap = 0.0
+    evicts = [env.write(EV, addr=addr_in(i % 2, 230 + i), wid=i) for i in range(4)]
+    wb = env.write(WB, addr=addr_in(0, 236), wid=5)
+    wns = env.write(WNS, addr=addr_in(1, 237), wid=6)
+    await env.run()
+    cycles = [r.accept_cycle for r in evicts + [wb, wns]]
+    gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+    if gaps != [1] * len(gaps):
+        env.error(f"AW handshakes in cycles {cycles}, expected one per cycle")
+    dut._log.info("AW every cycle: handshakes in cycles %s", cycles)
+    env.finish()
+
+
+@cocotb.test()
+async def test_wdata_timeout(dut):
+    """A WriteBack whose W data never comes is cancelled with o_wcancel, a syndrome and SLVERR."""
+    env = await make_env(dut, seed=21)
+    env.wdata_timeout = 40
+    env.p_w_gap = 0.0
+    wb = env.write(WB, addr=addr_in(0, 240), wid=5)
+    wb.w_hold = True
+    wb.cancel_expected = True
+    env.expect_flt.append((SYN_WDATA_TIMEOUT, 0, 5, wb.addr, CHAN_W))
+    await env.run(10, until_idle=False)
+    env.snoop(wb.addr, snoop=0b0001, crresp=0b01000)
+    await env.run(70, until_idle=False)
+    # The master gives up the held W beats
+    env.w_queue = type(env.w_queue)(item for item in env.w_queue if item[0] is not wb)
+    if wb in env.wr_unpresented:
+        env.wr_unpresented.remove(wb)
+    env.snoop(wb.addr, snoop=0b0001, crresp=0b00000)
+    after = env.write(WNS, addr=addr_in(1, 241), wid=5, length=1)
+    await env.run()
+    if wb.presented:
+        env.error("a write with missing W data entered the fabric")
+    expect = [(0, wb.addr >> 6, wb.accept_cycle + 40 + 1)]
+    if env.wcancel_log != expect:
+        env.error(f"o_wcancel pulses {env.wcancel_log}, expected {expect}")
+    marks = [wpend for _, wpend in env.cr_log]
+    if marks != [1, 0]:
+        env.error(f"write-pending marks {marks}, expected [1, 0] around the cancel")
+    if not after.delivered:
+        env.error("the next write of the ID did not finish")
+
+    # A last beat taken exactly WDATA_TIMEOUT cycles after the AW is on time
+    edge = env.write(WNS, addr=addr_in(1, 242), wid=6, length=0)
+    edge.w_hold = True
+    while not getattr(edge, "aw_done", False):
+        await env.step()
+    while env.cycle < edge.accept_cycle + env.wdata_timeout - 1:
+        await env.step()
+    edge.w_hold = False
+    await env.run()
+    if not edge.presented or len(env.wcancel_log) != 1:
+        env.error("a write whose last beat came exactly at the timeout was cancelled")
+    dut._log.info("W data timeout: cancel pulse %s, CR marks %s, on-time write at the limit "
+                  "done", env.wcancel_log, marks)
+    env.finish()
+
+
+@cocotb.test()
+async def test_quarantine(dut):
+    """A quarantined port answers new requests, cancels and drops open work, drains and is released."""
+    env = await make_env(dut, seed=23)
+    env.p_w_gap = 0.0
+    env.cr_delay = (40, 40)
+    wns_slow = env.write(WNS, addr=addr_in(0, 250), wid=1, cpl_delay=80)
+    wb_slow = env.write(WB, addr=addr_in(1, 251), wid=2, cpl_delay=80)
+    rd_slow = env.read(RS, addr=addr_in(0, 252), rid=3, cpl_delay=80)
+    held = env.write(WB, addr=addr_in(1, 253), wid=4)
+    held.w_hold = True
+    held.cancel_expected = True
+    env.snoop(addr_in(1, 254), snoop=0b0111, crresp=0b00000)
+    await env.run(20, until_idle=False)
+    open_drained = int(dut.o_drained.value)
+
+    # Quarantine: the master gives up the held W data and stops taking responses in time
+    env.quar = 1
+    env.resp_drop = True
+    env.w_queue = type(env.w_queue)(item for item in env.w_queue if item[0] is not held)
+    env.wr_by_id[held.id].remove(held)
+    env.wr_unpresented.remove(held)
+    await env.step()
+    new_wr = env.write(WB, addr=addr_in(0, 255), wid=5)
+    new_rd = env.read(RS, addr=addr_in(1, 256), rid=6)
+    await env.run(200, until_idle=False)
+    quar_drained = int(dut.o_drained.value)
+    if len(env.expect_cr) != 1:
+        env.error(f"{len(env.expect_cr)} CR taken in quarantine and not passed on, expected 1")
+    env.expect_cr.clear()
+    env.snp_open = None
+    if held.presented or [(p, line) for p, line, _ in env.wcancel_log] != [(0, held.addr >> 6)]:
+        env.error(f"held WriteBack not cancelled with o_wcancel: {env.wcancel_log}")
+    for rec in (wns_slow, wb_slow, rd_slow):
+        if rec not in env.dropped:
+            env.error(f"open response of ID {rec.id} was not dropped")
+    for rec in (new_wr, new_rd):
+        if not rec.delivered or rec.presented:
+            env.error(f"request ID {rec.id} in quarantine was not answered locally")
+
+    # Release, after the master has been reset
+    env.quar = 0
+    env.resp_drop = False
+    await env.step()
+    after_wr = env.write(WB, addr=addr_in(1, 257), wid=5)
+    after_rd = env.read(RS, addr=addr_in(0, 258), rid=6)
+    await env.run()
+    if not (after_wr.presented and after_rd.presented):
+        env.error("requests after the release did not enter the fabric")
+    if open_drained or not quar_drained:
+        env.error(f"o_drained {open_drained} with work open and {quar_drained} after it drained")
+    dut._log.info("quarantine: %d responses dropped, cancel pulses %s, drained %d then %d",
+                  len(env.dropped), env.wcancel_log, open_drained, quar_drained)
     env.finish()

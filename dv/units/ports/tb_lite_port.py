@@ -2,8 +2,8 @@
 
 import cocotb
 
-from port_env import (CI, CS, DECERR, EV, FIXED, INCR, MI, RC, RNS, RO, RS, RU, SLVERR, WB, WLU,
-                      WNS, WRAP, WU, PortEnv)
+from port_env import (CHAN_W, CI, CS, CU, DECERR, EV, FIXED, INCR, MI, MU, OKAY, RC, RNS, RO, RS,
+                      RU, SLVERR, SYN_WDATA_TIMEOUT, WB, WLU, WNS, WRAP, WU, PortEnv)
 
 
 def addr_in(slice_, line, offset=0):
@@ -75,13 +75,13 @@ async def test_checker(dut):
     """Types an ACE-Lite master may not send get DECERR; unsupported ones get SLVERR."""
     env = await make_env(dut, seed=24)
     base = addr_in(0, 50)
-    reads = [dict(txn=RS), dict(txn=RU), dict(txn=RC), dict(txn=CS), dict(txn=CI), dict(txn=MI),
+    reads = [dict(txn=RS), dict(txn=RU), dict(txn=RC), dict(txn=CU), dict(txn=MU),
              dict(txn=RO, size=2, length=1), dict(txn=RO, addr=base + 0x30, length=1),
-             dict(txn=RNS, addr=base + 0x30, length=1), dict(txn=RNS, burst=FIXED, length=1),
+             dict(txn=RNS, addr=0x2FF0, length=1), dict(txn=RNS, burst=FIXED, length=1),
              dict(txn=RNS, lock=1, length=0), dict(snoop=0b0100, domain=0b10),
              dict(snoop=0, domain=0b11, bar=1, length=0)]
-    writes = [dict(txn=WB), dict(txn=EV), dict(txn=WU), dict(txn=WLU),
-              dict(txn=WNS, length=63), dict(txn=WNS, addr=base + 0x20, length=3),
+    writes = [dict(txn=WB), dict(txn=EV), dict(txn=WU, addr=base + 0x20, length=3),
+              dict(txn=WNS, addr=0x2F00, length=255), dict(txn=WU, lock=1, length=0),
               dict(txn=WNS, burst=FIXED, length=1), dict(snoop=0b111, domain=0b01),
               dict(snoop=0, domain=0b00, bar=1, length=0)]
     recs = []
@@ -201,4 +201,123 @@ async def test_read_stream(dut):
         env.error(f"single-ID stream only {one_id:.2f} beats per cycle")
     if four_ids < 0.9:
         env.error(f"four-ID stream only {four_ids:.2f} beats per cycle")
+    env.finish()
+
+
+@cocotb.test()
+async def test_new_types(dut):
+    """Cache maintenance, WriteUnique and WriteLineUnique enter the fabric from an ACE-Lite port."""
+    env = await make_env(dut, seed=29)
+    recs = [env.read(txn, addr=addr_in(i % 2, 90 + i), rid=0x20 + i)
+            for i, txn in enumerate([CS, CI, MI])]
+    recs += [env.write(WU, addr=addr_in(0, 94, 0x08), wid=0x31, length=0, size=3),
+             env.write(WU, addr=addr_in(1, 95), wid=0x31, length=3),
+             env.write(WLU, addr=addr_in(0, 96, 0x30), wid=0x32, burst=WRAP)]
+    await env.run()
+    for rec in recs:
+        if not rec.presented:
+            env.error(f"type {rec.txn} ID {rec.id:#x} did not enter the fabric")
+    dut._log.info("new types: %d requests carried", len(recs))
+    env.finish()
+
+
+@cocotb.test()
+async def test_split_write(dut):
+    """Long and wrapping WriteNoSnoop bursts go out line by line with one worst-case B."""
+    env = await make_env(dut, seed=30)
+    long_resp = [OKAY] * 64
+    long_resp[37] = SLVERR
+    recs = [
+        env.write(WNS, addr=0x4000, wid=0x10, length=255, part_resp=long_resp),
+        env.write(WNS, addr=0x5030, wid=0x11, length=15, burst=WRAP,
+                  part_resp=[OKAY, OKAY, OKAY, DECERR]),
+        env.write(WNS, addr=0x5250, wid=0x11, length=7, burst=WRAP),
+        env.write(WNS, addr=0x6F74, wid=0x12, length=14, size=2),
+        env.write(WNS, addr=0x7010, wid=0x13, length=20, strobes=[0xFFFF] * 20 + [0x00FF]),
+    ]
+    await env.run(limit=60000)
+    for rec in recs:
+        presented = sum(1 for part in rec.parts if part.presented)
+        if presented != len(rec.parts):
+            env.error(f"write ID {rec.id:#x}: {presented} of {len(rec.parts)} pieces entered")
+    dut._log.info("split writes: pieces per write %s", [len(r.parts) for r in recs])
+    env.finish()
+
+
+@cocotb.test()
+async def test_aw_every_cycle(dut):
+    """AWs are taken in back-to-back cycles while buffer lines are free."""
+    env = await make_env(dut, seed=31)
+    env.p_ar_gap = 0.0
+    env.p_w_gap = 0.0
+    recs = [env.write(WNS, addr=addr_in(i % 2, 100 + i), wid=i, length=0) for i in range(6)]
+    await env.run()
+    cycles = [r.accept_cycle for r in recs]
+    gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+    if gaps != [1] * len(gaps):
+        env.error(f"AW handshakes in cycles {cycles}, expected one per cycle")
+    dut._log.info("AW every cycle: handshakes in cycles %s", cycles)
+    env.finish()
+
+
+@cocotb.test()
+async def test_wdata_timeout(dut):
+    """A burst whose W data stops is cancelled; its finished pieces still complete."""
+    env = await make_env(dut, seed=32)
+    env.wdata_timeout = 60
+    env.p_w_gap = 0.0
+    cut = env.write(WNS, addr=0x8000, wid=0x44, length=15, part_resp=[OKAY, DECERR, OKAY, OKAY])
+    cut.w_limit = 9
+    cut.cancel_expected = True
+    env.expect_flt.append((SYN_WDATA_TIMEOUT, 0, 0x44, cut.addr, CHAN_W))
+    await env.run(100, until_idle=False)
+    env.w_queue = type(env.w_queue)(item for item in env.w_queue if item[0] is not cut)
+    env.wr_unpresented.remove(cut)
+    after = env.write(WNS, addr=0x8100, wid=0x44, length=3)
+    await env.run()
+    entered = [part.presented for part in cut.parts]
+    if entered != [True, True, False, False]:
+        env.error(f"pieces entered {entered}, expected the two filled lines only")
+    if not after.delivered or after.last_cycle < cut.last_cycle:
+        env.error("the next write of the ID did not finish after the cancelled one")
+    dut._log.info("W data timeout: pieces entered %s, B at cycle %d", entered, cut.last_cycle)
+    env.finish()
+
+
+@cocotb.test()
+async def test_quarantine(dut):
+    """A quarantined ACE-Lite port cancels its open burst, answers new requests and drains."""
+    env = await make_env(dut, seed=33)
+    env.p_w_gap = 0.0
+    slow = env.write(WNS, addr=0x9000, wid=0x50, length=3, cpl_delay=60)
+    cut = env.write(WNS, addr=0x9100, wid=0x51, length=11)
+    cut.w_limit = 5
+    cut.cancel_expected = True
+    await env.run(30, until_idle=False)
+    busy_drained = int(dut.o_drained.value)
+    env.quar = 1
+    env.resp_drop = True
+    env.w_queue = type(env.w_queue)(item for item in env.w_queue if item[0] is not cut)
+    env.wr_by_id[cut.id].remove(cut)
+    env.wr_unpresented.remove(cut)
+    await env.step()
+    new_wr = env.write(WNS, addr=0x9200, wid=0x52, length=7)
+    new_rd = env.read(RNS, addr=0x9300, rid=0x53, length=2)
+    await env.run(150, until_idle=False)
+    quar_drained = int(dut.o_drained.value)
+    if slow not in env.dropped:
+        env.error("open B was not dropped")
+    if [p.presented for p in cut.parts] != [True, False, False]:
+        env.error("the cut burst's filled piece did not enter, or an unfilled one did")
+    for rec in (new_wr, new_rd):
+        if not rec.delivered or rec.presented:
+            env.error(f"request ID {rec.id:#x} in quarantine was not answered locally")
+    env.quar = 0
+    env.resp_drop = False
+    await env.step()
+    after = env.write(WNS, addr=0x9400, wid=0x50, length=9)
+    await env.run()
+    if not after.delivered or busy_drained or not quar_drained:
+        env.error(f"release failed or o_drained wrong ({busy_drained}, {quar_drained})")
+    dut._log.info("quarantine: drained %d with work open, %d after", busy_drained, quar_drained)
     env.finish()

@@ -5,9 +5,9 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 import zci_runner  # noqa: E402
 
-SUBMODULES = ["zci_fifo", "zci_rr_pick", "zci_port_check", "zci_slot_table", "zci_wbuf",
+SUBMODULES = ["zci_ram_1r1w", "zci_fifo", "zci_rr_pick", "zci_port_check", "zci_slot_table", "zci_wbuf",
               "zci_port_flt", "zci_port_wait", "zci_port_ack", "zci_port_rd",
-              "zci_port_wr"]
+              "zci_port_wdata", "zci_port_wr"]
 
 
 def sources(*tops):
