@@ -17,11 +17,14 @@ module zci_lbuf
     input  lbuf_wr_t i_mov_wr,
     output logic     o_mov_wr_ready,
 
-    // Read sources
-    input  logic     i_rsp_rd_valid,
-    input  lbuf_rd_t i_rsp_rd,
-    output logic     o_rsp_rd_ready,
-    output data_t    o_rsp_rd_data,
+    // Response reads, one per bank
+    input  logic     [LBUF_BANKS-1:0] i_rsp_rd_valid,
+    input  lbuf_rd_t [LBUF_BANKS-1:0] i_rsp_rd,
+    output logic     [LBUF_BANKS-1:0] o_rsp_rd_ready,
+    output data_t    [LBUF_BANKS-1:0] o_rsp_rd_data,
+    output logic     [LBUF_BANKS-1:0] o_rsp_rd_err,
+
+    // Memory write staging read
     input  logic     i_mem_rd_valid,
     input  lbuf_rd_t i_mem_rd,
     output logic     o_mem_rd_ready,
@@ -35,118 +38,154 @@ module zci_lbuf
 );
 
   localparam int BEATS = NUM_TRK * LINE_BEATS;
+  localparam int BANK_DEPTH = BEATS / LBUF_BANKS;
+  localparam int BANK_ADDR_W = LBUF_ADDR_W - 1;
   localparam int WR_SRCS = 3;
-  localparam int RD_SRCS = 2;
 
-  // Source order in the pickers
+  // Source order in the write pickers
   localparam int WR_MEM = 0;
   localparam int WR_SNP = 1;
   localparam int WR_MOV = 2;
-  localparam int RD_RSP = 0;
-  localparam int RD_MEM = 1;
 
-  logic     [    WR_SRCS-1:0] wr_req;
-  logic     [    WR_SRCS-1:0] wr_grant;
-  lbuf_wr_t                   wr_sel;
-  logic                       wr_fire;
-  logic     [LBUF_ADDR_W-1:0] wr_addr;
-  logic     [     DATA_W-1:0] wr_mask;
+  lbuf_wr_t [   WR_SRCS-1:0]                  wr_src;
+  logic     [   WR_SRCS-1:0]                  wr_src_valid;
+  logic     [LBUF_BANKS-1:0][    WR_SRCS-1:0] wr_req;
+  logic     [LBUF_BANKS-1:0][    WR_SRCS-1:0] wr_grant;
+  lbuf_wr_t [LBUF_BANKS-1:0]                  wr_sel;
+  logic     [LBUF_BANKS-1:0]                  wr_fire;
+  logic     [LBUF_BANKS-1:0][LBUF_ADDR_W-1:0] wr_addr;
+  strb_t    [LBUF_BANKS-1:0]                  wr_keep;
+  logic     [LBUF_BANKS-1:0][     DATA_W-1:0] wr_mask;
 
-  logic     [    RD_SRCS-1:0] rd_req;
-  logic     [    RD_SRCS-1:0] rd_grant;
-  lbuf_rd_t                   rd_sel;
-  logic                       rd_fire;
-  logic     [LBUF_ADDR_W-1:0] rd_addr;
+  logic     [LBUF_BANKS-1:0]                  mem_rd_bank;
+  logic     [LBUF_BANKS-1:0]                  mem_turn_r;
+  logic     [LBUF_BANKS-1:0]                  mem_turn_nxt;
+  logic     [LBUF_BANKS-1:0]                  mem_grant;
+  logic     [LBUF_BANKS-1:0]                  rsp_grant;
+  logic     [LBUF_BANKS-1:0]                  rd_fire;
+  logic     [LBUF_BANKS-1:0][LBUF_ADDR_W-1:0] rd_addr;
+  logic                                       mem_bank_r;
+  strb_t                                      mem_strb_r;
+  logic     [LBUF_BANKS-1:0]                  rsp_err_r;
+  data_t    [LBUF_BANKS-1:0]                  ram_rdata;
 
-  logic     [      BEATS-1:0] beat_valid_r;
-  logic     [      BEATS-1:0] beat_valid_nxt;
-  strb_t    [      BEATS-1:0] strb_r;
-  strb_t    [      BEATS-1:0] strb_nxt;
-  strb_t                      rd_strb_r;
-  data_t                      ram_rdata;
+  logic     [     BEATS-1:0]                  beat_valid_r;
+  logic     [     BEATS-1:0]                  beat_valid_nxt;
+  logic     [     BEATS-1:0]                  err_r;
+  logic     [     BEATS-1:0]                  err_nxt;
+  strb_t    [     BEATS-1:0]                  strb_r;
+  strb_t    [     BEATS-1:0]                  strb_nxt;
 
-  // Pick one write per cycle
-  assign wr_req = {i_mov_wr_valid, i_snp_wr_valid, i_mem_wr_valid};
-
-  zci_rr_pick #(
-      .N(WR_SRCS)
-  ) u_wr_pick (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (wr_req),
-      .i_advance(1'b1),
-      .o_grant  (wr_grant)
-  );
-
-  assign o_mem_wr_ready = wr_grant[WR_MEM];
-  assign o_snp_wr_ready = wr_grant[WR_SNP];
-  assign o_mov_wr_ready = wr_grant[WR_MOV];
+  // Sort writes into the bank of their beat
+  assign wr_src       = {i_mov_wr, i_snp_wr, i_mem_wr};
+  assign wr_src_valid = {i_mov_wr_valid, i_snp_wr_valid, i_mem_wr_valid};
 
   always_comb begin
-    wr_sel = i_mem_wr;
-    if (wr_grant[WR_SNP]) wr_sel = i_snp_wr;
-    if (wr_grant[WR_MOV]) wr_sel = i_mov_wr;
+    for (int b = 0; b < LBUF_BANKS; b++) begin
+      for (int src = 0; src < WR_SRCS; src++) begin
+        wr_req[b][src] = wr_src_valid[src] && wr_src[src].beat[0] == 1'(b);
+      end
+    end
   end
 
-  assign wr_fire = |wr_grant;
-  assign wr_addr = {wr_sel.trk, wr_sel.beat};
-
-  // Expand byte strobes to the bit mask
-  for (genvar b = 0; b < STRB_W; b++) begin : g_mask
-    assign wr_mask[b*8+:8] = {8{wr_sel.strb[b]}};
+  // Pick one write per bank
+  for (genvar b = 0; b < LBUF_BANKS; b++) begin : g_wr_pick
+    zci_rr_pick #(
+        .N(WR_SRCS)
+    ) u_wr_pick (
+        .i_clk    (i_clk),
+        .i_rst_n  (i_rst_n),
+        .i_req    (wr_req[b]),
+        .i_advance(1'b1),
+        .o_grant  (wr_grant[b])
+    );
   end
 
-  // Pick one read per cycle
-  assign rd_req = {i_mem_rd_valid, i_rsp_rd_valid};
+  assign o_mem_wr_ready = wr_grant[0][WR_MEM] || wr_grant[1][WR_MEM];
+  assign o_snp_wr_ready = wr_grant[0][WR_SNP] || wr_grant[1][WR_SNP];
+  assign o_mov_wr_ready = wr_grant[0][WR_MOV] || wr_grant[1][WR_MOV];
 
-  zci_rr_pick #(
-      .N(RD_SRCS)
-  ) u_rd_pick (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (rd_req),
-      .i_advance(1'b1),
-      .o_grant  (rd_grant)
-  );
+  // Fill writes skip bytes already written, unless the line is cleared in this cycle
+  always_comb begin
+    for (int b = 0; b < LBUF_BANKS; b++) begin
+      wr_sel[b] = wr_src[WR_MEM];
+      if (wr_grant[b][WR_SNP]) wr_sel[b] = wr_src[WR_SNP];
+      if (wr_grant[b][WR_MOV]) wr_sel[b] = wr_src[WR_MOV];
+      wr_fire[b] = |wr_grant[b];
+      wr_addr[b] = {wr_sel[b].trk, wr_sel[b].beat};
+      wr_keep[b] = '0;
+      if (wr_sel[b].fill && !(i_clear_valid && i_clear_trk == wr_sel[b].trk)) begin
+        wr_keep[b] = strb_r[wr_addr[b]];
+      end
+      for (int byte_idx = 0; byte_idx < STRB_W; byte_idx++) begin
+        wr_mask[b][byte_idx*8+:8] = {8{wr_sel[b].strb[byte_idx] && !wr_keep[b][byte_idx]}};
+      end
+    end
+  end
 
-  assign o_rsp_rd_ready = rd_grant[RD_RSP];
-  assign o_mem_rd_ready = rd_grant[RD_MEM];
+  // Share each bank between response and memory reads
+  // The response side sees a ready that does not depend on its own valid, so
+  // that the port pick in response return stays short. Memory wins a bank
+  // after it has waited one cycle.
+  always_comb begin
+    for (int b = 0; b < LBUF_BANKS; b++) begin
+      mem_rd_bank[b] = i_mem_rd_valid && i_mem_rd.beat[0] == 1'(b);
+    end
+  end
 
-  assign rd_sel = rd_grant[RD_MEM] ? i_mem_rd : i_rsp_rd;
-  assign rd_fire = |rd_grant;
-  assign rd_addr = {rd_sel.trk, rd_sel.beat};
+  assign o_rsp_rd_ready = ~(mem_rd_bank & mem_turn_r);
 
-  // Data array
-  zci_ram_1r1w #(
-      .DEPTH(BEATS),
-      .WIDTH(DATA_W)
-  ) u_ram (
-      .i_clk  (i_clk),
-      .i_ren  (rd_fire),
-      .i_raddr(rd_addr),
-      .o_rdata(ram_rdata),
-      .i_wen  (wr_fire),
-      .i_waddr(wr_addr),
-      .i_wdata(wr_sel.data),
-      .i_wmask(wr_mask)
-  );
+  always_comb begin
+    for (int b = 0; b < LBUF_BANKS; b++) begin
+      rsp_grant[b] = i_rsp_rd_valid[b] && o_rsp_rd_ready[b];
+      mem_grant[b] = mem_rd_bank[b] && !rsp_grant[b];
+      rd_fire[b] = rsp_grant[b] || mem_grant[b];
+      rd_addr[b]      = rsp_grant[b] ? {i_rsp_rd[b].trk, i_rsp_rd[b].beat} :
+                                       {i_mem_rd.trk, i_mem_rd.beat};
+      mem_turn_nxt[b] = mem_rd_bank[b] && !mem_grant[b];
+    end
+  end
 
-  // Update beat valid bits and strobes
+  assign o_mem_rd_ready = |mem_grant;
+
+  // Data banks, one per beat parity
+  for (genvar b = 0; b < LBUF_BANKS; b++) begin : g_bank
+    zci_ram_1r1w #(
+        .DEPTH(BANK_DEPTH),
+        .WIDTH(DATA_W)
+    ) u_ram (
+        .i_clk  (i_clk),
+        .i_ren  (rd_fire[b]),
+        .i_raddr(BANK_ADDR_W'(rd_addr[b] >> 1)),
+        .o_rdata(ram_rdata[b]),
+        .i_wen  (wr_fire[b]),
+        .i_waddr(BANK_ADDR_W'(wr_addr[b] >> 1)),
+        .i_wdata(wr_sel[b].data),
+        .i_wmask(wr_mask[b])
+    );
+  end
+
+  // Update beat valid bits, strobes and error flags
   // A clear and a write to one line in the same cycle leave the write in place.
   always_comb begin
     beat_valid_nxt = beat_valid_r;
     strb_nxt       = strb_r;
+    err_nxt        = err_r;
 
     if (i_clear_valid) begin
       for (int beat = 0; beat < LINE_BEATS; beat++) begin
         beat_valid_nxt[{i_clear_trk, BEAT_W'(beat)}] = 1'b0;
         strb_nxt[{i_clear_trk, BEAT_W'(beat)}]       = '0;
+        err_nxt[{i_clear_trk, BEAT_W'(beat)}]        = 1'b0;
       end
     end
 
-    if (wr_fire) begin
-      beat_valid_nxt[wr_addr] = 1'b1;
-      strb_nxt[wr_addr]       = strb_nxt[wr_addr] | wr_sel.strb;
+    for (int b = 0; b < LBUF_BANKS; b++) begin
+      if (wr_fire[b]) begin
+        beat_valid_nxt[wr_addr[b]] = 1'b1;
+        strb_nxt[wr_addr[b]]       = strb_nxt[wr_addr[b]] | wr_sel[b].strb;
+        err_nxt[wr_addr[b]]        = err_nxt[wr_addr[b]] | wr_sel[b].err;
+      end
     end
   end
 
@@ -154,24 +193,35 @@ module zci_lbuf
     if (!i_rst_n) begin
       beat_valid_r <= '0;
       strb_r       <= '0;
+      err_r        <= '0;
+      mem_turn_r   <= '0;
     end else begin
       beat_valid_r <= beat_valid_nxt;
       strb_r       <= strb_nxt;
+      err_r        <= err_nxt;
+      mem_turn_r   <= mem_turn_nxt;
     end
   end
 
-  // Capture read strobes
+  // Capture read strobes and error flags
   // A read and a write of one beat in the same cycle return the beat as it was
   // before the write, data and strobes alike, because the RAM reads old data.
   always_ff @(posedge i_clk) begin
-    if (rd_fire) begin
-      rd_strb_r <= strb_r[rd_addr];
+    if (o_mem_rd_ready) begin
+      mem_bank_r <= i_mem_rd.beat[0];
+      mem_strb_r <= strb_r[{i_mem_rd.trk, i_mem_rd.beat}];
+    end
+    for (int b = 0; b < LBUF_BANKS; b++) begin
+      if (rsp_grant[b]) begin
+        rsp_err_r[b] <= err_r[rd_addr[b]];
+      end
     end
   end
 
   assign o_rsp_rd_data = ram_rdata;
-  assign o_mem_rd_data = ram_rdata;
-  assign o_mem_rd_strb = rd_strb_r;
+  assign o_rsp_rd_err  = rsp_err_r;
+  assign o_mem_rd_data = ram_rdata[mem_bank_r];
+  assign o_mem_rd_strb = mem_strb_r;
   assign o_beat_valid  = beat_valid_r;
 
 `ifndef SYNTHESIS
@@ -191,22 +241,35 @@ module zci_lbuf
     i_mov_wr_valid && !o_mov_wr_ready |=> i_mov_wr_valid && $stable(
       i_mov_wr
   ));
-  a_rsp_rd_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rsp_rd_valid && !o_rsp_rd_ready |=> i_rsp_rd_valid && $stable(
-      i_rsp_rd
-  ));
   a_mem_rd_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mem_rd_valid && !o_mem_rd_ready |=> i_mem_rd_valid && $stable(
       i_mem_rd
   ));
 
-  // At most one access of each kind per cycle
-  a_wr_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_grant));
-  a_rd_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rd_grant));
+  for (genvar b = 0; b < LBUF_BANKS; b++) begin : g_assert_bank
+    a_rsp_rd_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rsp_rd_valid[b] && !o_rsp_rd_ready[b] |=> i_rsp_rd_valid[b] && $stable(
+        i_rsp_rd[b]
+    ));
+    a_rsp_rd_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rsp_rd_valid[b] |-> i_rsp_rd[b].beat[0] == 1'(b));
+    a_wr_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wr_grant[b]));
+    a_rd_onehot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(rsp_grant[b] && mem_grant[b]));
+
+    // A response read waits at most one cycle for memory
+    a_rsp_rd_fair :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rsp_rd_valid[b] && !o_rsp_rd_ready[b] |=> o_rsp_rd_ready[b]);
+  end
+
+  // A source is never granted in both banks
+  a_wr_one_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (wr_grant[0] & wr_grant[1]) == '0);
 
   // No source waits more than two cycles for a write or one for a read
   a_mem_wr_fair :
@@ -218,14 +281,11 @@ module zci_lbuf
   a_mov_wr_fair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mov_wr_valid && !o_mov_wr_ready ##1 !o_mov_wr_ready |=> o_mov_wr_ready);
-  a_rsp_rd_fair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_rsp_rd_valid && !o_rsp_rd_ready |=> o_rsp_rd_ready);
   a_mem_rd_fair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mem_rd_valid && !o_mem_rd_ready |=> o_mem_rd_ready);
 
-  // Strobes are only set on a written beat
+  // Strobes and error flags are only set on a written beat
   logic [BEATS-1:0] strb_any;
 
   for (genvar i = 0; i < BEATS; i++) begin : g_strb_any
@@ -234,6 +294,8 @@ module zci_lbuf
 
   a_strb_needs_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (strb_any & ~beat_valid_r) == '0);
+  a_err_needs_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (err_r & ~beat_valid_r) == '0);
 `endif
 
 endmodule

@@ -74,6 +74,7 @@ package zci_pkg;
 
   // Line buffer, per slice
   localparam int LBUF_ADDR_W = TRK_W + BEAT_W;
+  localparam int LBUF_BANKS = 2;
 
   // Timeouts and registers
   localparam int TIMEOUT_W = 16;
@@ -402,6 +403,18 @@ package zci_pkg;
 
   function automatic logic sf_entry_valid(sf_entry_t entry);
     return (|entry.presence) || entry.poison;
+  endfunction
+
+  // Filter view of an entry with quarantined ports removed; an owner-unique copy in one is poisoned
+  function automatic sf_entry_t sf_mask_entry(sf_entry_t entry, ace_mask_t quar);
+    sf_entry_t masked;
+    masked = entry;
+    if (entry.owner_unique && (|(entry.presence & quar))) begin
+      masked.owner_unique = 1'b0;
+      masked.poison       = 1'b1;
+    end
+    masked.presence = entry.presence & ~quar;
+    return masked;
   endfunction
 
   typedef struct packed {

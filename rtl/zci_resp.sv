@@ -19,35 +19,46 @@ module zci_resp
     output logic      [NUM_PORTS-1:0] o_lbr_ready,
     output logic      [NUM_PORTS-1:0] o_lbr_data_valid,
     output data_t     [NUM_PORTS-1:0] o_lbr_data,
+    output logic      [NUM_PORTS-1:0] o_lbr_err,
 
-    // Line buffer read
-    output logic     [NUM_SLICES-1:0]                         o_lb_rd_valid,
-    output lbuf_rd_t [NUM_SLICES-1:0]                         o_lb_rd,
-    input  logic     [NUM_SLICES-1:0]                         i_lb_rd_ready,
-    input  data_t    [NUM_SLICES-1:0]                         i_lb_rd_data,
+    // Line buffer reads, one per slice and bank
+    output logic     [NUM_SLICES-1:0][        LBUF_BANKS-1:0] o_lb_rd_valid,
+    output lbuf_rd_t [NUM_SLICES-1:0][        LBUF_BANKS-1:0] o_lb_rd,
+    input  logic     [NUM_SLICES-1:0][        LBUF_BANKS-1:0] i_lb_rd_ready,
+    input  data_t    [NUM_SLICES-1:0][        LBUF_BANKS-1:0] i_lb_rd_data,
+    input  logic     [NUM_SLICES-1:0][        LBUF_BANKS-1:0] i_lb_rd_err,
+    // Checked by assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic     [NUM_SLICES-1:0][NUM_TRK*LINE_BEATS-1:0] i_lb_beat_valid
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
-  // Completion registers
-  logic [ NUM_PORTS-1:0][NUM_SLICES-1:0] port_cpl_valid_r;
-  logic [ NUM_PORTS-1:0][NUM_SLICES-1:0] port_cpl_valid_nxt;
-  cpl_t [NUM_SLICES-1:0]                 port_cpl_r;
+  localparam int READERS = NUM_SLICES * LBUF_BANKS;
+  localparam int READER_W = $clog2(READERS);
 
-  // Beat read selection
-  logic [NUM_SLICES-1:0][ NUM_PORTS-1:0] beat_ready;
-  logic [NUM_SLICES-1:0][ NUM_PORTS-1:0] rr_grant;
-  logic [NUM_SLICES-1:0][ NUM_PORTS-1:0] pick;
-  logic [NUM_SLICES-1:0]                 rd_accept;
-  logic [NUM_SLICES-1:0]                 hold_valid_r;
-  logic [NUM_SLICES-1:0]                 hold_valid_nxt;
-  logic [NUM_SLICES-1:0][ NUM_PORTS-1:0] hold_pick_r;
-  logic [NUM_SLICES-1:0][ NUM_PORTS-1:0] hold_pick_nxt;
+  // Completion registers
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] port_cpl_valid_r;
+  logic     [ NUM_PORTS-1:0][NUM_SLICES-1:0] port_cpl_valid_nxt;
+  cpl_t     [NUM_SLICES-1:0]                 port_cpl_r;
+
+  // Beat read selection, one picker per slice and bank
+  logic     [   READERS-1:0][ NUM_PORTS-1:0] port_req;
+  logic     [   READERS-1:0][ NUM_PORTS-1:0] rr_grant;
+  logic     [   READERS-1:0][ NUM_PORTS-1:0] pick;
+  logic     [   READERS-1:0]                 rd_accept;
+  logic     [   READERS-1:0]                 rd_ready;
+  logic     [   READERS-1:0]                 hold_valid_r;
+  logic     [   READERS-1:0]                 hold_valid_nxt;
+  logic     [   READERS-1:0][ NUM_PORTS-1:0] hold_pick_r;
+  logic     [   READERS-1:0][ NUM_PORTS-1:0] hold_pick_nxt;
+  lbuf_rd_t [   READERS-1:0]                 rd_sel;
 
   // Data return
-  logic [ NUM_PORTS-1:0]                 data_valid_r;
-  logic [ NUM_PORTS-1:0]                 data_valid_nxt;
-  logic [ NUM_PORTS-1:0]                 data_slice_r;
-  logic [ NUM_PORTS-1:0]                 data_slice_nxt;
+  logic     [ NUM_PORTS-1:0]                 data_valid_r;
+  logic     [ NUM_PORTS-1:0][  READER_W-1:0] data_src_r;
+  logic     [ NUM_PORTS-1:0][  READER_W-1:0] data_src_nxt;
+  data_t    [   READERS-1:0]                 rd_data;
+  logic     [   READERS-1:0]                 rd_err;
 
   // Route completions to their port one cycle later
   assign o_cpl_ready = '1;
@@ -63,54 +74,64 @@ module zci_resp
   assign o_port_cpl_valid = port_cpl_valid_r;
   assign o_port_cpl       = port_cpl_r;
 
-  // Find ports whose requested beat is present in the line buffer
+  // Sort the registered port requests by slice and bank
   always_comb begin
-    for (int s = 0; s < NUM_SLICES; s++) begin
+    for (int r = 0; r < READERS; r++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        beat_ready[s][p] = i_lbr_valid[p] && i_lbr[p].slice == 1'(s) &&
-                           i_lb_beat_valid[s][{i_lbr[p].trk, i_lbr[p].beat}];
+        port_req[r][p] = i_lbr_valid[p] && {i_lbr[p].slice, i_lbr[p].beat[0]} == READER_W'(r);
       end
     end
   end
 
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_pick
+  assign rd_ready = i_lb_rd_ready;
+  assign rd_data  = i_lb_rd_data;
+  assign rd_err   = i_lb_rd_err;
+
+  for (genvar r = 0; r < READERS; r++) begin : g_pick
     zci_rr_pick #(
         .N(NUM_PORTS)
     ) u_pick (
         .i_clk    (i_clk),
         .i_rst_n  (i_rst_n),
-        .i_req    (beat_ready[s]),
-        .i_advance(rd_accept[s]),
-        .o_grant  (rr_grant[s])
+        .i_req    (port_req[r]),
+        .i_advance(rd_accept[r]),
+        .o_grant  (rr_grant[r])
     );
   end
 
   // Keep a refused read on the same port until the line buffer takes it
   always_comb begin
-    o_lb_rd     = '0;
-    o_lbr_ready = '0;
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      pick[s]          = hold_valid_r[s] ? (hold_pick_r[s] & beat_ready[s]) : rr_grant[s];
-      o_lb_rd_valid[s] = |pick[s];
-      rd_accept[s]     = o_lb_rd_valid[s] && i_lb_rd_ready[s];
+    for (int r = 0; r < READERS; r++) begin
+      pick[r]   = hold_valid_r[r] ? (hold_pick_r[r] & port_req[r]) : rr_grant[r];
+      rd_sel[r] = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (pick[s][p]) begin
-          o_lb_rd[s].trk  = o_lb_rd[s].trk | i_lbr[p].trk;
-          o_lb_rd[s].beat = o_lb_rd[s].beat | i_lbr[p].beat;
+        if (pick[r][p]) begin
+          rd_sel[r].trk  = rd_sel[r].trk | i_lbr[p].trk;
+          rd_sel[r].beat = rd_sel[r].beat | i_lbr[p].beat;
         end
       end
-      hold_valid_nxt[s] = o_lb_rd_valid[s] && !i_lb_rd_ready[s];
-      hold_pick_nxt[s]  = pick[s];
-      if (i_lb_rd_ready[s]) o_lbr_ready = o_lbr_ready | pick[s];
+      o_lb_rd_valid[r/LBUF_BANKS][r%LBUF_BANKS] = |pick[r];
+      o_lb_rd[r/LBUF_BANKS][r%LBUF_BANKS]       = rd_sel[r];
+      hold_pick_nxt[r]                          = pick[r];
+    end
+  end
+
+  // Grant the ports whose read the line buffer takes
+  always_comb begin
+    o_lbr_ready = '0;
+    for (int r = 0; r < READERS; r++) begin
+      rd_accept[r]      = |pick[r] && rd_ready[r];
+      hold_valid_nxt[r] = |pick[r] && !rd_ready[r];
+      if (rd_ready[r]) o_lbr_ready = o_lbr_ready | pick[r];
     end
   end
 
   // Return the line buffer data to the port that asked for it
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      data_valid_nxt[p] = o_lbr_ready[p];
-      data_slice_nxt[p] = o_lbr_ready[p] ? i_lbr[p].slice : data_slice_r[p];
-      o_lbr_data[p]     = i_lb_rd_data[data_slice_r[p]];
+      data_src_nxt[p] = o_lbr_ready[p] ? {i_lbr[p].slice, i_lbr[p].beat[0]} : data_src_r[p];
+      o_lbr_data[p]   = rd_data[data_src_r[p]];
+      o_lbr_err[p]    = rd_err[data_src_r[p]];
     end
   end
 
@@ -122,12 +143,12 @@ module zci_resp
       port_cpl_valid_r <= '0;
       hold_valid_r     <= '0;
       data_valid_r     <= '0;
-      data_slice_r     <= '0;
+      data_src_r       <= '0;
     end else begin
       port_cpl_valid_r <= port_cpl_valid_nxt;
       hold_valid_r     <= hold_valid_nxt;
-      data_valid_r     <= data_valid_nxt;
-      data_slice_r     <= data_slice_nxt;
+      data_valid_r     <= o_lbr_ready;
+      data_src_r       <= data_src_nxt;
     end
   end
 
@@ -137,20 +158,22 @@ module zci_resp
   end
 
 `ifndef SYNTHESIS
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_assert_slice
+  for (genvar r = 0; r < READERS; r++) begin : g_assert_reader
     a_one_pick :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick[s]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick[r]));
     a_read_valid_beat :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_lb_rd_valid[s] |-> i_lb_beat_valid[s][{
-      o_lb_rd[s].trk, o_lb_rd[s].beat
+                     |pick[r] |-> i_lb_beat_valid[r/LBUF_BANKS][{
+      rd_sel[r].trk, rd_sel[r].beat
     }]);
     a_read_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_lb_rd_valid[s] && !i_lb_rd_ready[s] |=> o_lb_rd_valid[s] &&
-                     $stable(
-        o_lb_rd[s]
+                     |pick[r] && !rd_ready[r] |=> |pick[r] && $stable(
+        rd_sel[r]
     ));
+  end
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_assert_slice
     a_cpl_registered :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      i_cpl_valid[s] |=> o_port_cpl_valid[$past(
@@ -163,20 +186,16 @@ module zci_resp
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_assert_port
     a_lbr_ready_needs_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lbr_ready[p] |-> i_lbr_valid[p]);
-    a_data_in_order :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_lbr_ready[p] |=> o_lbr_data_valid[p] &&
-                     data_slice_r[p] == $past(
-        i_lbr[p].slice
-    ));
     a_data_after_accept :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_lbr_data_valid[p] |-> $past(
         o_lbr_ready[p]
     ));
+    a_data_source :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_lbr_ready[p] |=> data_src_r[p] == $past(
+        {i_lbr[p].slice, i_lbr[p].beat[0]}
+    ));
   end
-
-  a_port_one_beat :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick[0] & pick[1]) == '0);
 `endif
 
 endmodule

@@ -7,6 +7,7 @@ module zci_slot_table
     parameter int ID_BITS = ACE_ID_W,
     parameter bit AGE = 1'b0,
     parameter bit EARLY = 1'b0,
+    parameter bit ORDER = 1'b1,
     localparam int SW = $clog2(SLOTS)
 ) (
     input  logic                          i_clk,
@@ -109,7 +110,7 @@ module zci_slot_table
       if (i_release && wait_r[i] && prev_r[i] == i_release_slot) wait_nxt[i] = 1'b0;
     end
     if (i_alloc) begin
-      wait_nxt[o_free_slot] = |tail_match;
+      wait_nxt[o_free_slot] = ORDER && |tail_match;
       done_nxt[o_free_slot] = i_alloc_done;
       picked_nxt[o_free_slot] = 1'b0;
       released_nxt[o_free_slot] = 1'b0;
@@ -151,7 +152,7 @@ module zci_slot_table
   // Offer a slot completing in this cycle, so the response can start without
   // waiting a cycle for its done bit
   always_comb begin
-    fast = EARLY ? i_done_set & busy_r & ~done_r & ~wait_r & ~picked_r : '0;
+    fast = EARLY && ORDER ? i_done_set & busy_r & ~done_r & ~wait_r & ~picked_r : '0;
     o_fast_slot = '0;
     for (int i = SLOTS - 1; i >= 0; i--) begin
       if (fast[i]) o_fast_slot = SW'(i);
@@ -201,7 +202,7 @@ module zci_slot_table
     else rr_mask_r <= rr_mask_nxt;
   end
 
-  assign o_pick_valid = |eligible || |chained;
+  assign o_pick_valid = ORDER && (|eligible || |chained);
 
   // Keep an age matrix where later choices need it
   if (AGE) begin : g_age
@@ -236,8 +237,14 @@ module zci_slot_table
                    !released_r[i_release_slot]);
   a_free_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> busy_r[i_free_slot]);
-  a_free_released :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> released_r[i_free_slot]);
+  // A caller that keeps same-ID order itself never picks or releases
+  if (ORDER) begin : g_assert_order
+    a_free_released :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_free |-> released_r[i_free_slot]);
+  end else begin : g_assert_no_order
+    a_no_pick :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_pick_take && !i_fast_take && !i_release);
+  end
   a_one_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(tail_match));
   a_wait_on_busy :

@@ -13,16 +13,22 @@ DATA_W = 128
 STRB_W = 16
 FULL_STRB = (1 << STRB_W) - 1
 
+BANKS = 2
 WRITERS = ("mem", "snp", "mov")
-READERS = ("rsp", "mem")
+READERS = ("rsp0", "rsp1", "mem")
 
-# Longest wait of a held request under round-robin
+# Longest wait of a held request: three writers share a bank round robin, and a
+# read waits at most one cycle for the other read source of its bank
 WRITE_WAIT_BOUND = len(WRITERS) - 1
-READ_WAIT_BOUND = len(READERS) - 1
+READ_WAIT_BOUND = 1
 
 
-def pack_wr(trk, beat, data, strb):
-    return (((trk << 2 | beat) << DATA_W | data) << STRB_W) | strb
+def pack_wr(trk, beat, data, strb, fill=0, err=0):
+    return (((((trk << 2 | beat) << DATA_W | data) << STRB_W) | strb) << 2) | (fill << 1) | err
+
+
+def rsp_reader(beat):
+    return f"rsp{beat % BANKS}"
 
 
 def pack_rd(trk, beat):
@@ -47,21 +53,25 @@ class LineBufferModel:
         self.data = [0] * BEATS
         self.strb = [0] * BEATS
         self.valid = [False] * BEATS
+        self.err = [False] * BEATS
 
-    def write(self, addr, data, strb):
-        mask = byte_mask(strb)
+    def write(self, addr, data, strb, fill=0, err=0):
+        written = strb & ~self.strb[addr] if fill else strb
+        mask = byte_mask(written)
         self.data[addr] = (self.data[addr] & ~mask) | (data & mask)
         self.strb[addr] |= strb
         self.valid[addr] = True
+        self.err[addr] = self.err[addr] or bool(err)
 
     def clear(self, trk):
         for beat in range(LINE_BEATS):
             addr = trk * LINE_BEATS + beat
             self.strb[addr] = 0
             self.valid[addr] = False
+            self.err[addr] = False
 
     def read(self, addr):
-        return self.data[addr], self.strb[addr]
+        return self.data[addr], self.strb[addr], self.err[addr]
 
     def valid_word(self):
         word = 0
@@ -71,7 +81,7 @@ class LineBufferModel:
 
 
 class Bench:
-    """Drives the five sources and checks every read against the model."""
+    """Drives the six sources and checks every read against the model."""
 
     def __init__(self, dut):
         self.dut = dut
@@ -81,9 +91,12 @@ class Bench:
         self.clear = None
         self.wr_wait = {name: 0 for name in WRITERS}
         self.rd_wait = {name: 0 for name in READERS}
+        self.mem_turn = [False] * BANKS
         self.pending = []
         self.reads_checked = 0
         self.writes_done = 0
+        self.dual_writes = 0
+        self.dual_reads = 0
         self.errors = 0
 
     def wr_port(self, name):
@@ -91,13 +104,6 @@ class Bench:
             getattr(self.dut, f"i_{name}_wr_valid"),
             getattr(self.dut, f"i_{name}_wr"),
             getattr(self.dut, f"o_{name}_wr_ready"),
-        )
-
-    def rd_port(self, name):
-        return (
-            getattr(self.dut, f"i_{name}_rd_valid"),
-            getattr(self.dut, f"i_{name}_rd"),
-            getattr(self.dut, f"o_{name}_rd_ready"),
         )
 
     async def start(self):
@@ -113,15 +119,17 @@ class Bench:
         self.model.reset()
         self.wr_req = {name: None for name in WRITERS}
         self.rd_req = {name: None for name in READERS}
+        self.mem_turn = [False] * BANKS
         self.pending = []
 
     def idle(self):
         for name in WRITERS:
             self.wr_port(name)[0].value = 0
             self.wr_port(name)[1].value = 0
-        for name in READERS:
-            self.rd_port(name)[0].value = 0
-            self.rd_port(name)[1].value = 0
+        self.dut.i_rsp_rd_valid.value = 0
+        self.dut.i_rsp_rd.value = 0
+        self.dut.i_mem_rd_valid.value = 0
+        self.dut.i_mem_rd.value = 0
         self.dut.i_clear_valid.value = 0
         self.dut.i_clear_trk.value = 0
 
@@ -130,15 +138,25 @@ class Bench:
         if self.errors <= 20:
             self.dut._log.error(message)
 
+    def read_rsp(self, trk, beat):
+        """Queue a response read on the bank of the beat."""
+        self.rd_req[rsp_reader(beat)] = (trk, beat)
+
     def check_outputs(self):
-        for name, addr, data, strb in self.pending:
-            if name == "rsp":
-                got = int(self.dut.o_rsp_rd_data.value)
-            else:
+        rsp_data = int(self.dut.o_rsp_rd_data.value)
+        rsp_err = int(self.dut.o_rsp_rd_err.value)
+        for name, addr, data, strb, err in self.pending:
+            if name == "mem":
                 got = int(self.dut.o_mem_rd_data.value)
                 got_strb = int(self.dut.o_mem_rd_strb.value)
                 if got_strb != strb:
                     self.fail(f"{name} read {addr:#x}: strobes {got_strb:#06x}, expected {strb:#06x}")
+            else:
+                bank = int(name[-1])
+                got = rsp_data >> (bank * DATA_W) & ((1 << DATA_W) - 1)
+                got_err = bool(rsp_err >> bank & 1)
+                if got_err != err:
+                    self.fail(f"{name} read {addr:#x}: error flag {got_err}, expected {err}")
             mask = byte_mask(strb)
             if got & mask != data & mask:
                 self.fail(f"{name} read {addr:#x}: data {got & mask:#x}, expected {data & mask:#x}")
@@ -155,28 +173,51 @@ class Bench:
             valid.value = int(request is not None)
             if request is not None:
                 payload.value = pack_wr(*request)
-        for name in READERS:
-            valid, payload, _ = self.rd_port(name)
-            request = self.rd_req[name]
-            valid.value = int(request is not None)
+        rsp_valid = 0
+        rsp_word = 0
+        for bank in range(BANKS):
+            request = self.rd_req[f"rsp{bank}"]
             if request is not None:
-                payload.value = pack_rd(*request)
+                rsp_valid |= 1 << bank
+                rsp_word |= pack_rd(*request) << (8 * bank)
+        self.dut.i_rsp_rd_valid.value = rsp_valid
+        self.dut.i_rsp_rd.value = rsp_word
+        request = self.rd_req["mem"]
+        self.dut.i_mem_rd_valid.value = int(request is not None)
+        self.dut.i_mem_rd.value = pack_rd(*request) if request is not None else 0
         self.dut.i_clear_valid.value = int(self.clear is not None)
         self.dut.i_clear_trk.value = self.clear if self.clear is not None else 0
 
     def sample(self):
         """Apply the handshakes of the coming edge to the model."""
         granted_wr = [name for name in WRITERS if self.wr_req[name] and int(self.wr_port(name)[2].value)]
-        granted_rd = [name for name in READERS if self.rd_req[name] and int(self.rd_port(name)[2].value)]
-        if len(granted_wr) > 1 or len(granted_rd) > 1:
-            self.fail(f"more than one grant: writes {granted_wr}, reads {granted_rd}")
+        rsp_ready = int(self.dut.o_rsp_rd_ready.value)
+        granted_rd = [f"rsp{bank}" for bank in range(BANKS)
+                      if self.rd_req[f"rsp{bank}"] and rsp_ready >> bank & 1]
+        if self.rd_req["mem"] and int(self.dut.o_mem_rd_ready.value):
+            granted_rd.append("mem")
+
+        # Check the grants against the bank rules
+        wr_banks = [self.wr_req[name][1] % BANKS for name in granted_wr]
+        rd_banks = [self.rd_req[name][1] % BANKS for name in granted_rd]
+        if len(set(wr_banks)) != len(wr_banks) or len(set(rd_banks)) != len(rd_banks):
+            self.fail(f"two grants in one bank: writes {granted_wr}, reads {granted_rd}")
+        for bank in range(BANKS):
+            mem_waits = self.rd_req["mem"] is not None and self.rd_req["mem"][1] % BANKS == bank
+            want_ready = not (mem_waits and self.mem_turn[bank])
+            if bool(rsp_ready >> bank & 1) != want_ready:
+                self.fail(f"bank {bank} response ready {rsp_ready >> bank & 1}, expected {int(want_ready)}")
+            granted_mem = "mem" in granted_rd and self.rd_req["mem"][1] % BANKS == bank
+            self.mem_turn[bank] = mem_waits and not granted_mem
+        self.dual_writes += len(granted_wr) == 2
+        self.dual_reads += len(granted_rd) == 2
 
         # Reads see the array as it was before this edge
         for name in granted_rd:
             trk, beat = self.rd_req[name]
             addr = trk * LINE_BEATS + beat
-            data, strb = self.model.read(addr)
-            self.pending.append((name, addr, data, strb))
+            data, strb, err = self.model.read(addr)
+            self.pending.append((name, addr, data, strb, err))
             self.rd_req[name] = None
 
         if self.clear is not None:
@@ -184,8 +225,8 @@ class Bench:
             self.clear = None
 
         for name in granted_wr:
-            trk, beat, data, strb = self.wr_req[name]
-            self.model.write(trk * LINE_BEATS + beat, data, strb)
+            trk, beat, data, strb, *flags = self.wr_req[name]
+            self.model.write(trk * LINE_BEATS + beat, data, strb, *flags)
             self.wr_req[name] = None
             self.writes_done += 1
 
@@ -218,7 +259,9 @@ class Bench:
 
 def random_write(rng, trks, full=False):
     strb = FULL_STRB if full or rng.random() < 0.3 else rng.getrandbits(STRB_W)
-    return (rng.choice(trks), rng.randrange(LINE_BEATS), rng.getrandbits(DATA_W), strb)
+    fill = int(rng.random() < 0.25)
+    err = int(rng.random() < 0.1)
+    return (rng.choice(trks), rng.randrange(LINE_BEATS), rng.getrandbits(DATA_W), strb, fill, err)
 
 
 @cocotb.test()
@@ -234,7 +277,7 @@ async def test_merge_and_clear(dut):
     await bench.cycle()
     bench.wr_req["mov"] = (5, 2, 0x33333333_33333333_33333333_33333333, 0x00FF)
     await bench.cycle()
-    bench.rd_req["rsp"] = (5, 2)
+    bench.read_rsp(5, 2)
     bench.rd_req["mem"] = (5, 2)
     await bench.flush()
     assert bench.model.strb[5 * LINE_BEATS + 2] == 0x0FFF
@@ -264,7 +307,10 @@ async def test_read_during_write(dut):
     for trk in range(8):
         for beat in range(LINE_BEATS):
             bench.wr_req["snp"] = (trk, beat, rng.getrandbits(DATA_W), rng.getrandbits(STRB_W))
-            bench.rd_req["mem" if beat % 2 else "rsp"] = (trk, beat)
+            if (trk + beat) % 2:
+                bench.rd_req["mem"] = (trk, beat)
+            else:
+                bench.read_rsp(trk, beat)
             await bench.cycle()
             await bench.flush()
     assert bench.errors == 0, f"{bench.errors} mismatches"
@@ -300,7 +346,10 @@ async def random_traffic(bench, seed, cycles, load, clear_rate, trks):
                 bench.wr_req[name] = random_write(rng, trks)
         for name in READERS:
             if bench.rd_req[name] is None and rng.random() < load:
-                bench.rd_req[name] = (rng.choice(trks), rng.randrange(LINE_BEATS))
+                beat = rng.randrange(LINE_BEATS)
+                if name != "mem":
+                    beat = beat & ~1 | int(name[-1])
+                bench.rd_req[name] = (rng.choice(trks), beat)
         if bench.clear is None and rng.random() < clear_rate:
             bench.clear = rng.choice(trks)
         await bench.cycle()
@@ -354,6 +403,148 @@ async def test_reset_in_traffic(dut):
     bench.wr_req["mov"] = (2, 3, 0x1234_5678, 0x000F)
     await bench.cycle()
     bench.rd_req["mem"] = (2, 3)
-    bench.rd_req["rsp"] = (2, 3)
+    bench.read_rsp(2, 3)
     await bench.flush()
     assert bench.errors == 0, f"{bench.errors} mismatches"
+
+
+@cocotb.test()
+async def test_two_banks(dut):
+    """Two writes and two reads land in one cycle when their beats sit in different banks."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(31)
+    for trk in range(4):
+        for beat in range(LINE_BEATS):
+            bench.wr_req["mov"] = (trk, beat, rng.getrandbits(DATA_W), FULL_STRB)
+            await bench.cycle()
+    await bench.flush()
+
+    dut._log.info("two writes in different banks in one cycle")
+    bench.dual_writes = 0
+    bench.wr_req["mem"] = (6, 0, rng.getrandbits(DATA_W), FULL_STRB)
+    bench.wr_req["snp"] = (7, 3, rng.getrandbits(DATA_W), FULL_STRB)
+    await bench.cycle()
+    assert bench.wr_req["mem"] is None and bench.wr_req["snp"] is None, "a write to a free bank waited"
+    assert bench.dual_writes == 1
+
+    dut._log.info("two writes to one bank take two cycles")
+    bench.wr_req["mem"] = (6, 2, rng.getrandbits(DATA_W), FULL_STRB)
+    bench.wr_req["mov"] = (7, 0, rng.getrandbits(DATA_W), FULL_STRB)
+    await bench.cycle()
+    assert (bench.wr_req["mem"] is None) != (bench.wr_req["mov"] is None), "bank 0 took two writes or none"
+    await bench.flush()
+
+    dut._log.info("both response reads and two writes in one cycle")
+    bench.dual_reads = 0
+    bench.dual_writes = 0
+    bench.read_rsp(1, 0)
+    bench.read_rsp(2, 3)
+    bench.wr_req["snp"] = (3, 2, rng.getrandbits(DATA_W), FULL_STRB)
+    bench.wr_req["mem"] = (3, 1, rng.getrandbits(DATA_W), FULL_STRB)
+    await bench.cycle()
+    assert bench.dual_reads == 1 and bench.dual_writes == 1, \
+        f"{bench.dual_reads} double reads and {bench.dual_writes} double writes in the cycle"
+    await bench.flush()
+
+    dut._log.info("a memory read and a response read in different banks go together")
+    bench.dual_reads = 0
+    bench.read_rsp(0, 1)
+    bench.rd_req["mem"] = (3, 2)
+    await bench.cycle()
+    assert bench.dual_reads == 1
+    await bench.flush()
+
+    dut._log.info("a memory read and a response read of one bank alternate")
+    bench.read_rsp(0, 2)
+    bench.rd_req["mem"] = (2, 0)
+    await bench.cycle()
+    assert bench.rd_req["rsp0"] is None and bench.rd_req["mem"] is not None, "response read lost its bank"
+    bench.read_rsp(1, 2)
+    await bench.cycle()
+    assert bench.rd_req["mem"] is None and bench.rd_req["rsp0"] is not None, "memory read waited twice"
+    await bench.flush()
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+    assert bench.reads_checked == 7
+
+
+@cocotb.test()
+async def test_fill(dut):
+    """A fill write keeps the bytes already written and fills the rest."""
+    bench = Bench(dut)
+    await bench.start()
+    w_data = 0xAAAAAAAA_AAAAAAAA_AAAAAAAA_AAAAAAAA
+    cd_data = 0x55555555_55555555_55555555_55555555
+
+    dut._log.info("W data for bytes 0 to 3, then a full CD beat as a fill")
+    bench.wr_req["mov"] = (12, 1, w_data, 0x000F)
+    await bench.cycle()
+    bench.wr_req["snp"] = (12, 1, cd_data, FULL_STRB, 1, 0)
+    await bench.cycle()
+    await bench.flush()
+    bench.read_rsp(12, 1)
+    await bench.flush()
+    data, strb, _ = bench.model.read(12 * LINE_BEATS + 1)
+    assert data == (cd_data & ~0xFFFFFFFF) | (w_data & 0xFFFFFFFF), f"model merge {data:#x}"
+    assert strb == FULL_STRB
+
+    dut._log.info("a fill into an empty beat stores the whole beat")
+    bench.wr_req["snp"] = (12, 2, cd_data, FULL_STRB, 1, 0)
+    await bench.cycle()
+    bench.rd_req["mem"] = (12, 2)
+    await bench.flush()
+
+    dut._log.info("a fill after a full write stores nothing")
+    bench.wr_req["mov"] = (13, 0, w_data, FULL_STRB)
+    await bench.cycle()
+    bench.wr_req["snp"] = (13, 0, cd_data, FULL_STRB, 1, 0)
+    await bench.cycle()
+    bench.rd_req["mem"] = (13, 0)
+    await bench.flush()
+    assert bench.model.read(13 * LINE_BEATS)[0] == w_data
+
+    dut._log.info("a fill in the cycle its line is cleared stores the whole beat")
+    bench.clear = 13
+    bench.wr_req["snp"] = (13, 0, cd_data, 0x00FF, 1, 0)
+    await bench.cycle()
+    bench.read_rsp(13, 0)
+    await bench.flush()
+    data, strb, _ = bench.model.read(13 * LINE_BEATS)
+    assert strb == 0x00FF and data & 0xFFFFFFFF_FFFFFFFF == cd_data & 0xFFFFFFFF_FFFFFFFF
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+    assert bench.reads_checked == 4
+
+
+@cocotb.test()
+async def test_beat_error(dut):
+    """Each beat keeps its own error flag until the line is cleared."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(41)
+
+    dut._log.info("memory beats of tracker 20 with an error on beat 2 only")
+    for beat in range(LINE_BEATS):
+        bench.wr_req["mem"] = (20, beat, rng.getrandbits(DATA_W), FULL_STRB, 0, int(beat == 2))
+        await bench.cycle()
+    await bench.flush()
+    for beat in range(LINE_BEATS):
+        bench.read_rsp(20, beat)
+        await bench.flush()
+    assert bench.model.err[20 * LINE_BEATS + 2] and not bench.model.err[20 * LINE_BEATS + 3]
+
+    dut._log.info("a later write without an error keeps the flag")
+    bench.wr_req["snp"] = (20, 2, rng.getrandbits(DATA_W), FULL_STRB)
+    await bench.cycle()
+    bench.read_rsp(20, 2)
+    await bench.flush()
+
+    dut._log.info("a clear drops the flag")
+    bench.clear = 20
+    await bench.cycle()
+    bench.wr_req["mem"] = (20, 2, rng.getrandbits(DATA_W), FULL_STRB)
+    await bench.cycle()
+    bench.read_rsp(20, 2)
+    await bench.flush()
+    assert not bench.model.err[20 * LINE_BEATS + 2]
+    assert bench.errors == 0, f"{bench.errors} mismatches"
+    assert bench.reads_checked == 6

@@ -51,7 +51,7 @@ class Packed:
 MEM_REQ = Packed(("trk", 6), ("line", 34), ("prot", 3))
 RBEAT = Packed(("trk", 6), ("beat", 2), ("last", 1), ("err", 1))
 MEM_B = Packed(("trk", 6), ("err", 1))
-LBW = Packed(("trk", 6), ("beat", 2), ("data", DATA_W), ("strb", BEAT_BYTES))
+LBW = Packed(("trk", 6), ("beat", 2), ("data", DATA_W), ("strb", BEAT_BYTES), ("fill", 1), ("err", 1))
 LBR = Packed(("trk", 6), ("beat", 2))
 
 
@@ -80,12 +80,17 @@ def beats_of(line_bytes):
 
 
 class ReorderMemory:
-    """AXI slave that interleaves R beats of different IDs and returns random errors."""
+    """AXI slave that interleaves R beats of different IDs and returns random errors.
 
-    def __init__(self, bench, ready_rate, error_rate):
+    A read error is drawn for each beat, so an error can follow good beats of
+    the same burst.
+    """
+
+    def __init__(self, bench, ready_rate, error_rate, beat_error_rate=0.0):
         self.bench = bench
         self.ready_rate = ready_rate
         self.error_rate = error_rate
+        self.beat_error_rate = beat_error_rate
         self.store = {}
         self.reads = {}
         self.r_hold = None
@@ -105,7 +110,8 @@ class ReorderMemory:
         dut.i_wready.value = int(random.random() < self.ready_rate)
         if self.r_hold is None and self.reads and random.random() < self.ready_rate:
             rid = random.choice(list(self.reads))
-            line, beat, err = self.reads[rid]
+            line, beat, errs = self.reads[rid]
+            err = errs[beat]
             data = 0 if err else beats_of(self.line(line))[beat]
             self.r_hold = (rid, beat, data, err)
         if self.r_hold is not None:
@@ -129,17 +135,19 @@ class ReorderMemory:
 
     def sample(self, ar, aw, w, r_hs, b_hs):
         if ar is not None:
-            err = random.random() < self.error_rate
-            self.reads[ar["id"]] = (ar["addr"] >> 6, 0, err)
-            if err:
-                self.errors.add(("r", ar["id"]))
+            whole = random.random() < self.error_rate
+            errs = [whole or random.random() < self.beat_error_rate for _ in range(LINE_BEATS)]
+            self.reads[ar["id"]] = (ar["addr"] >> 6, 0, errs)
+            for beat, err in enumerate(errs):
+                if err:
+                    self.errors.add(("r", ar["id"], beat))
         if r_hs:
             rid, beat, _, _ = self.r_hold
-            line, _, err = self.reads[rid]
+            line, _, errs = self.reads[rid]
             if beat == LINE_BEATS - 1:
                 del self.reads[rid]
             else:
-                self.reads[rid] = (line, beat + 1, err)
+                self.reads[rid] = (line, beat + 1, errs)
             self.r_hold = None
         if aw is not None:
             self.aw.append(aw)
@@ -197,6 +205,8 @@ class MemBench:
         self.done_reads = 0
         self.done_writes = 0
         self.error_reads = 0
+        self.error_beats = 0
+        self.late_errors = 0
         self.error_writes = 0
 
     def fail(self, text):
@@ -415,9 +425,17 @@ class MemBench:
             self.fail(f"trk {lbw['trk']}: beat {lbw['beat']} written, expected {beat}")
         if lbw["strb"] != FULL_STRB:
             self.fail(f"trk {lbw['trk']}: line buffer strobes {lbw['strb']:#x}")
-        err = op["err"] or (self.memory is not None and ("r", lbw["trk"]) in self.memory.errors)
+        err = op["err"] or (self.memory is not None and ("r", lbw["trk"], beat) in self.memory.errors)
         if not err and lbw["data"] != op["data"][beat]:
             self.fail(f"trk {lbw['trk']} beat {beat}: wrong data")
+        if lbw["err"] != int(err) or lbw["fill"]:
+            self.fail(f"trk {lbw['trk']} beat {beat}: line buffer error flag {lbw['err']} and fill "
+                      f"{lbw['fill']}, expected {int(err)} and 0")
+        if err:
+            self.error_beats += 1
+            if beat and not op.get("beat_err"):
+                self.late_errors += 1
+            op["beat_err"] = True
         expected = {"trk": lbw["trk"], "beat": beat, "last": int(beat == LINE_BEATS - 1), "err": int(err)}
         if not rbeat_valid or rbeat != expected:
             self.fail(f"o_rbeat {rbeat if rbeat_valid else None}, expected {expected}")
@@ -425,9 +443,10 @@ class MemBench:
         if op["beat"] == LINE_BEATS:
             del self.reads[lbw["trk"]]
             if self.memory is not None:
-                self.memory.errors.discard(("r", lbw["trk"]))
+                for index in range(LINE_BEATS):
+                    self.memory.errors.discard(("r", lbw["trk"], index))
             self.done_reads += 1
-            self.error_reads += int(err)
+            self.error_reads += int(bool(op.get("beat_err")))
 
     def on_b(self, b):
         op = self.writes.pop(b["trk"], None)
@@ -530,6 +549,20 @@ async def reordered_responses(dut):
     await bench.run(8000)
     bench.check()
     assert bench.error_reads and bench.error_writes, "no memory error was exercised"
+
+
+@cocotb.test()
+async def late_beat_errors(dut):
+    """An error on a later beat of a read marks that beat alone in the line buffer."""
+    random.seed(26)
+    bench = await start(dut, rd_rate=0.7, wr_rate=0.0)
+    bench.memory = ReorderMemory(bench, ready_rate=0.8, error_rate=0.0, beat_error_rate=0.15)
+    await bench.reset()
+    await bench.run(6000)
+    bench.check()
+    dut._log.info(f"{bench.error_beats} beats with an error, {bench.late_errors} reads whose first "
+                  f"error followed a good beat")
+    assert bench.late_errors > 20, "too few late beat errors to be meaningful"
 
 
 @cocotb.test()

@@ -8,12 +8,14 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 NUM_PORTS = 8
 NUM_SLICES = 2
+BANKS = 2
+READERS = NUM_SLICES * BANKS
 NUM_TRK = 64
 LINE_BEATS = 4
 DATA_W = 128
 
-# Fairness bound: a port whose beat is present waits for at most this many
-# accepted reads of other ports in its slice
+# Fairness bound: a port waits for at most this many accepted reads of other
+# ports on its slice and bank
 READ_BOUND = NUM_PORTS
 
 CPL_W = 20
@@ -48,12 +50,17 @@ class BeatRead:
     def word(self):
         return (self.slice << 8) | (self.trk << 2) | self.beat
 
+    @property
+    def reader(self):
+        return self.slice * BANKS + (self.beat & 1)
+
 
 class RespEnv:
     """Cycle-based model of the trackers, line buffers and ports around zci_resp."""
 
     def __init__(self, dut, rng, *, cpl_share=0.5, ready_share=0.7, fill_share=0.3,
-                 issue_share=0.6, clear_share=0.05, trk_span=NUM_TRK, slices=(0, 1)):
+                 issue_share=0.6, clear_share=0.05, trk_span=NUM_TRK, slices=(0, 1),
+                 beats=tuple(range(LINE_BEATS)), err_share=0.1):
         self.dut = dut
         self.rng = rng
         self.cycle = 0
@@ -65,17 +72,21 @@ class RespEnv:
         self.clear_share = clear_share
         self.trk_span = trk_span
         self.slices = slices
+        self.beats = beats
+        self.err_share = err_share
         self.generating = True
-        # Line buffer contents
+        # Line buffer contents, each beat with its data and error flag
         self.present = [dict() for _ in range(NUM_SLICES)]
-        self.lb_ready = [1] * NUM_SLICES
-        self.lb_rd_pending = [None] * NUM_SLICES
+        self.lb_ready = [1] * READERS
+        self.lb_rd_pending = [None] * READERS
         # Ports
         self.current = [None] * NUM_PORTS
         self.expect_data = [None] * NUM_PORTS
         self.reads_done = 0
-        self.order = [[] for _ in range(NUM_SLICES)]
+        self.order = [[] for _ in range(READERS)]
         self.both_slices = 0
+        self.both_banks = 0
+        self.errs_returned = 0
         self.max_others = 0
         # Completions
         self.cpl_now = [None] * NUM_SLICES
@@ -90,35 +101,36 @@ class RespEnv:
     def requested(self, s, trk):
         return any(r is not None and r.slice == s and r.trk == trk for r in self.current)
 
+    def new_beat(self):
+        return (self.rng.getrandbits(DATA_W), int(self.rng.random() < self.err_share))
+
     def plan_inputs(self):
         rng = self.rng
+        for r in range(READERS):
+            self.lb_ready[r] = int(rng.random() < self.ready_share)
         for s in range(NUM_SLICES):
-            self.lb_ready[s] = int(rng.random() < self.ready_share)
             self.cpl_now[s] = None
             if self.generating and rng.random() < self.cpl_share:
                 self.cpl_now[s] = rng.getrandbits(CPL_W)
-            # Fill beats, mostly ones a port is waiting for
+            # Fill beats
             if rng.random() < self.fill_share:
-                waiting = [r for r in self.current
-                           if r is not None and r.slice == s and (r.trk, r.beat) not in self.present[s]]
-                if waiting and rng.random() < 0.7:
-                    r = rng.choice(waiting)
-                    key = (r.trk, r.beat)
-                else:
-                    key = (rng.randrange(self.trk_span), rng.randrange(LINE_BEATS))
-                self.present[s].setdefault(key, rng.getrandbits(DATA_W))
+                key = (rng.randrange(self.trk_span), rng.randrange(LINE_BEATS))
+                self.present[s].setdefault(key, self.new_beat())
             # Clear a line nobody is reading, as a tracker retiring
             if rng.random() < self.clear_share:
                 trk = rng.randrange(self.trk_span)
                 if not self.requested(s, trk) and all(
-                        p is None or p[0] != trk for p in [self.lb_rd_pending[s]]):
+                        p is None or p[0] != (s, trk) for p in self.lb_rd_pending):
                     for beat in range(LINE_BEATS):
                         self.present[s].pop((trk, beat), None)
+        # A port asks only for a beat it has seen present
         for p in range(NUM_PORTS):
             if self.current[p] is None and self.generating and rng.random() < self.issue_share:
                 s = rng.choice(self.slices)
-                self.current[p] = BeatRead(s, rng.randrange(self.trk_span),
-                                           rng.randrange(LINE_BEATS), self.cycle)
+                keys = [key for key in self.present[s] if key[1] in self.beats]
+                if keys:
+                    trk, beat = rng.choice(keys)
+                    self.current[p] = BeatRead(s, trk, beat, self.cycle)
 
     def drive(self):
         dut = self.dut
@@ -138,18 +150,22 @@ class RespEnv:
                 lbr_words[p] = r.word
         dut.i_lbr_valid.value = lbr_valid
         dut.i_lbr.value = pack_array(LBR_W, lbr_words)
-        dut.i_lb_rd_ready.value = self.lb_ready[0] | (self.lb_ready[1] << 1)
+        dut.i_lb_rd_ready.value = pack_array(1, self.lb_ready)
         beat_valid = []
-        data = []
         for s in range(NUM_SLICES):
             bits = 0
             for trk, beat in self.present[s]:
                 bits |= 1 << (trk * LINE_BEATS + beat)
             beat_valid.append(bits)
-            pending = self.lb_rd_pending[s]
-            data.append(self.rng.getrandbits(DATA_W) if pending is None else pending[1])
+        data = []
+        errs = []
+        for r in range(READERS):
+            pending = self.lb_rd_pending[r]
+            data.append(self.rng.getrandbits(DATA_W) if pending is None else pending[1][0])
+            errs.append(self.rng.getrandbits(1) if pending is None else pending[1][1])
         dut.i_lb_beat_valid.value = pack_array(NUM_TRK * LINE_BEATS, beat_valid)
         dut.i_lb_rd_data.value = pack_array(DATA_W, data)
+        dut.i_lb_rd_err.value = pack_array(1, errs)
 
     def observe(self):
         dut = self.dut
@@ -162,6 +178,7 @@ class RespEnv:
         lbr_ready = int(dut.o_lbr_ready.value)
         data_valid = int(dut.o_lbr_data_valid.value)
         data = int(dut.o_lbr_data.value)
+        err = int(dut.o_lbr_err.value)
 
         # Completions one cycle after the tracker's
         for s in range(NUM_SLICES):
@@ -177,7 +194,7 @@ class RespEnv:
                 self.cpls += 1
             self.cpl_expect[s] = self.cpl_now[s]
 
-        # Data for the beats accepted last cycle
+        # Data and error flag for the beats accepted last cycle
         for p in range(NUM_PORTS):
             expect = self.expect_data[p]
             bit = (data_valid >> p) & 1
@@ -187,57 +204,65 @@ class RespEnv:
                 continue
             if not bit:
                 self.error(f"port {p} missed its data")
-            elif field(data, DATA_W, p) != expect:
+            elif field(data, DATA_W, p) != expect[0]:
                 self.error(f"port {p} wrong data")
+            elif (err >> p & 1) != expect[1]:
+                self.error(f"port {p} error flag {err >> p & 1}, expected {expect[1]}")
             else:
                 self.reads_done += 1
+                self.errs_returned += expect[1]
             self.expect_data[p] = None
 
         # Line buffer reads and port readies
-        served = [None] * NUM_SLICES
-        for s in range(NUM_SLICES):
-            self.lb_rd_pending[s] = None
-            if not (lb_rd_valid >> s) & 1:
-                if any(r is not None and r.slice == s and (r.trk, r.beat) in self.present[s]
-                       for r in self.current):
-                    self.error(f"slice {s} idle while a present beat is requested")
+        served = [None] * READERS
+        for r in range(READERS):
+            s = r // BANKS
+            self.lb_rd_pending[r] = None
+            if not (lb_rd_valid >> r) & 1:
+                if any(q is not None and q.reader == r for q in self.current):
+                    self.error(f"reader {r} idle while a port asks for it")
                 continue
-            rd = field(lb_rd, LB_RD_W, s)
+            rd = field(lb_rd, LB_RD_W, r)
             key = (rd >> 2, rd & 3)
+            if (key[1] & 1) != r % BANKS:
+                self.error(f"reader {r} read beat {key[1]} of the other bank")
             if key not in self.present[s]:
-                self.error(f"slice {s} read of beat {key}, which is not present")
+                self.error(f"reader {r} read of beat {key}, which is not present")
                 continue
-            if self.lb_ready[s]:
-                self.lb_rd_pending[s] = (key, self.present[s][key])
-                served[s] = key
+            if self.lb_ready[r]:
+                self.lb_rd_pending[r] = ((s, key[0]), self.present[s][key])
+                served[r] = key
         for p in range(NUM_PORTS):
-            r = self.current[p]
+            q = self.current[p]
             ready = (lbr_ready >> p) & 1
-            if r is None:
+            if q is None:
                 if ready:
                     self.error(f"port {p} ready without a request")
                 continue
             if not ready:
                 continue
-            if served[r.slice] != (r.trk, r.beat):
-                self.error(f"port {p} ready but slice {r.slice} read {served[r.slice]}")
+            if served[q.reader] != (q.trk, q.beat):
+                self.error(f"port {p} ready but reader {q.reader} read {served[q.reader]}")
                 continue
-            if r.others > READ_BOUND:
-                self.error(f"port {p} waited for {r.others} other reads")
-            self.max_others = max(self.max_others, r.others)
-            self.expect_data[p] = self.present[r.slice][(r.trk, r.beat)]
-            self.order[r.slice].append(p)
-            served[r.slice] = ("port", p)
+            if q.others > READ_BOUND:
+                self.error(f"port {p} waited for {q.others} other reads")
+            self.max_others = max(self.max_others, q.others)
+            self.expect_data[p] = self.present[q.slice][(q.trk, q.beat)]
+            self.order[q.reader].append(p)
+            served[q.reader] = ("port", p)
             self.current[p] = None
-        for s in range(NUM_SLICES):
-            if served[s] is not None and served[s][0] != "port":
-                self.error(f"slice {s} read accepted with no port ready")
-        if all(v is not None for v in served):
-            self.both_slices += 1
-        # Count reads of other ports while a present beat waits
-        for r in self.current:
-            if r is not None and served[r.slice] is not None and (r.trk, r.beat) in self.present[r.slice]:
-                r.others += 1
+        for r in range(READERS):
+            if served[r] is not None and served[r][0] != "port":
+                self.error(f"reader {r} read accepted with no port ready")
+        if served[0] is not None or served[1] is not None:
+            if served[2] is not None or served[3] is not None:
+                self.both_slices += 1
+        if any(served[s * BANKS] is not None and served[s * BANKS + 1] is not None for s in range(NUM_SLICES)):
+            self.both_banks += 1
+        # Count reads of other ports while a request waits
+        for q in self.current:
+            if q is not None and served[q.reader] is not None:
+                q.others += 1
 
     def idle(self):
         return all(r is None for r in self.current) and all(e is None for e in self.expect_data)
@@ -261,10 +286,11 @@ class RespEnv:
             if self.idle():
                 break
             await self.step()
-        self.dut._log.info("end at cycle %d: %d beats returned, %d completions, "
-                           "%d cycles with both slices serving, most other reads while waiting %d",
-                           self.cycle, self.reads_done, self.cpls, self.both_slices,
-                           self.max_others)
+        self.dut._log.info("end at cycle %d: %d beats returned (%d with an error flag), %d completions, "
+                           "%d cycles with both slices serving, %d with both banks of a slice serving, "
+                           "most other reads while waiting %d",
+                           self.cycle, self.reads_done, self.errs_returned, self.cpls, self.both_slices,
+                           self.both_banks, self.max_others)
 
 
 async def reset(dut, cycles=5):
@@ -275,6 +301,7 @@ async def reset(dut, cycles=5):
     dut.i_lbr.value = 0
     dut.i_lb_rd_ready.value = 0
     dut.i_lb_rd_data.value = 0
+    dut.i_lb_rd_err.value = 0
     dut.i_lb_beat_valid.value = 0
     for _ in range(cycles):
         await RisingEdge(dut.i_clk)
@@ -301,11 +328,13 @@ async def random_traffic(dut):
     finish(env)
     assert env.reads_done > 2000, "too few beats returned to be meaningful"
     assert env.both_slices > 100, "both slices rarely served ports in one cycle"
+    assert env.both_banks > 100, "both banks of a slice rarely served ports in one cycle"
+    assert env.errs_returned > 50, "too few error flags returned to be meaningful"
 
 
 @cocotb.test()
 async def sparse_line_buffer(dut):
-    """Beats arrive slowly over all 64 trackers, so most requests wait for their beat."""
+    """Beats arrive slowly over all 64 trackers, so ports often have nothing to ask for."""
     await start(dut)
     env = RespEnv(dut, random.Random(22), fill_share=0.6, ready_share=0.9, cpl_share=0.9)
     await env.run(4000)
@@ -315,13 +344,13 @@ async def sparse_line_buffer(dut):
 
 @cocotb.test()
 async def one_slice_fair_share(dut):
-    """Eight ports always read present beats of slice 0 and are served in strict rotation."""
+    """Eight ports always read bank 0 of slice 0 and are served in strict rotation."""
     await start(dut)
     env = RespEnv(dut, random.Random(23), ready_share=1.0, issue_share=1.0, clear_share=0.0,
-                  slices=(0,))
+                  slices=(0,), beats=(0, 2))
     for trk in range(NUM_TRK):
         for beat in range(LINE_BEATS):
-            env.present[0][(trk, beat)] = env.rng.getrandbits(DATA_W)
+            env.present[0][(trk, beat)] = env.new_beat()
     env.fill_share = 0.0
     for _ in range(600):
         await env.step()
