@@ -24,6 +24,10 @@ module zci_arb
     input  logic [NUM_SLICES-1:0]                i_can_alloc_mu,
     input  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] i_port_ok,
 
+    // QoS settings
+    input logic [NUM_PORTS-1:0][QOS_WEIGHT_W-1:0] i_qos_weight,
+    input logic [QOS_AGE_W-1:0]                   i_qos_age,
+
     // Port write buffer read and free
     output logic  [NUM_PORTS-1:0]             o_wbuf_rd_valid,
     output logic  [NUM_PORTS-1:0][WBUF_W-1:0] o_wbuf_rd_line,
@@ -42,49 +46,62 @@ module zci_arb
 );
 
   localparam int NUM_SOURCES = 2 * NUM_PORTS;
+  localparam int QOS_CLASSES = 4;
+  localparam int QOS_CLASS_W = $clog2(QOS_CLASSES);
+
+  typedef logic [QOS_AGE_W-1:0] age_t;
 
   // Source views, AR of port p at 2p and AW at 2p+1
-  logic   [NUM_SOURCES-1:0]                  src_valid;
-  req_t   [NUM_SOURCES-1:0]                  src_req;
-  logic   [NUM_SOURCES-1:0]                  src_moves;
-  logic   [NUM_SOURCES-1:0][ NUM_SLICES-1:0] src_class_ok;
-  logic   [NUM_SOURCES-1:0][ NUM_SLICES-1:0] src_quota_ok;
+  logic   [NUM_SOURCES-1:0]                   src_valid;
+  req_t   [NUM_SOURCES-1:0]                   src_req;
+  logic   [NUM_SOURCES-1:0]                   src_moves;
+  logic   [NUM_SOURCES-1:0][  NUM_SLICES-1:0] src_class_ok;
+  logic   [NUM_SOURCES-1:0][  NUM_SLICES-1:0] src_quota_ok;
+  logic   [NUM_SOURCES-1:0][ QOS_CLASS_W-1:0] src_class;
+  logic   [NUM_SOURCES-1:0][QOS_WEIGHT_W-1:0] src_weight;
+
+  // Request age
+  age_t   [NUM_SOURCES-1:0]                   wait_r;
+  age_t   [NUM_SOURCES-1:0]                   wait_nxt;
+  logic   [NUM_SOURCES-1:0]                   aged_r;
+  logic   [NUM_SOURCES-1:0]                   aged_nxt;
 
   // Arbitration
-  logic   [ NUM_SLICES-1:0][NUM_SOURCES-1:0] eligible;
-  logic   [ NUM_SLICES-1:0][NUM_SOURCES-1:0] grant;
-  logic   [NUM_SOURCES-1:0]                  granted;
-  req_t   [ NUM_SLICES-1:0]                  grant_req;
-  logic   [ NUM_SLICES-1:0]                  grant_moves;
+  logic   [ NUM_SLICES-1:0][ NUM_SOURCES-1:0] present;
+  logic   [ NUM_SLICES-1:0][ NUM_SOURCES-1:0] eligible;
+  logic   [ NUM_SLICES-1:0][ NUM_SOURCES-1:0] grant;
+  logic   [NUM_SOURCES-1:0]                   granted;
+  req_t   [ NUM_SLICES-1:0]                   grant_req;
+  logic   [ NUM_SLICES-1:0]                   grant_moves;
 
   // Allocation registers
-  logic   [ NUM_SLICES-1:0]                  alloc_valid_r;
-  logic   [ NUM_SLICES-1:0]                  alloc_valid_nxt;
-  req_t   [ NUM_SLICES-1:0]                  alloc_req_r;
-  req_t   [ NUM_SLICES-1:0]                  alloc_req_nxt;
-  logic   [ NUM_SLICES-1:0]                  alloc_moves_r;
-  logic   [ NUM_SLICES-1:0]                  alloc_moves_nxt;
+  logic   [ NUM_SLICES-1:0]                   alloc_valid_r;
+  logic   [ NUM_SLICES-1:0]                   alloc_valid_nxt;
+  req_t   [ NUM_SLICES-1:0]                   alloc_req_r;
+  req_t   [ NUM_SLICES-1:0]                   alloc_req_nxt;
+  logic   [ NUM_SLICES-1:0]                   alloc_moves_r;
+  logic   [ NUM_SLICES-1:0]                   alloc_moves_nxt;
 
   // Movers
-  logic   [ NUM_SLICES-1:0]                  move_room;
-  wmove_t [ NUM_SLICES-1:0]                  move_push;
-  logic   [ NUM_SLICES-1:0]                  rd_valid;
-  port_t  [ NUM_SLICES-1:0]                  rd_port;
-  logic   [ NUM_SLICES-1:0][     WBUF_W-1:0] rd_line;
-  beat_t  [ NUM_SLICES-1:0]                  rd_beat;
-  logic   [ NUM_SLICES-1:0]                  rd_grant;
-  logic   [ NUM_SLICES-1:0]                  free_valid;
-  port_t  [ NUM_SLICES-1:0]                  free_port;
-  logic   [ NUM_SLICES-1:0][     WBUF_W-1:0] free_line;
-  logic   [ NUM_SLICES-1:0]                  free_taken;
+  logic   [ NUM_SLICES-1:0]                   move_room;
+  wmove_t [ NUM_SLICES-1:0]                   move_push;
+  logic   [ NUM_SLICES-1:0]                   rd_valid;
+  port_t  [ NUM_SLICES-1:0]                   rd_port;
+  logic   [ NUM_SLICES-1:0][      WBUF_W-1:0] rd_line;
+  beat_t  [ NUM_SLICES-1:0]                   rd_beat;
+  logic   [ NUM_SLICES-1:0]                   rd_grant;
+  logic   [ NUM_SLICES-1:0]                   free_valid;
+  port_t  [ NUM_SLICES-1:0]                   free_port;
+  logic   [ NUM_SLICES-1:0][      WBUF_W-1:0] free_line;
+  logic   [ NUM_SLICES-1:0]                   free_taken;
 
   // Port read and free sharing
-  logic   [  NUM_PORTS-1:0]                  rd_prio_r;
-  logic   [  NUM_PORTS-1:0]                  rd_prio_nxt;
-  logic   [  NUM_PORTS-1:0]                  wbuf_free_valid_r;
-  logic   [  NUM_PORTS-1:0]                  wbuf_free_valid_nxt;
-  logic   [  NUM_PORTS-1:0][     WBUF_W-1:0] wbuf_free_line_r;
-  logic   [  NUM_PORTS-1:0][     WBUF_W-1:0] wbuf_free_line_nxt;
+  logic   [  NUM_PORTS-1:0]                   rd_prio_r;
+  logic   [  NUM_PORTS-1:0]                   rd_prio_nxt;
+  logic   [  NUM_PORTS-1:0]                   wbuf_free_valid_r;
+  logic   [  NUM_PORTS-1:0]                   wbuf_free_valid_nxt;
+  logic   [  NUM_PORTS-1:0][      WBUF_W-1:0] wbuf_free_line_r;
+  logic   [  NUM_PORTS-1:0][      WBUF_W-1:0] wbuf_free_line_nxt;
 
   // Write types that carry W data (a write barrier carries none)
   function automatic logic txn_moves_data(txn_e txn);
@@ -94,12 +111,17 @@ module zci_arb
   // Classify every source
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      src_valid[2*p]   = i_ar_valid[p];
-      src_req[2*p]     = i_ar_req[p];
-      src_moves[2*p]   = 1'b0;
-      src_valid[2*p+1] = i_aw_valid[p];
-      src_req[2*p+1]   = i_aw_req[p];
-      src_moves[2*p+1] = txn_moves_data(i_aw_req[p].txn);
+      src_valid[2*p]    = i_ar_valid[p];
+      src_req[2*p]      = i_ar_req[p];
+      src_moves[2*p]    = 1'b0;
+      src_weight[2*p]   = i_qos_weight[p];
+      src_valid[2*p+1]  = i_aw_valid[p];
+      src_req[2*p+1]    = i_aw_req[p];
+      src_moves[2*p+1]  = txn_moves_data(i_aw_req[p].txn);
+      src_weight[2*p+1] = i_qos_weight[p];
+    end
+    for (int i = 0; i < NUM_SOURCES; i++) begin
+      src_class[i] = src_req[i].qos[QOS_W-1-:QOS_CLASS_W];
     end
     for (int i = 0; i < NUM_SOURCES; i++) begin
       for (int s = 0; s < NUM_SLICES; s++) begin
@@ -119,22 +141,43 @@ module zci_arb
   always_comb begin
     for (int s = 0; s < NUM_SLICES; s++) begin
       for (int i = 0; i < NUM_SOURCES; i++) begin
-        eligible[s][i] = src_valid[i] && (addr_slice(src_req[i].addr) == 1'(s)) &&
-            src_class_ok[i][s] && src_quota_ok[i][s] && (!src_moves[i] || move_room[s]);
+        present[s][i] = src_valid[i] && (addr_slice(src_req[i].addr) == 1'(s));
+        eligible[s][i] = present[s][i] && src_class_ok[i][s] && src_quota_ok[i][s] &&
+            (!src_moves[i] || move_room[s]);
+      end
+    end
+  end
+
+  // Age every waiting request; the compare is registered so the pick sees a flag
+  always_comb begin
+    for (int i = 0; i < NUM_SOURCES; i++) begin
+      age_t waited;
+
+      waited = (wait_r[i] == '1) ? wait_r[i] : wait_r[i] + 1'b1;
+      if (src_valid[i] && !granted[i]) begin
+        wait_nxt[i] = waited;
+        aged_nxt[i] = waited >= i_qos_age;
+      end else begin
+        wait_nxt[i] = '0;
+        aged_nxt[i] = i_qos_age == '0;
       end
     end
   end
 
   // Pick one source per slice
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_pick
-    zci_rr_pick #(
-        .N(NUM_SOURCES)
+    zci_arb_qos #(
+        .N      (NUM_SOURCES),
+        .CLASSES(QOS_CLASSES)
     ) u_pick (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_req    (eligible[s]),
-        .i_advance(1'b1),
-        .o_grant  (grant[s])
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_eligible(eligible[s]),
+        .i_present (present[s]),
+        .i_class   (src_class),
+        .i_aged    (aged_r),
+        .i_weight  (src_weight),
+        .o_grant   (grant[s])
     );
   end
 
@@ -262,11 +305,15 @@ module zci_arb
       alloc_moves_r     <= '0;
       rd_prio_r         <= '0;
       wbuf_free_valid_r <= '0;
+      wait_r            <= '0;
+      aged_r            <= '0;
     end else begin
       alloc_valid_r     <= alloc_valid_nxt;
       alloc_moves_r     <= alloc_moves_nxt;
       rd_prio_r         <= rd_prio_nxt;
       wbuf_free_valid_r <= wbuf_free_valid_nxt;
+      wait_r            <= wait_nxt;
+      aged_r            <= aged_nxt;
     end
   end
 
@@ -320,6 +367,49 @@ module zci_arb
                      |grant[s] |=> o_alloc_valid[s] && o_alloc_req[s] == $past(
         grant_req[s]
     ));
+  end
+
+  // Check the wait of every request that stays eligible against the bound
+  localparam int BOUND_W = QOS_AGE_W + 2;
+
+  logic [NUM_SOURCES-1:0]              bound_on_r;
+  logic [NUM_SOURCES-1:0]              bound_on_nxt;
+  logic [NUM_SOURCES-1:0][BOUND_W-1:0] bound_wait_r;
+  logic [NUM_SOURCES-1:0][BOUND_W-1:0] bound_wait_nxt;
+  logic [NUM_SOURCES-1:0]              src_eligible;
+  age_t                                age_r;
+  logic [    BOUND_W-1:0]              wait_bound;
+
+  assign wait_bound = BOUND_W'(i_qos_age) + BOUND_W'(NUM_SOURCES - 1);
+
+  always_comb begin
+    for (int i = 0; i < NUM_SOURCES; i++) begin
+      src_eligible[i]   = eligible[addr_slice(src_req[i].addr)][i];
+      bound_on_nxt[i]   = 1'b1;
+      bound_wait_nxt[i] = '0;
+      if (src_valid[i] && !granted[i]) begin
+        bound_on_nxt[i]   = bound_on_r[i] && src_eligible[i] && i_qos_age == age_r &&
+            bound_wait_r[i] != '1;
+        bound_wait_nxt[i] = bound_wait_r[i] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    age_r <= i_qos_age;
+    if (!i_rst_n) begin
+      bound_on_r   <= '1;
+      bound_wait_r <= '0;
+    end else begin
+      bound_on_r   <= bound_on_nxt;
+      bound_wait_r <= bound_wait_nxt;
+    end
+  end
+
+  for (genvar i = 0; i < NUM_SOURCES; i++) begin : g_assert_source
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     src_valid[i] && src_eligible[i] && bound_on_r[i] |-> bound_wait_r[i] <= wait_bound);
   end
 
   a_source_one_slice :

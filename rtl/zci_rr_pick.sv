@@ -12,6 +12,8 @@ module zci_rr_pick
     output logic [N-1:0] o_grant
 );
 
+  localparam logic [N-1:0] ONE = 1;
+
   logic [N-1:0] mask_r;
   logic [N-1:0] mask_nxt;
   logic [N-1:0] masked;
@@ -25,8 +27,8 @@ module zci_rr_pick
     first_masked = '0;
     first_any    = '0;
     for (int i = N - 1; i >= 0; i--) begin
-      if (masked[i]) first_masked = N'(1) << i;
-      if (i_req[i]) first_any = N'(1) << i;
+      if (masked[i]) first_masked = ONE << i;
+      if (i_req[i]) first_any = ONE << i;
     end
   end
 

@@ -30,10 +30,11 @@ module zci_snp
     output lbuf_wr_t [NUM_SLICES-1:0] o_lbw,
     input  logic     [NUM_SLICES-1:0] i_lbw_ready,
 
-    // Timeout and fault events
-    input  timeout_t i_snoop_timeout,
-    output logic     o_flt_valid,
-    output flt_t     o_flt
+    // Quarantine, timeout and fault events
+    input  logic     [NUM_ACE-1:0] i_quar,
+    input  timeout_t               i_snoop_timeout,
+    output logic                   o_flt_valid,
+    output flt_t                   o_flt
 );
 
   localparam int ENTRIES = NUM_SLICES * ENTRIES_PER_SLICE;
@@ -93,6 +94,7 @@ module zci_snp
   logic       [   NUM_ACE-1:0]                 wait_nxt;
   logic       [   NUM_ACE-1:0]                 dead_r;
   logic       [   NUM_ACE-1:0]                 dead_nxt;
+  logic       [   NUM_ACE-1:0]                 quar_r;
   entry_t     [   NUM_ACE-1:0]                 slot_r;
   entry_t     [   NUM_ACE-1:0]                 slot_nxt;
   slice_t     [   NUM_ACE-1:0]                 slice_r;
@@ -117,6 +119,7 @@ module zci_snp
   logic       [   NUM_ACE-1:0][FIFO_CNT_W-1:0] fifo_cnt_r;
   logic       [   NUM_ACE-1:0]                 fifo_push;
   logic       [   NUM_ACE-1:0]                 fifo_pop;
+  logic       [   NUM_ACE-1:0]                 fifo_keep;
 
   // Per-port events
   logic       [   NUM_ACE-1:0]                 launch;
@@ -134,6 +137,11 @@ module zci_snp
   logic       [   NUM_ACE-1:0]                 port_done;
   logic       [   NUM_ACE-1:0]                 port_timeout;
   logic       [   NUM_ACE-1:0]                 lbw_pop;
+  logic       [   NUM_ACE-1:0]                 lbw_held;
+  logic       [   NUM_ACE-1:0]                 quar_drop;
+  logic       [   NUM_ACE-1:0]                 release_now;
+  logic       [   NUM_ACE-1:0]                 gone;
+  logic       [   NUM_ACE-1:0]                 skip;
 
   // Line buffer write arbitration
   logic       [NUM_SLICES-1:0]                 lbw_hold_r;
@@ -168,6 +176,16 @@ module zci_snp
 
   assign timeout_on = (i_snoop_timeout != '0);
 
+  // Keep a port out of snoops from its timeout or quarantine until the quarantine is released
+  always_comb begin
+    for (int p = 0; p < NUM_ACE; p++) begin
+      release_now[p] = quar_r[p] && !i_quar[p];
+      gone[p] = dead_r[p] || i_quar[p];
+      skip[p] = gone[p] && !ac_valid_r[p] && !wait_r[p];
+      lbw_held[p] = lbw_hold_r[slice_r[p]] && lbw_hold_port_r[slice_r[p]] == ace_t'(p);
+    end
+  end
+
   // Accept into a free entry of the slice partition
   always_comb begin
     alloc_hit   = '0;
@@ -197,7 +215,7 @@ module zci_snp
       logic               found;
       logic               idle;
 
-      idle = !ac_valid_r[p] && !wait_r[p] && !dead_r[p] && !flt_err_r[p] && !flt_tmo_r[p];
+      idle = !ac_valid_r[p] && !wait_r[p] && !gone[p] && !flt_err_r[p] && !flt_tmo_r[p];
       for (int e = 0; e < ENTRIES; e++) begin
         cand[e] = valid_r[e] && targets_r[e][p] && !sent_r[e][p] && !done_r[e][p];
       end
@@ -249,7 +267,7 @@ module zci_snp
         ace_t p;
 
         p = lbw_rr_r[s] + ace_t'(k);
-        if (!found && fifo_cnt_r[p] != '0 && slice_r[p] == slice_t'(s)) begin
+        if (!found && fifo_cnt_r[p] != '0 && slice_r[p] == slice_t'(s) && !gone[p]) begin
           found       = 1'b1;
           lbw_port[s] = p;
         end
@@ -285,28 +303,35 @@ module zci_snp
       expired[p] = wait_r[p] && timeout_on && elapsed_r[p] >= i_snoop_timeout;
 
       // Stop taking CD once the snoop has expired, so that the FIFO drains before the port is dropped
-      o_cd_ready[p] = dead_r[p] ||
+      o_cd_ready[p] = gone[p] ||
           (wait_r[p] && !expired[p] && rx_cnt_r[p] != BEATS &&
            fifo_cnt_r[p] != FIFO_FULL && !(cr_seen_r[p] && !xfer_r[p]));
-      ac_handshake[p] = ac_valid_r[p] && i_ac_ready[p];
-      fifo_push[p] = wait_r[p] && i_cd_valid[p] && o_cd_ready[p];
+      ac_handshake[p] = o_ac_valid[p] && i_ac_ready[p];
+      fifo_push[p] = wait_r[p] && !gone[p] && i_cd_valid[p] && o_cd_ready[p];
       fifo_pop[p] = lbw_pop[p];
 
-      cr_now[p] = wait_r[p] && !cr_seen_r[p] && i_cr_valid[p];
+      // Drop the open snoop of a gone port. A beat already offered to the line
+      // buffer must still be written, so the drop waits for it.
+      fifo_keep[p] = lbw_held[p] && !lbw_pop[p];
+      quar_drop[p] = gone[p] && (ac_valid_r[p] || wait_r[p]) && !fifo_keep[p];
+
+      cr_now[p] = wait_r[p] && !gone[p] && !cr_seen_r[p] && i_cr_valid[p];
       cr_any[p] = cr_seen_r[p] || cr_now[p];
       xfer_now[p] = cr_seen_r[p] ? xfer_r[p] : i_cr[p].resp[CR_DATA_TRANSFER];
       rx_cnt_now[p] = rx_cnt_r[p] + cnt_t'(fifo_push[p]);
       wr_cnt_now[p] = wr_cnt_r[p] + cnt_t'(fifo_pop[p]);
       master_done[p] = cr_any[p] && (!xfer_now[p] || rx_cnt_now[p] == BEATS);
 
-      port_timeout[p] = expired[p] && !master_done[p] && fifo_cnt_r[p] == FIFO_CNT_W'(fifo_pop[p]);
-      port_done[p] = wait_r[p] && !port_timeout[p] && cr_any[p] &&
+      port_timeout[p] = expired[p] && !gone[p] && !master_done[p] &&
+          fifo_cnt_r[p] == FIFO_CNT_W'(fifo_pop[p]);
+      port_done[p] = wait_r[p] && !gone[p] && !port_timeout[p] && cr_any[p] &&
           (xfer_now[p] ? wr_cnt_now[p] == BEATS : wr_cnt_now[p] == rx_cnt_now[p]);
 
       // Next port state
-      ac_valid_nxt[p] = (ac_valid_r[p] && !i_ac_ready[p]) || launch[p];
-      wait_nxt[p] = (wait_r[p] && !port_done[p] && !port_timeout[p]) || ac_handshake[p];
-      dead_nxt[p] = dead_r[p] || port_timeout[p];
+      ac_valid_nxt[p] = ((ac_valid_r[p] && !ac_handshake[p]) || launch[p]) && !quar_drop[p];
+      wait_nxt[p] = (wait_r[p] && !port_done[p] && !port_timeout[p] && !quar_drop[p]) ||
+          ac_handshake[p];
+      dead_nxt[p] = (dead_r[p] || port_timeout[p] || i_quar[p]) && !release_now[p];
       slot_nxt[p] = launch[p] ? launch_entry[p] : slot_r[p];
       slice_nxt[p] = launch[p] ? launch_slice[p] : slice_r[p];
       trk_nxt[p] = trk_r[p];
@@ -354,14 +379,14 @@ module zci_snp
         prot_nxt[e]           = i_req[alloc_slice[e]].prot;
         targets_nxt[e]        = i_req[alloc_slice[e]].targets;
         sent_nxt[e]           = '0;
-        done_nxt[e]           = i_req[alloc_slice[e]].targets & dead_r;
+        done_nxt[e]           = i_req[alloc_slice[e]].targets & gone;
         result_nxt[e]         = '0;
         result_nxt[e].trk     = i_req[alloc_slice[e]].trk;
-        result_nxt[e].timeout = i_req[alloc_slice[e]].targets & dead_r;
+        result_nxt[e].timeout = i_req[alloc_slice[e]].targets & gone;
       end else if (valid_r[e]) begin
         // Answer at once for ports that are no longer snooped
-        result_nxt[e].timeout = result_r[e].timeout | (targets_r[e] & dead_r & ~done_r[e]);
-        done_nxt[e]           = done_r[e] | (targets_r[e] & dead_r);
+        result_nxt[e].timeout = result_r[e].timeout | (targets_r[e] & skip & ~done_r[e]);
+        done_nxt[e]           = done_r[e] | (targets_r[e] & skip);
       end
 
       for (int p = 0; p < NUM_ACE; p++) begin
@@ -380,7 +405,7 @@ module zci_snp
           if (port_done[p]) begin
             done_nxt[e][p] = 1'b1;
           end
-          if (port_timeout[p]) begin
+          if (port_timeout[p] || quar_drop[p]) begin
             done_nxt[e][p]              = 1'b1;
             result_nxt[e].timeout[p]    = 1'b1;
             result_nxt[e].kept[p]       = 1'b0;
@@ -491,6 +516,7 @@ module zci_snp
       ac_valid_r <= '0;
       wait_r     <= '0;
       dead_r     <= '0;
+      quar_r     <= '0;
       slot_r     <= '0;
       slice_r    <= '0;
       trk_r      <= '0;
@@ -503,6 +529,7 @@ module zci_snp
       ac_valid_r <= ac_valid_nxt;
       wait_r     <= wait_nxt;
       dead_r     <= dead_nxt;
+      quar_r     <= i_quar;
       slot_r     <= slot_nxt;
       slice_r    <= slice_nxt;
       trk_r      <= trk_nxt;
@@ -525,6 +552,11 @@ module zci_snp
         fifo_wr_ptr_r[p] <= 1'b0;
         fifo_rd_ptr_r[p] <= 1'b0;
         fifo_cnt_r[p]    <= '0;
+      end else if (gone[p]) begin
+        // Discard the beats of a dropped snoop except one held at the line buffer
+        fifo_rd_ptr_r[p] <= fifo_rd_ptr_r[p] ^ fifo_pop[p];
+        fifo_wr_ptr_r[p] <= fifo_rd_ptr_r[p] ^ fifo_pop[p] ^ fifo_keep[p];
+        fifo_cnt_r[p]    <= FIFO_CNT_W'(fifo_keep[p]);
       end else begin
         if (fifo_push[p]) begin
           fifo_wr_ptr_r[p] <= !fifo_wr_ptr_r[p];
@@ -586,7 +618,7 @@ module zci_snp
     flt_r <= flt_nxt;
   end
 
-  assign o_ac_valid  = ac_valid_r;
+  assign o_ac_valid  = ac_valid_r & ~gone;
   assign o_ac        = ac_r;
   assign o_rsp_valid = rsp_valid_r;
   assign o_rsp       = rsp_r;
@@ -597,17 +629,26 @@ module zci_snp
   for (genvar p = 0; p < NUM_ACE; p++) begin : g_port_checks
     a_ac_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        o_ac_valid[p] && !i_ac_ready[p] |=> o_ac_valid[p] && $stable(
+        o_ac_valid[p] && !i_ac_ready[p] |=> (o_ac_valid[p] && $stable(
         o_ac[p]
-    ));
+    )) || i_quar[p]);
     a_one_snoop :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ac_valid_r[p] && wait_r[p]));
     a_no_snoop_to_dead :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        dead_r[p] |-> !ac_valid_r[p] && !wait_r[p]);
+        dead_r[p] |-> !ac_valid_r[p] && (!wait_r[p] || lbw_held[p]));
+    a_gone_silent :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        gone[p] |-> !o_ac_valid[p] && !launch[p] && !fifo_push[p] && !cr_now[p]);
+    a_gone_flushed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        gone[p] && !fifo_keep[p] |=> fifo_cnt_r[p] == '0);
+    a_release_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        release_now[p] |-> !ac_valid_r[p] && !wait_r[p]);
     a_cr_expected :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_cr_valid[p] && !dead_r[p] |-> wait_r[p] && !cr_seen_r[p]);
+        i_cr_valid[p] && !gone[p] |-> wait_r[p] && !cr_seen_r[p]);
     a_fifo_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_cnt_r[p] <= FIFO_FULL);
     a_beat_order :

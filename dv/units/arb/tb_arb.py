@@ -1,7 +1,7 @@
 """Unit testbench of the request arbiter and its write data movers."""
 
 import random
-from collections import deque
+from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
@@ -12,14 +12,17 @@ NUM_PORTS = 8
 NUM_SLICES = 2
 NUM_SOURCES = 2 * NUM_PORTS
 NUM_TRK = 64
+TRK_RSV_MU = 4
+TRK_RSV_EVICT = 4
 LINE_BEATS = 4
 DATA_W = 128
 STRB_W = 16
 MOVE_DEPTH = 4
 WBUF_LINES = [5] * NUM_ACE + [8] * (NUM_PORTS - NUM_ACE)
 
-# Fairness bound: a source that stays eligible is granted within this many cycles
-GRANT_BOUND = NUM_SOURCES - 1
+# Fairness bound: a source that stays eligible is granted within QOS_AGE plus this many cycles
+GRANT_SPREAD = NUM_SOURCES - 1
+QOS_AGE_MAX = (1 << 10) - 1
 
 READ_TYPES = {"ReadNoSnoop": 0, "ReadOnce": 1, "ReadClean": 2, "ReadShared": 4, "ReadUnique": 5}
 ACE_WRITE_TYPES = {
@@ -61,7 +64,7 @@ REQ = Packed(
     ("txn", 5), ("addr", 40), ("port", 3), ("slot", 5), ("id", 8), ("qos", 4),
     ("prot", 3), ("excl", 1), ("full_line", 1), ("wbuf_line", 3),
 )
-LBW = Packed(("trk", 6), ("beat", 2), ("data", DATA_W), ("strb", STRB_W))
+LBW = Packed(("trk", 6), ("beat", 2), ("data", DATA_W), ("strb", STRB_W), ("fill", 1), ("err", 1))
 
 
 def pack_array(width, items):
@@ -79,9 +82,14 @@ def moves_data(source, txn):
     return source % 2 == 1 and txn >= 16 and txn not in (EVICT, WRITE_BARRIER)
 
 
+def qos_class(qos):
+    return qos >> 2
+
+
 class Request:
-    def __init__(self, serial, source, txn, addr, line):
+    def __init__(self, serial, source, txn, addr, line, qos=None):
         self.serial = serial
+        self.qos = (serial >> 13) & 0xF if qos is None else qos
         self.source = source
         self.port = source // 2
         self.txn = txn
@@ -90,7 +98,7 @@ class Request:
         self.line = line
         self.word = REQ.pack(
             txn=txn, addr=addr, port=self.port, slot=serial & 0x1F, id=(serial >> 5) & 0xFF,
-            qos=(serial >> 13) & 0xF, full_line=1 if line is not None else 0,
+            qos=self.qos, full_line=1 if line is not None else 0,
             wbuf_line=line if line is not None else 0,
         )
         self.start = None
@@ -119,7 +127,7 @@ class ArbEnv:
 
     def __init__(self, dut, rng, *, open_share=0.85, mu_share=0.7,
                  quota_share=0.85, lbw_share=0.8, issue_share=0.5, slice_bias=None,
-                 types=None):
+                 types=None, qos_age=0, weights=None, qos=None, tracker=None):
         self.dut = dut
         self.rng = rng
         self.cycle = 0
@@ -131,6 +139,14 @@ class ArbEnv:
         self.issue_share = issue_share
         self.slice_bias = slice_bias
         self.types = types
+        self.qos_age = qos_age
+        self.weights = weights or [0] * NUM_PORTS
+        self.qos = qos
+        self.tracker = tracker
+        self.evictions = [[] for _ in range(NUM_SLICES)]
+        self.victim = [0] * NUM_SLICES
+        self.limit_checks = 0
+        self.limit_hits = Counter()
         self.generating = True
         self.serial = 0
         # Sources
@@ -139,6 +155,9 @@ class ArbEnv:
         self.granted = []
         self.max_wait = 0
         self.bounded_waits = 0
+        self.contested = 0
+        self.aged_grants = 0
+        self.mu_past_quota = 0
         # Port write buffers
         self.wbuf_busy = [set() for _ in range(NUM_PORTS)]
         self.wbuf_data = [[None] * 8 for _ in range(NUM_PORTS)]
@@ -189,7 +208,67 @@ class ArbEnv:
             ]
         self.serial += 1
         self.generated += 1
-        return Request(self.serial, source, txn, addr, line)
+        qos = None if self.qos is None else self.qos(source, self.rng)
+        return Request(self.serial, source, txn, addr, line, qos)
+
+    def usage(self, s):
+        """Trackers of a slice in use by class, counting the allocation presented now."""
+        held = [entry[0] for entry in self.trk_busy[s].values()]
+        if self.expect_alloc[s] is not None:
+            held.append(self.expect_alloc[s])
+        mu = sum(1 for r in held if r.mem_update)
+        ports = Counter(r.port for r in held if not r.mem_update)
+        evict = len(self.evictions[s])
+        return len(held) + evict, mu, evict, ports
+
+    def reserves(self, mu, evict):
+        return max(0, TRK_RSV_EVICT - evict), max(0, TRK_RSV_MU - mu)
+
+    def plan_tracker(self, s):
+        """Checks of the tracker contract: a request of the class may be presented next cycle."""
+        rng = self.rng
+        quota = self.tracker["quota"]
+        # Retire evictions and start new ones; an eviction never takes the unused mu reserve
+        self.evictions[s] = [t for t in self.evictions[s] if t > self.cycle]
+        used, mu, evict, ports = self.usage(s)
+        rsv_evict, rsv_mu = self.reserves(mu, evict)
+        self.victim[s] = int(rng.random() < self.tracker["evict_rate"] and NUM_TRK - used > rsv_mu)
+        if self.victim[s]:
+            self.evictions[s].append(self.cycle + rng.randint(*self.tracker["busy"]))
+        free = NUM_TRK - used - self.victim[s]
+        rsv_evict, rsv_mu = self.reserves(mu, evict + self.victim[s])
+        self.can_normal[s] = int(free > rsv_evict + rsv_mu)
+        self.can_mu[s] = int(free > rsv_evict)
+        for p in range(NUM_PORTS):
+            self.port_ok[s][p] = int(ports[p] < quota)
+
+    def check_limits(self, s, req):
+        """After an allocation the slice must still keep its reserves and the port its quota.
+
+        An eviction started in the same cycle was checked against this allocation, so it
+        is left out.
+        """
+        used, mu, evict, ports = self.usage(s)
+        used -= self.victim[s]
+        evict -= self.victim[s]
+        rsv_evict, rsv_mu = self.reserves(mu, evict)
+        free = NUM_TRK - used
+        self.limit_checks += 1
+        if req.mem_update:
+            if free < rsv_evict:
+                self.error(f"slice {s} memory-update write took the eviction reserve")
+            if free == rsv_evict:
+                self.limit_hits["mu"] += 1
+        else:
+            if free < rsv_evict + rsv_mu:
+                self.error(f"slice {s} normal request took a reserved tracker")
+            if free == rsv_evict + rsv_mu:
+                self.limit_hits["normal"] += 1
+            if ports[req.port] > self.tracker["quota"]:
+                self.error(f"slice {s} port {req.port} holds {ports[req.port]} trackers "
+                           f"over its quota")
+            if ports[req.port] == self.tracker["quota"]:
+                self.limit_hits["quota"] += 1
 
     def plan_inputs(self):
         rng = self.rng
@@ -204,6 +283,8 @@ class ArbEnv:
             idle = [t for t in range(NUM_TRK) if t not in self.trk_busy[s]]
             if idle:
                 self.trk_offer[s] = rng.choice(idle)
+            if self.tracker is not None:
+                self.plan_tracker(s)
         for i in range(NUM_SOURCES):
             if self.current[i] is None and self.generating and rng.random() < self.issue_share:
                 self.current[i] = self.new_request(i)
@@ -234,6 +315,8 @@ class ArbEnv:
             pack_array(1, self.port_ok[s]) for s in range(NUM_SLICES)
         ])
         dut.i_alloc_idx.value = pack_array(6, self.trk_offer)
+        dut.i_qos_weight.value = pack_array(4, self.weights)
+        dut.i_qos_age.value = self.qos_age
         dut.i_lbw_ready.value = self.lbw_ready[0] | (self.lbw_ready[1] << 1)
         # Write buffer read data for last cycle's reads, noise otherwise
         data = []
@@ -263,6 +346,25 @@ class ArbEnv:
         # Memory-update writes are not held by the quota, so the reserved trackers stay reachable
         quota_ok = req.mem_update or self.port_ok[s][req.port]
         return bool(class_ok and quota_ok and room)
+
+    def aged(self, req):
+        return self.cycle - req.start >= self.qos_age
+
+    def check_priority(self, s, req):
+        """The grant must be aged if any eligible request is, else of the highest class."""
+        rivals = [r for r in self.current
+                  if r is not None and r.slice == s and self.eligible(r)]
+        if any(self.aged(r) for r in rivals):
+            if not self.aged(req):
+                self.error(f"source {req.source} granted ahead of an aged request")
+            self.aged_grants += 1
+            return
+        top = max(qos_class(r.qos) for r in rivals)
+        if len({qos_class(r.qos) for r in rivals}) > 1:
+            self.contested += 1
+        if qos_class(req.qos) != top:
+            self.error(f"source {req.source} of class {qos_class(req.qos)} granted while "
+                       f"class {top} was eligible")
 
     def observe(self):
         dut = self.dut
@@ -297,12 +399,15 @@ class ArbEnv:
                 trk = self.trk_offer[s]
                 if trk in self.trk_busy[s]:
                     self.error(f"testbench offered busy tracker {trk}")
-                self.trk_busy[s][trk] = [expect, self.cycle + self.rng.randint(4, 40)]
+                busy = self.tracker["busy"] if self.tracker else (4, 40)
+                self.trk_busy[s][trk] = [expect, self.cycle + self.rng.randint(*busy)]
                 if expect.moves:
                     move = Move(expect, trk)
                     self.moves[(s, trk)] = move
                     self.move_by_line[(expect.port, expect.line)] = (s, move)
             self.expect_alloc[s] = None
+            if self.tracker is not None and valid:
+                self.check_limits(s, expect)
 
         # Grants seen as ready
         slice_grants = [[] for _ in range(NUM_SLICES)]
@@ -318,12 +423,17 @@ class ArbEnv:
                 continue
             if not self.eligible(req):
                 self.error(f"source {i} granted without class, quota or mover room")
+            else:
+                self.check_priority(req.slice, req)
+                if req.mem_update and not self.port_ok[req.slice][req.port]:
+                    self.mu_past_quota += 1
             slice_grants[req.slice].append(req)
             wait = self.cycle - req.start
+            req.wait = wait
             self.max_wait = max(self.max_wait, wait)
             if req.always_eligible:
                 self.bounded_waits += 1
-                if wait > GRANT_BOUND:
+                if wait > self.qos_age + GRANT_SPREAD:
                     self.error(f"source {i} waited {wait} cycles while eligible")
             self.granted.append(req)
             self.current[i] = None
@@ -365,6 +475,8 @@ class ArbEnv:
                 self.error(f"slice {s} line buffer write to tracker {write['trk']} with no move")
                 continue
             data, strb = self.wbuf_data[move.req.port][move.req.line][write["beat"]]
+            if write["fill"] or write["err"]:
+                self.error(f"slice {s} write data with fill {write['fill']} err {write['err']}")
             if write["beat"] in move.written:
                 self.error(f"slice {s} tracker {move.trk} beat {write['beat']} written twice")
             if (write["data"], write["strb"]) != (data, strb):
@@ -385,7 +497,10 @@ class ArbEnv:
                 move.done = True
                 self.moves_done += 1
                 self.done_cycles[s].append(self.cycle)
-                self.trk_busy[s][trk][1] = self.cycle + self.rng.randint(1, 20)
+                retire = self.cycle + self.rng.randint(1, 20)
+                if self.tracker is not None:
+                    retire = max(retire, self.trk_busy[s][trk][1])
+                self.trk_busy[s][trk][1] = retire
 
         # Line frees
         for p in range(NUM_PORTS):
@@ -456,7 +571,7 @@ class ArbEnv:
                 self.error(f"move {key} unfinished")
 
 
-async def reset(dut, cycles=5):
+async def reset(dut, cycles=5, qos_age=0):
     dut.i_rst_n.value = 0
     dut.i_ar_valid.value = 0
     dut.i_aw_valid.value = 0
@@ -469,14 +584,16 @@ async def reset(dut, cycles=5):
     dut.i_lbw_ready.value = 0
     dut.i_wbuf_rd_data.value = 0
     dut.i_wbuf_rd_strb.value = 0
+    dut.i_qos_weight.value = 0
+    dut.i_qos_age.value = qos_age
     for _ in range(cycles):
         await RisingEdge(dut.i_clk)
     dut.i_rst_n.value = 1
 
 
-async def start(dut):
+async def start(dut, qos_age=0):
     cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
-    await reset(dut)
+    await reset(dut, qos_age=qos_age)
 
 
 def finish(env):
@@ -587,3 +704,99 @@ async def reset_mid_traffic(dut):
     env.issue_share, env.open_share, env.quota_share = 0.5, 0.85, 0.85
     await env.run(2000)
     finish(env)
+
+
+def random_qos(source, rng):
+    return rng.randrange(16)
+
+
+@cocotb.test()
+async def class_priority(dut):
+    """Random AxQOS: every grant is aged, or of the highest class among the eligible requests."""
+    await start(dut, qos_age=24)
+    rng = random.Random(21)
+    weights = [rng.randrange(16) for _ in range(NUM_PORTS)]
+    env = ArbEnv(dut, rng, qos_age=24, weights=weights, qos=random_qos, issue_share=0.7)
+    await env.run(6000)
+    finish(env)
+    dut._log.info("weights %s: %d grants decided by class, %d by age", weights, env.contested,
+                  env.aged_grants)
+    assert env.contested > 500, "too few grants with several classes eligible"
+    assert env.aged_grants > 50, "too few grants with an aged request eligible"
+    assert env.bounded_waits > 1000, "too few waits checked against the bound"
+
+
+@cocotb.test()
+async def weighted_shares(dut):
+    """Sixteen saturating sources of one class share slice 0 in proportion to their weights."""
+    await start(dut, qos_age=QOS_AGE_MAX)
+    weights = [1, 2, 3, 4, 0, 6, 7, 15]
+    effective = [w or 1 for w in weights]
+    types = ({"ReadShared": 4}, {"Evict": 21})
+    env = ArbEnv(dut, random.Random(22), open_share=1.0, mu_share=1.0, quota_share=1.0,
+                 issue_share=1.0, slice_bias=0, types=types, qos_age=QOS_AGE_MAX,
+                 weights=weights, qos=lambda source, rng: 9)
+    counts = Counter()
+    for n in range(5200):
+        before = len(env.granted)
+        await env.step()
+        if n >= 200:
+            counts.update(r.source for r in env.granted[before:])
+        if n % 1000 == 0:
+            dut._log.info("cycle %d: %d granted", env.cycle, len(env.granted))
+    env.generating = False
+    for _ in range(100):
+        await env.step()
+    finish(env)
+    total = sum(counts.values())
+    per_round = 2 * sum(effective)
+    for i in range(NUM_SOURCES):
+        weight = effective[i // 2]
+        expected = total * weight / per_round
+        dut._log.info("source %2d weight %2d: %4d grants, %.1f expected", i, weight, counts[i],
+                      expected)
+        assert abs(counts[i] - expected) <= weight + 1, \
+            f"source {i}: {counts[i]} grants, expected {expected:.1f}"
+    assert total > 4900, f"only {total} grants in 5000 cycles"
+
+
+@cocotb.test()
+async def age_limit_bound(dut):
+    """Fifteen class 3 sources saturate slice 0, and a class 0 source is served by age alone."""
+    age = 40
+    await start(dut, qos_age=age)
+    low = NUM_SOURCES - 1
+    types = ({"ReadShared": 4}, {"Evict": 21})
+    env = ArbEnv(dut, random.Random(23), open_share=1.0, mu_share=1.0, quota_share=1.0,
+                 issue_share=1.0, slice_bias=0, types=types, qos_age=age,
+                 qos=lambda source, rng: 0 if source == low else 15)
+    await env.run(4000, drain=0)
+    waits = [r.wait for r in env.granted if r.source == low]
+    env.generating = False
+    for _ in range(200):
+        await env.step()
+    finish(env)
+    high = max(r.wait for r in env.granted if r.source != low)
+    dut._log.info("low source granted %d times, waits %d to %d, bound %d; high sources wait "
+                  "at most %d", len(waits), min(waits), max(waits), age + GRANT_SPREAD, high)
+    assert len(waits) > 4000 // (age + GRANT_SPREAD + 1) - 2, "low source starved"
+    assert min(waits) >= age, "low source granted ahead of class 3 before it aged"
+    assert max(waits) <= age + GRANT_SPREAD, "low source waited past the bound"
+
+
+@cocotb.test()
+async def tracker_limits(dut):
+    """A tracker model with real counts: grants never take a reserve or pass the quota."""
+    await start(dut)
+    tracker = {"quota": 6, "busy": (60, 400), "evict_rate": 0.04}
+    writes = {"WriteNoSnoop": 16, "WriteClean": 19, "WriteBack": 20, "WriteEvict": 22}
+    env = ArbEnv(dut, random.Random(24), issue_share=0.9, lbw_share=1.0, tracker=tracker,
+                 types=(READ_TYPES, writes))
+    await env.run(10000, drain=3000)
+    finish(env)
+    dut._log.info("%d allocations checked, at the limit: %s, %d memory-update writes past a "
+                  "full quota", env.limit_checks, dict(env.limit_hits), env.mu_past_quota)
+    assert env.limit_checks > 1000
+    assert env.mu_past_quota > 20, "too few memory-update writes met a full quota"
+    assert all(env.limit_hits[k] > 20 for k in ("normal", "mu", "quota")), \
+        "the limits were not reached often enough to be tested"

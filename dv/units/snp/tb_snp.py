@@ -56,7 +56,7 @@ SNP_RSP = Packed(("trk", 6), *[(name, 4) for name in MASK_FIELDS])
 AC = Packed(("addr", 40), ("snoop", 4), ("prot", 3))
 CR = Packed(("resp", 5), ("wpend", 1))
 CD = Packed(("data", DATA_W), ("last", 1))
-LBW = Packed(("trk", 6), ("beat", 2), ("data", DATA_W), ("strb", 16))
+LBW = Packed(("trk", 6), ("beat", 2), ("data", DATA_W), ("strb", 16), ("fill", 1), ("err", 1))
 FLT = Packed(("code", 5), ("port", 3), ("id", 8), ("addr", 40), ("chan", 3))
 
 
@@ -91,6 +91,7 @@ class Request:
         self.prot = random.getrandbits(3)
         self.accepted = cycle
         self.outcome = {}
+        self.either = {}
         self.writes = []
 
 
@@ -110,12 +111,20 @@ class PortModel:
         self.cd_hold = None
         self.cd_done = True
         self.late_cr_at = None
+        self.quar = False
+        self.cr_fault = None
+        self.dropped = None
+        self.dropped_at = None
+        self.last = None
 
     def ready(self):
         return self.busy is None and random.random() < self.bench.ac_ready_rate
 
     def on_ac(self, cycle, ac):
         bench = self.bench
+        if self.quar:
+            bench.fail(f"AC to port {self.index} while it is quarantined")
+            return
         if self.dead:
             bench.fail(f"AC to port {self.index} after its snoop timed out")
             return
@@ -129,6 +138,7 @@ class PortModel:
                        f"addr {expected:#x} snoop {req.snoop:#x} prot {req.prot}")
         mode, cr_delay, resp, wpend, cd_delay = bench.plan(self.index, req)
         self.busy = req
+        self.last = req
         req.outcome[self.index] = None
         if mode == "drop_cr":
             req.outcome[self.index] = {"timeout": 1, "error": 0}
@@ -166,6 +176,37 @@ class PortModel:
             }
             if bit(resp, ERROR):
                 bench.expect_fault(SYN_CR_ERROR, self.index, req, CHAN_CR)
+                self.cr_fault = req
+
+    def quarantine(self, cycle):
+        """The open snoop ends as timed out; a CR not yet sent is lost with its error."""
+        self.quar = True
+        if self.busy is not None and not self.dead:
+            req = self.busy
+            outcome = req.outcome[self.index]
+            cr_sent = self.cr_at is None
+            error = outcome.get("error", 0) if cr_sent else 0
+            if self.cr_fault is req and not cr_sent:
+                self.bench.faults_expected[self.bench.fault_key(SYN_CR_ERROR, self.index, req,
+                                                                CHAN_CR)] -= 1
+            req.outcome[self.index] = {"timeout": 1, "error": error}
+            self.dropped = req
+            self.dropped_at = cycle
+            self.bench.drops += 1
+        elif self.busy is None and self.last is not None and not self.dead:
+            # The master has sent everything, but CD beats may still wait for the line
+            # buffer, and then the engine drops the snoop all the same
+            req = self.last
+            outcome = req.outcome.get(self.index)
+            if (self.bench.open[req.slice].get(req.trk) is req and outcome
+                    and outcome.get("data") and not outcome.get("timeout")):
+                req.either[self.index] = {"timeout": 1, "error": outcome["error"]}
+        self.dead = True
+        self.fail_queue()
+
+    def release(self):
+        self.quar = False
+        self.dead = False
 
     def fail_queue(self):
         """Every request still waiting for this port is answered with a timeout."""
@@ -228,15 +269,24 @@ class SnpBench:
         self.ac_cycles = []
         self.rsp_cycles = []
         self.lbw_cycles = []
+        self.ac_ports = []
         self.req_stalls = 0
+        self.quar = [0] * NUM_ACE
+        self.quar_plan = deque()
+        self.release_next = []
+        self.late_writes = Counter()
+        self.drops = 0
 
     def fail(self, text):
         if len(self.errors) < 20:
             self.dut._log.error(f"cycle {self.cycle}: {text}")
         self.errors.append(text)
 
+    def fault_key(self, code, port, req, chan):
+        return (code, port, (req.slice << 6) | req.trk, req.addr & ~63, chan)
+
     def expect_fault(self, code, port, req, chan):
-        self.faults_expected[(code, port, (req.slice << 6) | req.trk, req.addr & ~63, chan)] += 1
+        self.faults_expected[self.fault_key(code, port, req, chan)] += 1
 
     def plan(self, port, req):
         """Choose how the master of a port answers one snoop."""
@@ -281,6 +331,7 @@ class SnpBench:
         dut.i_cd.value = 0
         dut.i_lbw_ready.value = 0
         dut.i_snoop_timeout.value = self.timeout
+        dut.i_quar.value = 0
 
     async def step(self, wait=True):
         dut = self.dut
@@ -288,6 +339,19 @@ class SnpBench:
             await FallingEdge(dut.i_clk)
         self.cycle += 1
         cycle = self.cycle
+
+        # Quarantine and release; a release takes effect for requests of the next cycle
+        for p in self.release_next:
+            self.ports[p].release()
+        self.release_next = []
+        while self.quar_plan and self.quar_plan[0][0] <= cycle:
+            _, p, value = self.quar_plan.popleft()
+            if value and not self.quar[p]:
+                self.ports[p].quarantine(cycle)
+            elif not value and self.quar[p]:
+                self.release_next.append(p)
+            self.quar[p] = value
+        dut.i_quar.value = pack_array(1, self.quar)
 
         # Requests from the trackers
         for s in range(NUM_SLICES):
@@ -368,6 +432,7 @@ class SnpBench:
                 self.fail(f"AC valid at port {p} while its snoop is outstanding")
             if bit(ac_valid, p) and ac_ready[p]:
                 self.ac_cycles.append(cycle)
+                self.ac_ports.append(p)
                 port.on_ac(cycle, AC.unpack(field(ac_word, AC.width, p)))
             cd_hs = bool(cd_valid[p] and bit(cd_ready, p))
             port.after(cd_hs)
@@ -378,8 +443,11 @@ class SnpBench:
         if req is None:
             self.fail(f"line buffer write to slice {s} line {w['trk']} with no snoop open")
             return
-        if w["strb"] != (1 << 16) - 1:
-            self.fail(f"line buffer write strobes {w['strb']:#x}")
+        if w["strb"] != (1 << 16) - 1 or w["fill"] != 1 or w["err"] != 0:
+            self.fail(f"line buffer write strobes {w['strb']:#x} fill {w['fill']} err {w['err']}")
+        for port in self.ports:
+            if port.dropped is req and self.cycle >= port.dropped_at:
+                self.late_writes[port.index] += 1
         if w["data"] != beat_data(req.uid, w["beat"]):
             self.fail(f"slice {s} trk {w['trk']} beat {w['beat']}: wrong CD data")
         req.writes.append(w["beat"])
@@ -399,6 +467,8 @@ class SnpBench:
             if outcome is None:
                 self.fail(f"result for trk {req.trk} before port {p} answered")
                 return
+            if p in req.either and bit(rsp["timeout"], p):
+                outcome = req.either[p]
             for name, value in outcome.items():
                 expected[name] |= value << p
             if not outcome["timeout"] and outcome.get("data"):
@@ -588,3 +658,151 @@ async def reset_mid_traffic(dut):
     assert not bench.script and bench.open[0], "request in the first cycle after reset not taken"
     await bench.run(2000)
     bench.check()
+
+
+def ac_count(bench, port_index):
+    return bench.ac_ports.count(port_index)
+
+
+@cocotb.test()
+async def quarantine_masks_targets(dut):
+    """A quarantined port gets no AC, also in a broadcast, and is reported timed out."""
+    random.seed(21)
+    bench = await start(dut, timeout=0, ac_ready_rate=1.0, generate=False)
+    bench.quar_plan.append((bench.cycle + 1, 1, 1))
+    bench.plan = lambda port, req: ("normal", 3, 1 << IS_SHARED, 0, 1)
+    for n in range(8):
+        bench.script.append((bench.cycle + 3 + n, n % 2, [0b0011, 0b1111, 0b0010][n % 3], 0b0111))
+    await bench.run(0, drain=300)
+    bench.check()
+    dut._log.info(f"{bench.done} results, AC per port {[ac_count(bench, p) for p in range(NUM_ACE)]}")
+    assert bench.done == 8, f"{bench.done} results"
+    assert ac_count(bench, 1) == 0, "AC sent to the quarantined port"
+    assert ac_count(bench, 0) > 0 and ac_count(bench, 2) > 0, "other targets were not snooped"
+
+
+async def drop_case(dut, name, plan, quar_after, lbw_low=0, ac_ready=1.0):
+    """Start one snoop to port 2, quarantine the port while it is open, and check the result."""
+    bench = SnpBench(dut, timeout=0, ac_ready_rate=ac_ready, cd_rate=1.0, lbw_ready_rate=1.0,
+                     generate=False)
+    await bench.reset()
+    bench.plan = plan
+    bench.script.append((bench.cycle + 1, 0, 0b0100, 0b0001))
+    for _ in range(20):
+        if bench.open[0]:
+            break
+        await bench.step()
+    assert bench.open[0], f"{name}: snoop request not taken"
+    start_cycle = bench.cycle
+    while bench.cycle < start_cycle + quar_after:
+        if lbw_low and bench.cycle >= start_cycle + quar_after - 3:
+            bench.lbw_ready_rate = 0.0
+        await bench.step()
+    bench.quar_plan.append((bench.cycle + 1, 2, 1))
+    await bench.step()
+    quar_cycle = bench.cycle
+    for _ in range(lbw_low):
+        await bench.step()
+    bench.lbw_ready_rate = 1.0
+    await bench.run(0, drain=100)
+    bench.check()
+    rsp = bench.rsp_cycles[0] - quar_cycle if bench.rsp_cycles else None
+    late = bench.late_writes[2]
+    dut._log.info(f"{name}: quarantine in cycle {quar_cycle}, result {rsp} cycles later, "
+                  f"{late} beats written from the quarantine on, faults {dict(bench.faults_seen)}")
+    assert bench.done == 1
+    assert rsp is not None and rsp <= 2 + lbw_low, f"{name}: result {rsp} cycles after quarantine"
+    if lbw_low:
+        assert late == 1 and rsp > lbw_low, \
+            f"{name}: the held beat must be written, and before the result"
+    else:
+        assert late == 0, f"{name}: {late} beats written after quarantine"
+    return bench
+
+
+@cocotb.test()
+async def quarantine_drops_open_snoop(dut):
+    """An open snoop ends as timed out at quarantine, and its late CR and CD are dropped."""
+    random.seed(22)
+    await start(dut, timeout=0, generate=False)
+    error_data = (1 << DATA_TRANSFER) | (1 << ERROR)
+
+    # AC offered but not taken: withdrawn
+    await drop_case(dut, "AC pending", lambda port, req: ("normal", 2, 0, 0, 1), 3, ac_ready=0.0)
+
+    # CR not yet sent: its error is lost with it
+    bench = await drop_case(dut, "CR pending",
+                            lambda port, req: ("normal", 12, error_data, 0, 2), 4)
+    assert not bench.faults_seen, "a CR that came after the quarantine was logged"
+
+    # CR taken with data, beats arriving: queued beats discarded
+    bench = await drop_case(dut, "CD arriving",
+                            lambda port, req: ("normal", 1, error_data, 0, 3), 5)
+    assert sum(bench.faults_seen.values()) == 1, "the CR error taken before quarantine was lost"
+
+    # A beat held at the line buffer is written before the result
+    await drop_case(dut, "beat held", lambda port, req: ("normal", 1, 1 << DATA_TRANSFER, 0, 2),
+                    4, lbw_low=4)
+
+
+@cocotb.test()
+async def release_restores_snoops(dut):
+    """A timed-out port is skipped until its quarantine is released, then snooped again."""
+    random.seed(23)
+    bench = await start(dut, timeout=30, ac_ready_rate=1.0, generate=False)
+    bench.plan = lambda port, req: ("drop_cr", 1, 0, 0, 1) if port == 0 else ("normal", 3, 0, 0, 1)
+    bench.script.append((bench.cycle + 1, 0, 0b0001, 0b0001))
+    await bench.run(0, drain=200)
+    assert bench.ports[0].dead
+    bench.plan = lambda port, req: ("normal", 3, 1 << IS_SHARED, 0, 1)
+
+    # Still skipped long after the timeout while no quarantine has come and gone
+    for n in range(4):
+        bench.script.append((bench.cycle + 1 + n, n % 2, 0b0011, 0b0111))
+    await bench.run(0, drain=200)
+    skipped = ac_count(bench, 0)
+    bench.quar_plan.append((bench.cycle + 2, 0, 1))
+    bench.quar_plan.append((bench.cycle + 40, 0, 0))
+    for n in range(4):
+        bench.script.append((bench.cycle + 10 + n, n % 2, 0b0011, 0b0111))
+    await bench.run(60, drain=200)
+    during = ac_count(bench, 0)
+    for n in range(6):
+        bench.script.append((bench.cycle + 1 + n, n % 2, 0b0011, 0b0111))
+    await bench.run(0, drain=200)
+    bench.check()
+    after = ac_count(bench, 0) - during
+    dut._log.info(f"AC to port 0: {skipped} before the quarantine, {during - skipped} during, "
+                  f"{after} after release; {bench.done} results")
+    assert skipped == 1, "the timed-out port was snooped again before release"
+    assert during == skipped, "the quarantined port was snooped"
+    assert after == 6, "the released port was not snooped again"
+
+
+@cocotb.test()
+async def random_quarantine(dut):
+    """Random traffic while ports are quarantined and released at random."""
+    random.seed(24)
+    bench = await start(dut, timeout=0, lbw_ready_rate=0.6)
+    for n in range(8000):
+        if n % 150 == 0 and n < 7500:
+            p = random.randrange(NUM_ACE)
+            if not bench.quar[p]:
+                bench.quar_plan.append((bench.cycle + 1, p, 1))
+        for p in range(NUM_ACE):
+            port = bench.ports[p]
+            if bench.quar[p] and port.busy is None and random.random() < 0.02:
+                bench.quar_plan.append((bench.cycle + 1, p, 0))
+        await bench.step()
+        if n % 2000 == 1999:
+            dut._log.info(f"cycle {bench.cycle}: {bench.done} snoops done, quarantined {bench.quar}")
+    for p in range(NUM_ACE):
+        if bench.quar[p]:
+            bench.quar_plan.append((bench.cycle + 1, p, 0))
+    await bench.run(0, drain=3000)
+    bench.check()
+    dut._log.info(f"{bench.done} snoops, {bench.drops} open snoops dropped at quarantine, "
+                  f"AC per port {[ac_count(bench, p) for p in range(NUM_ACE)]}")
+    assert bench.done > 1000
+    assert bench.drops > 10, "too few open snoops met a quarantine"
+    assert all(ac_count(bench, p) > 100 for p in range(NUM_ACE))
