@@ -16,17 +16,20 @@ rtl/zci_trk.sv
 // units add their submodules below
 rtl/zci_ace_snoop.sv
 rtl/zci_arb_mover.sv
+rtl/zci_arb_qos.sv
 rtl/zci_fifo.sv
 rtl/zci_port_ack.sv
 rtl/zci_port_check.sv
 rtl/zci_port_flt.sv
 rtl/zci_port_rd.sv
 rtl/zci_port_wait.sv
+rtl/zci_port_wdata.sv
 rtl/zci_port_wr.sv
 rtl/zci_rr_pick.sv
 rtl/zci_sf_ecc_dec.sv
 rtl/zci_sf_ecc_enc.sv
 rtl/zci_sf_plru.sv
+rtl/zci_sf_walk.sv
 rtl/zci_slot_table.sv
 rtl/zci_trk_decide.sv
 rtl/zci_trk_entry.sv

@@ -217,6 +217,7 @@ module zci_top
   logic [NUM_PORTS-1:0]                 port_lbr_ready;
   logic [NUM_PORTS-1:0]                 port_lbr_data_valid;
   data_t [NUM_PORTS-1:0]                port_lbr_data;
+  logic [NUM_PORTS-1:0]                 port_lbr_err;
 
   // Port events to the trackers
   logic [NUM_PORTS-1:0]                 rdone_valid;
@@ -288,10 +289,11 @@ module zci_top
   logic [NUM_SLICES-1:0]                lb_mov_wr_valid;
   lbuf_wr_t [NUM_SLICES-1:0]            lb_mov_wr;
   logic [NUM_SLICES-1:0]                lb_mov_wr_ready;
-  logic [NUM_SLICES-1:0]                lb_rsp_rd_valid;
-  lbuf_rd_t [NUM_SLICES-1:0]            lb_rsp_rd;
-  logic [NUM_SLICES-1:0]                lb_rsp_rd_ready;
-  data_t [NUM_SLICES-1:0]               lb_rsp_rd_data;
+  logic [NUM_SLICES-1:0][LBUF_BANKS-1:0]     lb_rsp_rd_valid;
+  lbuf_rd_t [NUM_SLICES-1:0][LBUF_BANKS-1:0] lb_rsp_rd;
+  logic [NUM_SLICES-1:0][LBUF_BANKS-1:0]     lb_rsp_rd_ready;
+  data_t [NUM_SLICES-1:0][LBUF_BANKS-1:0]    lb_rsp_rd_data;
+  logic [NUM_SLICES-1:0][LBUF_BANKS-1:0]     lb_rsp_rd_err;
   logic [NUM_SLICES-1:0]                lb_mem_rd_valid;
   lbuf_rd_t [NUM_SLICES-1:0]            lb_mem_rd;
   logic [NUM_SLICES-1:0]                lb_mem_rd_ready;
@@ -410,6 +412,9 @@ module zci_top
       .i_lbr_ready        (port_lbr_ready[p]),
       .i_lbr_data_valid   (port_lbr_data_valid[p]),
       .i_lbr_data         (port_lbr_data[p]),
+      .i_lbr_err          (port_lbr_err[p]),
+      .i_lb_beat_valid    (lb_beat_valid),
+      .i_rd_interleave_off(rd_interleave_off[p]),
       .o_rdone_valid      (rdone_valid[p]),
       .o_rdone            (rdone[p]),
       .o_bdone_valid      (bdone_valid[p]),
@@ -430,6 +435,11 @@ module zci_top
       .i_enable           (port_enable[p]),
       .i_ack_timeout      (ack_timeout),
       .i_resp_timeout     (resp_timeout),
+      .i_wdata_timeout    (wdata_timeout),
+      .i_quar             (quar[p]),
+      .o_drained          (port_drained[p]),
+      .o_wcancel_valid    (wcancel_valid[p]),
+      .o_wcancel          (wcancel[p]),
       .o_flt_valid        (flt_valid[p]),
       .o_flt              (flt[p])
     );
@@ -507,6 +517,9 @@ module zci_top
       .i_lbr_ready        (port_lbr_ready[P]),
       .i_lbr_data_valid   (port_lbr_data_valid[P]),
       .i_lbr_data         (port_lbr_data[P]),
+      .i_lbr_err          (port_lbr_err[P]),
+      .i_lb_beat_valid    (lb_beat_valid),
+      .i_rd_interleave_off(rd_interleave_off[P]),
       .o_rdone_valid      (rdone_valid[P]),
       .o_rdone            (rdone[P]),
       .o_bdone_valid      (bdone_valid[P]),
@@ -514,6 +527,9 @@ module zci_top
       .i_init_done        (init_done),
       .i_enable           (port_enable[P]),
       .i_resp_timeout     (resp_timeout),
+      .i_wdata_timeout    (wdata_timeout),
+      .i_quar             (quar[P]),
+      .o_drained          (port_drained[P]),
       .o_flt_valid        (flt_valid[P]),
       .o_flt              (flt[P])
     );
@@ -535,6 +551,8 @@ module zci_top
     .i_can_alloc_normal   (can_alloc_normal),
     .i_can_alloc_mu       (can_alloc_mu),
     .i_port_ok            (port_ok),
+    .i_qos_weight         (qos_weight),
+    .i_qos_age            (qos_age),
     .o_wbuf_rd_valid      (wbuf_rd_valid),
     .o_wbuf_rd_line       (wbuf_rd_line),
     .o_wbuf_rd_beat       (wbuf_rd_beat),
@@ -599,6 +617,8 @@ module zci_top
       .i_rack             (rack),
       .i_wack_valid       (wack_valid),
       .i_wack             (wack),
+      .i_wcancel_valid    (wcancel_valid),
+      .i_wcancel          (wcancel),
       .o_lbuf_clear_valid (lb_clear_valid[s]),
       .o_lbuf_clear_trk   (lb_clear_trk[s]),
       .o_flt_valid        (flt_valid[NUM_PORTS+1+s]),
@@ -616,7 +636,13 @@ module zci_top
       .o_lkp_rsp          (lkp_rsp[s]),
       .i_upd_valid        (upd_valid[s]),
       .i_upd              (upd[s]),
-      .o_upd_ready        (upd_ready[s])
+      .o_upd_ready        (upd_ready[s]),
+      .i_quar             (quar[NUM_ACE-1:0]),
+      .i_degraded_clear   (degraded_clear),
+      .o_walk_busy        (sf_walk_busy[s]),
+      .o_degraded         (sf_degraded[s]),
+      .o_flt_valid        (flt_valid[FLT_SF+s]),
+      .o_flt              (flt[FLT_SF+s])
     );
 
     zci_lbuf u_lbuf (
@@ -635,6 +661,7 @@ module zci_top
       .i_rsp_rd           (lb_rsp_rd[s]),
       .o_rsp_rd_ready     (lb_rsp_rd_ready[s]),
       .o_rsp_rd_data      (lb_rsp_rd_data[s]),
+      .o_rsp_rd_err       (lb_rsp_rd_err[s]),
       .i_mem_rd_valid     (lb_mem_rd_valid[s]),
       .i_mem_rd           (lb_mem_rd[s]),
       .o_mem_rd_ready     (lb_mem_rd_ready[s]),
@@ -726,6 +753,7 @@ module zci_top
     .o_lbw_valid          (lb_snp_wr_valid),
     .o_lbw                (lb_snp_wr),
     .i_lbw_ready          (lb_snp_wr_ready),
+    .i_quar               (quar[NUM_ACE-1:0]),
     .i_snoop_timeout      (snoop_timeout),
     .o_flt_valid          (flt_valid[NUM_PORTS]),
     .o_flt                (flt[NUM_PORTS])
@@ -745,10 +773,12 @@ module zci_top
     .o_lbr_ready          (port_lbr_ready),
     .o_lbr_data_valid     (port_lbr_data_valid),
     .o_lbr_data           (port_lbr_data),
+    .o_lbr_err            (port_lbr_err),
     .o_lb_rd_valid        (lb_rsp_rd_valid),
     .o_lb_rd              (lb_rsp_rd),
     .i_lb_rd_ready        (lb_rsp_rd_ready),
     .i_lb_rd_data         (lb_rsp_rd_data),
+    .i_lb_rd_err          (lb_rsp_rd_err),
     .i_lb_beat_valid      (lb_beat_valid)
   );
 
@@ -774,6 +804,15 @@ module zci_top
     .o_ack_timeout        (ack_timeout),
     .o_resp_timeout       (resp_timeout),
     .o_quota              (quota),
+    .o_wdata_timeout      (wdata_timeout),
+    .o_rd_interleave_off  (rd_interleave_off),
+    .o_qos_weight         (qos_weight),
+    .o_qos_age            (qos_age),
+    .o_quar               (quar),
+    .i_port_drained       (port_drained),
+    .i_walk_busy          (sf_walk_busy),
+    .i_degraded           (sf_degraded),
+    .o_degraded_clear     (degraded_clear),
     .i_flt_valid          (flt_valid),
     .i_flt                (flt),
     .o_irq                (o_irq)
