@@ -6,7 +6,7 @@ import enum
 import random
 
 from ace_defs import (
-    CR_DATA_TRANSFER, CR_IS_SHARED, CR_PASS_DIRTY, CR_WAS_UNIQUE, INVALIDATING_SNOOPS,
+    CR_DATA_TRANSFER, CR_ERROR, CR_IS_SHARED, CR_PASS_DIRTY, CR_WAS_UNIQUE, INVALIDATING_SNOOPS,
     LINE_BYTES, RESP_OKAY, RRESP_IS_SHARED, RRESP_PASS_DIRTY, Snoop, Txn, line_of,
 )
 
@@ -36,6 +36,7 @@ class SnoopPolicy:
     pass_dirty: float = 0.0
     clean_data: float = 0.0
     keep_on_clean_shared: float = 1.0
+    error_answers: bool = False
 
 
 @dataclasses.dataclass
@@ -121,6 +122,36 @@ class AceCache:
         self.lines.move_to_end(line_of(addr))
         return state
 
+    def upgrade(self, addr, txn, rresp):
+        """Apply the response of a CleanUnique or MakeUnique and return the new state.
+
+        A CleanUnique whose copy was invalidated while it was open leaves the line invalid, and the
+        master must then reissue ReadUnique. A MakeUnique grants the line without data, so the
+        master must overwrite all of it before it sends RACK.
+        """
+        if rresp & 3 != RESP_OKAY:
+            return self.state(addr)
+        if rresp & (RRESP_IS_SHARED | RRESP_PASS_DIRTY):
+            raise ProtocolError(f"{txn.value} returned RRESP[3:2] = {rresp >> 2 & 3:02b}")
+        key = line_of(addr)
+        line = self.lines.get(key)
+        if txn == Txn.CLEAN_UNIQUE:
+            if line is None:
+                return State.I
+            line.state = State.UD if line.state in DIRTY else State.UC
+        elif txn == Txn.MAKE_UNIQUE:
+            if line is None:
+                line = self.lines[key] = Line(State.UC, bytearray(LINE_BYTES))
+            line.state = State.UC
+        else:
+            raise ProtocolError(f"{txn.value} is not an upgrade")
+        self.lines.move_to_end(key)
+        return line.state
+
+    def drop(self, addr):
+        """Lose a line without a transaction, as a master that failed its snoop does."""
+        self.lines.pop(line_of(addr), None)
+
     def store(self, addr, data):
         line = self.lines.get(line_of(addr))
         if line is None or line.state not in UNIQUE:
@@ -180,6 +211,11 @@ class AceCache:
         key = line_of(addr)
         line = self.lines.get(key)
         old = line.state if line else State.I
+
+        # Answer Error to every snoop and lose the copy, as a broken cluster does
+        if self.policy.error_answers:
+            self._set(key, State.I)
+            return SnoopAnswer(CR_ERROR, None, old, State.I)
 
         # Answer IsShared without data while the own WriteBack or WriteClean is open
         if self.pending.get(key) in (Txn.WRITE_BACK, Txn.WRITE_CLEAN):

@@ -36,21 +36,55 @@ SYN_NARROW_COHERENT = 7
 SYN_WRITE_TOO_LONG = 8
 SYN_NOT_SUPPORTED = 9
 SYN_PORT_DISABLED = 10
+SYN_RACK_TIMEOUT = 11
+SYN_WACK_TIMEOUT = 12
+SYN_SNOOP_TIMEOUT = 13
+SYN_CR_ERROR = 14
+SYN_SNOOP_PROTOCOL = 15
+SYN_R_ACCEPT_TIMEOUT = 16
+SYN_B_ACCEPT_TIMEOUT = 17
+SYN_WDATA_TIMEOUT = 18
+SYN_POISON_READ = 19
+SYN_MEM_READ_ERROR = 20
+SYN_MEM_WRITE_ERROR = 21
+SYN_DVM_TIMEOUT = 22
+SYN_ECC_CORRECTED = 23
+SYN_ECC_UNCORRECTABLE = 24
+SYN_ALL_WAYS_POISONED = 25
 CHAN_AR = 0
 CHAN_AW = 1
+CHAN_W = 2
+CHAN_R = 3
+CHAN_B = 4
+CHAN_AC = 5
+CHAN_CR = 6
+CHAN_CD = 7
 
 # Registers
 REG_VERSION = 0x000
 REG_STATUS = 0x004
 REG_SNOOP_TIMEOUT = 0x010
 REG_ACK_TIMEOUT = 0x014
+REG_WDATA_TIMEOUT = 0x020
 REG_IRQ_STATUS = 0x030
+REG_IRQ_ENABLE = 0x034
+REG_POLICY = 0x040
+REG_QUARANTINE = 0x044
+REG_DEGRADED_CLEAR = 0x04C
 REG_SYN_COUNT = 0x050
 REG_SYN_INFO = 0x054
 REG_SYN_ADDR_LO = 0x058
 REG_SYN_ADDR_HI = 0x05C
 REG_SYN_POP = 0x060
+REG_PORT_FAULTS = 0x080
+REG_ECC_CORRECTED = 0x0A0
+REG_ECC_UNCORRECTABLE = 0x0A4
 STATUS_INIT_DONE = 1 << 0
+STATUS_DEGRADED = 1 << 1
+IRQ_SYNDROME = 1 << 0
+IRQ_OVERFLOW = 1 << 1
+IRQ_QUARANTINE = 1 << 2
+IRQ_ECC_UNCORRECTABLE = 1 << 3
 VERSION_RESET = 0x00010000
 
 
@@ -117,6 +151,13 @@ CARRIED = {
     Txn.WRITE_CLEAN, Txn.WRITE_EVICT, Txn.EVICT,
 }
 
+# Types carried once the coherent flows and burst splitting are in
+FLOW_TYPES = CARRIED | {
+    Txn.CLEAN_UNIQUE, Txn.MAKE_UNIQUE, Txn.CLEAN_SHARED, Txn.CLEAN_INVALID, Txn.MAKE_INVALID,
+    Txn.WRITE_UNIQUE, Txn.WRITE_LINE_UNIQUE,
+}
+CACHE_MAINTENANCE = {Txn.CLEAN_SHARED, Txn.CLEAN_INVALID, Txn.MAKE_INVALID}
+
 LITE_ALLOWED = {
     Txn.READ_NO_SNOOP, Txn.READ_ONCE, Txn.CLEAN_SHARED, Txn.CLEAN_INVALID,
     Txn.MAKE_INVALID, Txn.READ_BARRIER, Txn.WRITE_NO_SNOOP, Txn.WRITE_UNIQUE,
@@ -149,6 +190,22 @@ class Snoop(enum.IntEnum):
 
 
 INVALIDATING_SNOOPS = {Snoop.READ_UNIQUE, Snoop.CLEAN_INVALID, Snoop.MAKE_INVALID}
+
+# Snoop sent to the holders for each snooping type
+SNOOP_OF = {
+    Txn.READ_ONCE: Snoop.READ_ONCE,
+    Txn.READ_SHARED: Snoop.READ_SHARED,
+    Txn.READ_CLEAN: Snoop.READ_CLEAN,
+    Txn.READ_NOT_SHARED_DIRTY: Snoop.READ_NOT_SHARED_DIRTY,
+    Txn.READ_UNIQUE: Snoop.READ_UNIQUE,
+    Txn.CLEAN_UNIQUE: Snoop.CLEAN_INVALID,
+    Txn.MAKE_UNIQUE: Snoop.MAKE_INVALID,
+    Txn.CLEAN_SHARED: Snoop.CLEAN_SHARED,
+    Txn.CLEAN_INVALID: Snoop.CLEAN_INVALID,
+    Txn.MAKE_INVALID: Snoop.MAKE_INVALID,
+    Txn.WRITE_UNIQUE: Snoop.CLEAN_INVALID,
+    Txn.WRITE_LINE_UNIQUE: Snoop.MAKE_INVALID,
+}
 
 
 def is_legal_read(bar, snoop, domain):
@@ -196,3 +253,22 @@ def tag_of(addr):
 def line_address(slice_index, set_index, tag):
     """Byte address of the line with the given slice, filter set and tag."""
     return (tag << 18) | (set_index << 7) | (slice_index << 6)
+
+
+def secded(word):
+    """Check bits [34:28] of a filter way word from its bits [27:0].
+
+    Data bit n sits at the n-th Hamming position that is not a power of two
+    (3, 5, 6, 7, 9, ...), check bit p(2^k) covers the positions with bit k set,
+    and bit 34 is the even parity of the 28 data bits and the six check bits.
+    """
+    positions = [p for p in range(1, 40) if p & (p - 1)][:28]
+    check = 0
+    for k in range(6):
+        parity = 0
+        for bit, position in enumerate(positions):
+            if position >> k & 1:
+                parity ^= word >> bit & 1
+        check |= parity << k
+    overall = (bin(word & 0xFFFFFFF).count("1") + bin(check).count("1")) & 1
+    return check | overall << 6

@@ -127,6 +127,16 @@ class WriteOp:
 
 
 @dataclasses.dataclass
+class UpgradeRecord:
+    txn: Txn
+    addr: int
+    won: bool
+    t_issue: int
+    t_last: int | None
+    rresp: int
+
+
+@dataclasses.dataclass
 class SnoopRecord:
     addr: int
     snoop: Snoop
@@ -178,6 +188,12 @@ class AceMaster:
         self.wack_delay = 0
         self.respond_to_snoops = True
         self.wrap_fills = 0.0
+
+        # Share of stores that upgrade a shared copy with CleanUnique, and of whole-line stores
+        # without a unique copy that use MakeUnique
+        self.clean_unique = 0.0
+        self.make_unique = 0.0
+        self.upgrades = []
         self.read_ids = READ_SLOTS
         self.write_ids = WRITE_SLOTS
 
@@ -299,6 +315,8 @@ class AceMaster:
             for beat in range(wbeats):
                 beat_addr = addresses[min(beat, len(addresses) - 1)]
                 offset = (beat_addr - line_of(beat_addr)) & ~(BEAT_BYTES - 1)
+                if len(data) > LINE_BYTES:
+                    offset = (beat_addr - line_of(addr)) & ~(BEAT_BYTES - 1)
                 value = int.from_bytes(data[offset:offset + BEAT_BYTES].ljust(BEAT_BYTES, b"\0"), "little")
                 beat_strb = (1 << BEAT_BYTES) - 1 if strb is None else (strb >> offset) & 0xFFFF
                 await self.w.send(AceWTransaction(wdata=value, wstrb=beat_strb, wlast=int(beat == wbeats - 1)))
@@ -321,6 +339,19 @@ class AceMaster:
     async def store(self, addr, data):
         """Write bytes into the cache, gaining a unique copy first."""
         async with self.line(addr):
+            state = self.cache.state(addr)
+            whole = len(data) == LINE_BYTES and addr == line_of(addr)
+
+            # Upgrade a shared copy in place, or claim a whole line without reading it
+            if state in (State.SC, State.SD) and self._chance(self.clean_unique):
+                if await self._upgrade(addr, Txn.CLEAN_UNIQUE, data):
+                    return True
+            elif state not in UNIQUE and whole and self._chance(self.make_unique):
+                if not self.cache.holds(addr):
+                    await self._make_room(addr)
+                return await self._upgrade(addr, Txn.MAKE_UNIQUE, data)
+
+            # Reissue ReadUnique after a lost CleanUnique
             if self.cache.state(addr) == State.SD:
                 await self._write_line(addr, Txn.WRITE_CLEAN)
             if self.cache.state(addr) not in UNIQUE:
@@ -334,6 +365,61 @@ class AceMaster:
             else:
                 self.cache.store(addr, data)
             return True
+
+    def _chance(self, probability):
+        return probability >= 1.0 or (probability > 0.0 and self.rng.random() < probability)
+
+    async def _upgrade(self, addr, txn, data):
+        """Issue CleanUnique or MakeUnique and make the store before RACK; False when it was lost."""
+        result = {"won": False}
+
+        def complete(op):
+            if op.resp != 0:
+                self.error(f"{txn.value} 0x{op.addr:x} got RRESP 0x{op.rresp:x}")
+                return
+            if self.ref:
+                result["won"] = self.ref.upgrade(self.port, addr, txn, op.rresp, data, self.now())
+                return
+            try:
+                if self.cache.upgrade(op.addr, txn, op.rresp) != State.I:
+                    self.cache.store(addr, data)
+                    result["won"] = True
+            except ProtocolError as exc:
+                self.error(str(exc))
+        op = await self.read(line_of(addr), txn, on_complete=complete)
+        self.upgrades.append(UpgradeRecord(txn, line_of(addr), result["won"], op.t_issue, op.t_last, op.rresp))
+        return result["won"]
+
+    async def maintain(self, addr, txn, strict=True):
+        """Issue CleanShared, CleanInvalid or MakeInvalid, first cleaning or dropping an own copy."""
+        async with self.line(addr):
+            if txn == Txn.CLEAN_SHARED and self.cache.state(addr) in DIRTY:
+                await self._write_line(addr, Txn.WRITE_CLEAN)
+            elif txn != Txn.CLEAN_SHARED and self.cache.holds(addr):
+                await self._write_line(addr, self.cache.eviction_type(addr))
+
+            def complete(op):
+                if self.ref:
+                    self.ref.maintenance(self.port, op.addr, txn, op.rresp, self.now(), strict=strict)
+                elif op.resp != 0:
+                    self.error(f"{txn.value} 0x{op.addr:x} got RRESP 0x{op.rresp:x}")
+            return await self.read(line_of(addr), txn, on_complete=complete)
+
+    async def write_unique(self, addr, txn, data, strb=None, strict=True):
+        """Issue WriteUnique or WriteLineUnique of one line from the invalid state."""
+        async with self.line(addr):
+            if self.cache.holds(addr):
+                await self._write_line(addr, self.cache.eviction_type(addr))
+            key = line_of(addr)
+            mask = (1 << LINE_BYTES) - 1 if strb is None else strb
+            write = self.ref.begin_unique_write(self.port, key, txn, data, mask, self.now()) if self.ref else None
+
+            def complete(op):
+                if self.ref:
+                    self.ref.end_unique_write(key, write, op.bresp, self.now(), strict)
+                elif op.bresp != 0:
+                    self.error(f"{txn.value} 0x{key:x} got BRESP {op.bresp}")
+            return await self.write(key, txn, data, strb=strb, on_complete=complete)
 
     async def evict(self, addr):
         async with self.line(addr):

@@ -1,11 +1,13 @@
 """Transaction-level reference model of the fabric"""
 
 import dataclasses
+import itertools
 import random
 
-from ace_cache import DIRTY, UNIQUE, State
+from ace_cache import DIRTY, UNIQUE, ProtocolError, State
 from ace_defs import (
-    CR_DATA_TRANSFER, INVALIDATING_SNOOPS, LINE_BYTES, RESP_OKAY, RRESP_IS_SHARED, Txn, line_of,
+    CR_DATA_TRANSFER, CR_ERROR, INVALIDATING_SNOOPS, LINE_BYTES, RESP_OKAY, RRESP_IS_SHARED,
+    RRESP_PASS_DIRTY, Snoop, Txn, line_of,
 )
 
 
@@ -21,6 +23,27 @@ class FilterEntry:
     presence: set
     owner_unique: bool = False
     poison: bool = False
+    maybe: set = dataclasses.field(default_factory=set)
+
+
+@dataclasses.dataclass
+class UniqueWrite:
+    """A WriteUnique, WriteLineUnique or WriteNoSnoop whose place in the line's order is not yet known."""
+    port: int
+    txn: Txn
+    data: bytes
+    strb: int
+    start: int
+    end: int | None = None
+    done: bool = False
+
+
+def merge(value, data, strb):
+    result = bytearray(value)
+    for index in range(LINE_BYTES):
+        if strb >> index & 1:
+            result[index] = data[index]
+    return bytes(result)
 
 
 def random_line(seed, addr):
@@ -41,6 +64,10 @@ class RefModel:
         self.errors = []
         self.checks = 0
         self.write_pending_answers = set()
+        self.pending = {}
+        self.dropped = set()
+        self.read_memory = None
+        self.before_reset = {}
 
     # Bookkeeping
     def error(self, text):
@@ -71,12 +98,15 @@ class RefModel:
         """Forget caches and filter after a fabric reset; memory keeps its contents."""
         self.filter.clear()
         self.write_pending_answers.clear()
+        self.pending.clear()
+        self.dropped.clear()
         for cache in self.caches.values():
             cache.reset()
 
     def resync(self, read_memory):
         """Take memory as the golden value of every line, as after a reset that dropped the caches."""
         for key in self.golden:
+            self.before_reset.setdefault(key, []).extend(version.value for version in self.versions[key])
             self.golden[key] = bytes(read_memory(key))
             self.versions[key] = [Version(-1, -1, self.golden[key])]
 
@@ -113,8 +143,9 @@ class RefModel:
         if rresp & 3 != RESP_OKAY:
             self.error(f"M{port} {txn.value} 0x{key:x} got RRESP 0x{rresp:x}")
             return
-        if data != golden:
-            self.error(f"M{port} {txn.value} 0x{key:x} returned stale data at {time}")
+        if data != golden and not self.commit_pending(key, lambda value: value == data):
+            self.error(f"M{port} {txn.value} 0x{key:x} returned stale data at {time}, "
+                       f"{self.describe(key, data)}")
         state = self.caches[port].fill(key, txn, rresp, data)
         entry = self.entry(key)
         if txn == Txn.READ_UNIQUE:
@@ -134,8 +165,22 @@ class RefModel:
         """Account for a snoop answered by master port."""
         key = line_of(addr)
         entry = self.entry(key)
+
+        # Keep a port that answered Error on a snoop that does not invalidate, and poison its owned line
+        if answer.crresp & CR_ERROR:
+            if answer.old_state in DIRTY or answer.old_state in UNIQUE:
+                entry.poison = True
+            if snoop in INVALIDATING_SNOOPS:
+                entry.presence.discard(port)
+            return
         if answer.data is not None and answer.data != self.value(key):
             self.error(f"M{port} snoop data for 0x{key:x} is stale")
+
+        # Take the memory value once dirty data is dropped, which must be an earlier value of the line
+        if snoop == Snoop.MAKE_INVALID and answer.old_state in DIRTY and answer.data is None:
+            self.dropped.add(key)
+            if self.read_memory:
+                self.drop_to(key, bytes(self.read_memory(key)), f"M{port} dropped 0x{key:x}")
         if answer.new_state == State.I:
             entry.presence.discard(port)
         if answer.write_pending:
@@ -152,6 +197,177 @@ class RefModel:
         if txn in (Txn.WRITE_BACK, Txn.WRITE_EVICT, Txn.EVICT):
             self.entry(key).presence.discard(port)
         self.caches[port].end_write(key)
+
+    def describe(self, addr, data):
+        """Where a returned value that the line should not hold comes from, for the error message."""
+        key = line_of(addr)
+        offset = addr - key
+        if any(value[offset:offset + len(data)] == data for value in self.before_reset.get(key, [])):
+            return "a value the line held before the last reset"
+        if any(version.value[offset:offset + len(data)] == data for version in self.versions.get(key, [])):
+            return "an earlier value of the line"
+        if self.read_memory and bytes(self.read_memory(key))[offset:offset + len(data)] == data:
+            return "the value memory holds now"
+
+        # Name the bytes that differ from the latest value, and whether an older value had them
+        golden = self.value(key)[offset:offset + len(data)]
+        wrong = [index for index in range(len(data)) if data[index] != golden[index]]
+        older = [version.value[offset:] for version in self.versions[key]] + \
+            [value[offset:] for value in self.before_reset.get(key, [])]
+        stale = [index for index in wrong if any(value[index] == data[index] for value in older)]
+        return (f"a value the line never held, bytes {[offset + index for index in wrong]} differ from the "
+                f"latest value and {len(stale)} of them match an older value")
+
+    def upgrade(self, port, addr, txn, rresp, data, time):
+        """CleanUnique or MakeUnique response: grant, store before RACK, and the entry afterwards.
+
+        Returns False for a CleanUnique that lost its copy while it was open.
+        """
+        self.checks += 1
+        key = line_of(addr)
+        self.value(key)
+        if rresp & 3 != RESP_OKAY:
+            self.error(f"M{port} {txn.value} 0x{key:x} got RRESP 0x{rresp:x}")
+            return False
+        try:
+            state = self.caches[port].upgrade(key, txn, rresp)
+        except ProtocolError as exc:
+            self.error(f"M{port} {exc}")
+            return False
+        entry = self.entry(key)
+        entry.presence = {port}
+        entry.owner_unique = True
+        self.write_pending_answers.discard(key)
+        if txn == Txn.MAKE_UNIQUE:
+            entry.poison = False
+            self.dropped.discard(key)
+        if state == State.I:
+            self.check_line(key, f"after M{port} lost its CleanUnique")
+            return False
+        if txn == Txn.CLEAN_UNIQUE and self.caches[port].data(key) != self.golden[key]:
+            self.error(f"M{port} CleanUnique 0x{key:x} granted on a stale copy")
+        self.store(port, addr, data, time)
+        return True
+
+    def maintenance(self, port, addr, txn, rresp, time, memory=None, strict=True):
+        """Response of CleanShared, CleanInvalid or MakeInvalid from any port."""
+        self.checks += 1
+        key = line_of(addr)
+        self.value(key)
+        where = f"{'M' if port < 4 else 'port '}{port} {txn.value} 0x{key:x}"
+        if rresp & 3 != RESP_OKAY:
+            self.error(f"{where} got RRESP 0x{rresp:x}")
+            return
+        others = [p for p, cache in self.caches.items() if p != port and cache.holds(key)]
+        if rresp & RRESP_PASS_DIRTY:
+            self.error(f"{where} returned PassDirty")
+        if txn == Txn.CLEAN_SHARED:
+            if strict and port in self.caches and bool(rresp & RRESP_IS_SHARED) != bool(others):
+                self.error(f"{where} returned IsShared {rresp >> 3 & 1} with other holders {others}")
+        elif rresp & RRESP_IS_SHARED:
+            self.error(f"{where} returned IsShared")
+        if strict and txn != Txn.CLEAN_SHARED and others:
+            self.error(f"{where} left copies in {others}")
+        entry = self.entry(key)
+        holds = port in self.caches and self.caches[port].holds(key)
+        if txn == Txn.CLEAN_SHARED:
+            entry.owner_unique = None
+        elif strict:
+            entry.presence &= {port} if holds else set()
+            if not entry.presence:
+                entry.owner_unique = False
+
+        if memory is not None and key in self.dropped:
+            self.drop_to(key, bytes(memory), where)
+        self.dropped.discard(key)
+        self.check_line(key, f"after {where}")
+
+    def drop_to(self, key, memory, where):
+        """The line falls back to the memory value after its dirty data was dropped."""
+        if memory not in [version.value for version in self.versions[key]]:
+            self.error(f"{where}: memory holds a value the line never had")
+        self.golden[key] = memory
+        now = self.versions[key][-1].end
+        self.versions[key].append(Version(now, now, memory))
+
+    def begin_unique_write(self, port, addr, txn, data, strb, start):
+        """Open a write whose effect is applied when a read shows it or at its B."""
+        key = line_of(addr)
+        self.value(key)
+        write = UniqueWrite(port, txn, bytes(data), strb, start)
+        self.pending.setdefault(key, []).append(write)
+        return write
+
+    def end_unique_write(self, addr, write, bresp, end, strict=True):
+        """B of a write opened by begin_unique_write."""
+        key = line_of(addr)
+        where = f"{'M' if write.port < 4 else 'port '}{write.port} {write.txn.value} 0x{key:x}"
+        write.end = end
+
+        # Take a write that failed as not performed
+        if bresp != RESP_OKAY:
+            self.error(f"{where} got BRESP {bresp}")
+            if write in self.pending.get(key, []):
+                self.pending[key].remove(write)
+            return
+
+        # Drop a write that a later grant overwrote, which happens when a MakeUnique is serialized after it
+        # and answered before its B. Every holder was invalidated by the write, so a copy at the B was
+        # granted later.
+        holders = [p for p, cache in self.caches.items() if cache.holds(key)]
+        if write in self.pending.get(key, []):
+            if holders and write.port not in holders and not strict:
+                self.pending[key].remove(write)
+                return
+            self.commit_pending(key, None, [write])
+        if holders and not strict:
+            return
+        full = write.strb == (1 << LINE_BYTES) - 1
+        if write.txn != Txn.WRITE_NO_SNOOP:
+            others = [p for p, cache in self.caches.items() if p != write.port and cache.holds(key)]
+            if strict and others and bresp == RESP_OKAY:
+                self.error(f"{where} left copies in {others}")
+            entry = self.entry(key)
+            entry.presence &= {write.port} if write.port in self.caches and self.caches[write.port].holds(key) \
+                else set()
+            entry.owner_unique = False
+            if write.txn == Txn.WRITE_LINE_UNIQUE or full:
+                entry.poison = False
+        elif full:
+            self.entry(key).poison = False
+        self.dropped.discard(key)
+
+    def _orders(self, key):
+        writes = self.pending.get(key, [])
+        for count in range(1, min(len(writes), 3) + 1):
+            for order in itertools.permutations(writes, count):
+                value = self.golden[key]
+                for write in order:
+                    value = merge(value, write.data, write.strb)
+                yield order, value
+
+    def commit_pending(self, key, match, order=None):
+        """Apply open writes in the first order whose value satisfies match; True when one did."""
+        self.value(key)
+        candidates = [(order, None)] if order else self._orders(key)
+        for writes, value in candidates:
+            if value is None:
+                value = self.golden[key]
+                for write in writes:
+                    value = merge(value, write.data, write.strb)
+            if match is None or match(value):
+                for write in writes:
+                    self.pending[key].remove(write)
+                    write.done = True
+                end = max((w.end for w in writes if w.end is not None), default=None)
+                start = min(w.start for w in writes)
+                self.golden[key] = value
+                self.versions[key].append(Version(start, end if end is not None else start, value))
+                for port, cache in self.caches.items():
+                    if cache.holds(key) and cache.data(key) != value:
+                        self.error(f"M{port} holds 0x{key:x} across a write that replaced it")
+                return True
+        return False
 
     def lite_write(self, addr, data, strb, start, end):
         """Record a non-coherent line write seen between start and its B at end."""
@@ -176,7 +392,7 @@ class RefModel:
             superseded = any(other.start > version.end and other.end < start for other in versions)
             if not superseded and version.value[offset:offset + len(data)] == data:
                 return True
-        return False
+        return any(value[offset:offset + len(data)] == data for _, value in self._orders(key))
 
     # Quiescent checks
     def check_filter(self, addr, actual):
@@ -189,16 +405,19 @@ class RefModel:
         missing = set(holders) - presence
         if missing:
             self.error(f"inclusion broken on 0x{key:x}: holders {sorted(holders)}, presence {sorted(presence)}")
-        if presence != expected.presence:
-            self.error(f"filter presence on 0x{key:x} is {sorted(presence)}, expected {sorted(expected.presence)}")
+        if not expected.presence <= presence <= expected.presence | expected.maybe:
+            self.error(f"filter presence on 0x{key:x} is {sorted(presence)}, expected {sorted(expected.presence)}"
+                       + (f" and any of {sorted(expected.maybe)}" if expected.maybe else ""))
         if actual and presence and expected.owner_unique is not None \
                 and actual.owner_unique != expected.owner_unique:
             self.error(f"filter owner-unique on 0x{key:x} is {int(actual.owner_unique)}, "
                        f"expected {int(expected.owner_unique)}")
         if any(state in UNIQUE for state in holders.values()) and not (actual and actual.owner_unique):
             self.error(f"unique copy of 0x{key:x} without owner-unique in the filter")
-        if actual and actual.poison and not expected.poison:
+        if actual and actual.poison and expected.poison is False:
             self.error(f"line 0x{key:x} poisoned in the filter")
+        if expected.poison is True and not (actual and actual.poison):
+            self.error(f"line 0x{key:x} not poisoned in the filter")
 
     def final_values(self, addr):
         """Values the line may hold once every write has finished; overlapping writes leave a choice."""

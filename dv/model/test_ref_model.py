@@ -10,8 +10,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from ace_cache import DIRTY, AceCache, ProtocolError, SnoopPolicy, State, fill_state  # noqa: E402
 from ace_defs import (  # noqa: E402
-    CR_DATA_TRANSFER, CR_IS_SHARED, CR_PASS_DIRTY, CR_WAS_UNIQUE, RRESP_IS_SHARED,
-    RRESP_PASS_DIRTY, Snoop, Txn, decode_read, line_address, set_of, slice_of, tag_of,
+    CR_DATA_TRANSFER, CR_ERROR, CR_IS_SHARED, CR_PASS_DIRTY, CR_WAS_UNIQUE, RRESP_IS_SHARED,
+    RRESP_PASS_DIRTY, Snoop, Txn, decode_read, line_address, secded, set_of, slice_of, tag_of,
 )
 from ref_model import FilterEntry, RefModel, random_line  # noqa: E402
 
@@ -258,3 +258,127 @@ def test_address_fields():
     assert decode_read(0, 0b0000, 0b11) == Txn.READ_NO_SNOOP
     assert decode_read(0, 0b0100, 0b01) is None
     assert decode_read(1, 0b0000, 0b11) is None
+
+
+def shared_pair(seed=5, addr=0x600):
+    ref = RefModel(seed=seed)
+    caches = [AceCache(p) for p in range(4)]
+    for cache in caches:
+        ref.add_cache(cache)
+    value = ref.value(addr)
+    ref.fill(0, addr, Txn.READ_SHARED, 0, value, 1)
+    answer = caches[0].snoop(addr, Snoop.READ_SHARED)
+    ref.snoop(0, addr, Snoop.READ_SHARED, answer)
+    ref.fill(1, addr, Txn.READ_SHARED, RRESP_IS_SHARED, value, 2)
+    return ref, caches
+
+
+def test_clean_unique_race():
+    ref, caches = shared_pair()
+    addr = 0x600
+
+    # Winner M0 snoops M1 with CleanInvalid, then stores
+    ref.snoop(1, addr, Snoop.CLEAN_INVALID, caches[1].snoop(addr, Snoop.CLEAN_INVALID))
+    assert ref.upgrade(0, addr, Txn.CLEAN_UNIQUE, 0, b"\xAA" * 8, 3)
+    assert caches[0].state(addr) == State.UD
+
+    # Loser M1 snoops the winner, completes without a copy and stays owner-unique in the entry
+    answer = caches[0].snoop(addr, Snoop.CLEAN_INVALID)
+    assert answer.crresp & CR_PASS_DIRTY and answer.data[:8] == b"\xAA" * 8
+    ref.snoop(0, addr, Snoop.CLEAN_INVALID, answer)
+    assert not ref.upgrade(1, addr, Txn.CLEAN_UNIQUE, 0, b"\xBB", 4)
+    assert ref.filter[addr] == FilterEntry({1}, True, False)
+    ref.fill(1, addr, Txn.READ_UNIQUE, 0, ref.value(addr), 5)
+    assert ref.errors == []
+
+
+def test_upgrade_rejects_shared_response():
+    ref, caches = shared_pair()
+    ref.upgrade(0, 0x600, Txn.CLEAN_UNIQUE, RRESP_IS_SHARED, b"\x00", 3)
+    assert any("RRESP[3:2]" in e for e in ref.errors)
+
+
+def test_make_unique_drops_dirty_data():
+    ref = RefModel(seed=2)
+    caches = [AceCache(p) for p in range(2)]
+    for cache in caches:
+        ref.add_cache(cache)
+    addr = 0x700
+    ref.fill(1, addr, Txn.READ_UNIQUE, 0, ref.value(addr), 1)
+    ref.store(1, addr, b"\x11" * 64, 2)
+    answer = caches[1].snoop(addr, Snoop.MAKE_INVALID)
+    assert answer.data is None and not caches[1].holds(addr)
+    ref.snoop(1, addr, Snoop.MAKE_INVALID, answer)
+    assert ref.upgrade(0, addr, Txn.MAKE_UNIQUE, 0, b"\x22" * 64, 3)
+    assert caches[0].state(addr) == State.UD and ref.value(addr) == b"\x22" * 64
+    assert ref.errors == []
+
+
+def test_make_invalid_takes_memory_value():
+    ref = RefModel(seed=2)
+    cache = AceCache(1)
+    ref.add_cache(cache)
+    addr = 0x740
+    old = ref.value(addr)
+    ref.fill(1, addr, Txn.READ_UNIQUE, 0, old, 1)
+    ref.store(1, addr, b"\x33" * 64, 2)
+    ref.snoop(1, addr, Snoop.MAKE_INVALID, cache.snoop(addr, Snoop.MAKE_INVALID))
+    ref.maintenance(5, addr, Txn.MAKE_INVALID, 0, 3, memory=old)
+    assert ref.value(addr) == old and ref.errors == []
+    ref.maintenance(5, addr, Txn.MAKE_INVALID, 0, 4, memory=bytes(64))
+    assert ref.errors == []
+    ref.dropped.add(addr)
+    ref.maintenance(5, addr, Txn.MAKE_INVALID, 0, 5, memory=b"\x44" * 64)
+    assert any("never had" in e for e in ref.errors)
+
+
+def test_error_answer_poisons_owned_line():
+    ref = RefModel(seed=3)
+    cache = AceCache(3, policy=SnoopPolicy(error_answers=True))
+    ref.add_cache(cache)
+    addr = 0x780
+    ref.fill(3, addr, Txn.READ_UNIQUE, 0, ref.value(addr), 1)
+    answer = cache.snoop(addr, Snoop.READ_SHARED)
+    assert answer.crresp == CR_ERROR and not cache.holds(addr)
+    ref.snoop(3, addr, Snoop.READ_SHARED, answer)
+    assert ref.filter[addr].poison and ref.filter[addr].presence == {3}
+    ref.check_filter(addr, FilterEntry({3}, True, False))
+    assert any("not poisoned" in e for e in ref.errors)
+
+
+def test_unique_write_applied_when_seen():
+    ref = RefModel(seed=4)
+    cache = AceCache(0)
+    ref.add_cache(cache)
+    addr = 0x800
+    old = ref.value(addr)
+    write = ref.begin_unique_write(5, addr, Txn.WRITE_UNIQUE, b"\x55" * 64, 0xFF, 10)
+    new = b"\x55" * 8 + old[8:]
+    assert ref.read_window(addr, new[:16], 11, 12)
+    ref.fill(0, addr, Txn.READ_SHARED, 0, new, 13)
+    assert ref.value(addr) == new and ref.errors == []
+    ref.end_unique_write(addr, write, 0, 20, strict=False)
+    assert ref.value(addr) == new and not ref.pending[addr]
+
+
+def test_unique_write_applied_at_b():
+    ref = RefModel(seed=4)
+    addr = 0x840
+    old = ref.value(addr)
+    write = ref.begin_unique_write(5, addr, Txn.WRITE_LINE_UNIQUE, b"\x66" * 64, (1 << 64) - 1, 10)
+    ref.entry(addr).poison = True
+    ref.end_unique_write(addr, write, 0, 20)
+    assert ref.value(addr) == b"\x66" * 64 != old
+    assert not ref.entry(addr).poison
+
+
+def test_secded():
+    # Check single data bits at Hamming positions 3, 5 and 7
+    assert secded(1 << 0) == 0b1000011
+    assert secded(1 << 1) == 0b1000101
+    assert secded(1 << 3) == 0b0000111
+    assert secded(0) == 0
+
+    # Check that data, check bits and overall parity have even weight
+    for word in (0x1234567, 0xFFFFFFF, 0xA5A5A5A):
+        assert (bin(word).count("1") + bin(secded(word)).count("1")) % 2 == 0

@@ -7,10 +7,11 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 from cocotbext.apb import ApbBus, ApbMaster
 from cocotbext.axi import AxiBurstType, AxiBus, AxiLockType, AxiMaster, AxiRam
+from cocotbext.axi.axi_channels import AxiARTransaction
 from cocotbext.axi.sparse_memory import SparseMemory
 from pyuvm import uvm_component, uvm_env
 
@@ -20,7 +21,7 @@ from ace_cache import AceCache, SnoopPolicy  # noqa: E402
 from ace_defs import (  # noqa: E402
     LINE_BYTES, NUM_ACE, NUM_LITE, NUM_SLICES, READ_ENCODING, REG_STATUS, REG_SYN_ADDR_HI,
     REG_SYN_ADDR_LO, REG_SYN_COUNT, REG_SYN_INFO, REG_SYN_POP, STATUS_INIT_DONE, WRITE_ENCODING, Txn,
-    line_of, set_of, slice_of, tag_of,
+    line_of, secded, set_of, slice_of, tag_of,
 )
 from ace_master import AceMaster  # noqa: E402
 from ref_model import FilterEntry, RefModel, random_line  # noqa: E402
@@ -30,6 +31,7 @@ INIT_LIMIT = 5000
 LIFETIME_LIMIT = 20000
 RAM_LATENCY = 2
 SF_WAYS = 16
+RAW_ID = 128
 
 
 def quiet(*objects):
@@ -117,6 +119,13 @@ class LiteAgent(uvm_component):
         self.open = {}
         self.serial = 0
 
+        # Route R beats of raw reads around the AXI master, whose own reads keep IDs below RAW_ID once
+        # raw reads are in use
+        self.raw_reads = {}
+        self.raw_used = False
+        self.next_id = 0
+        self.master.read_if._process_read_resp = self._route_read_resp
+
     @staticmethod
     def read_user(encoding):
         bar, snoop, domain = encoding
@@ -131,6 +140,9 @@ class LiteAgent(uvm_component):
                    burst=AxiBurstType.INCR, size=None):
         """Read length bytes and return (resp, data, start, end)."""
         user = self.read_user(encoding or READ_ENCODING[txn])
+        if arid is None and self.raw_used:
+            arid = self.next_id
+            self.next_id = (self.next_id + 1) % RAW_ID
         self.serial += 1
         key = self.serial
         start = now()
@@ -157,6 +169,43 @@ class LiteAgent(uvm_component):
             return None, start, now()
         return int(result.resp), start, now()
 
+    async def _route_read_resp(self):
+        read_if = self.master.read_if
+        while True:
+            beat = await read_if.r_channel.recv()
+            rid = int(beat.rid)
+            queue = self.raw_reads.get(rid)
+            if queue:
+                op = queue[0]
+                op["beats"].append((int(beat.rdata), int(beat.rresp), int(beat.rlast)))
+                if int(beat.rlast):
+                    queue.pop(0)
+                    op["done"].set()
+                continue
+            assert read_if.active_id[rid] > 0, f"R beat with unexpected RID 0x{rid:x} on port {self.port}"
+            read_if.tag_context_manager.put_resp(rid, beat)
+
+    async def raw_read(self, addr, txn, arid=None, length=3, size=4, burst=AxiBurstType.INCR, encoding=None):
+        """Issue one AR as given and return (beats, start, end) with beats as (data, resp, last)."""
+        user = self.read_user(encoding or READ_ENCODING[txn])
+        self.raw_used = True
+        if arid is None:
+            active = self.master.read_if.active_id
+            arid = next(ident for ident in range(RAW_ID, 2 * RAW_ID)
+                        if not active[ident] and not self.raw_reads.get(ident))
+        self.serial += 1
+        key = self.serial
+        start = now()
+        self.open[key] = (start, f"{txn.value} 0x{addr:x}")
+        op = {"beats": [], "done": Event()}
+        self.raw_reads.setdefault(arid, []).append(op)
+        await self.master.read_if.ar_channel.send(AxiARTransaction(
+            arid=arid, araddr=addr, arlen=length, arsize=size, arburst=int(burst), arlock=0, arcache=0b0011,
+            arprot=0, arqos=0, arregion=0, aruser=user))
+        await op["done"].wait()
+        self.open.pop(key, None)
+        return op["beats"], start, now()
+
     def backpressure(self, rng, busy=0.3):
         for channel in (self.master.read_if.ar_channel, self.master.read_if.r_channel,
                         self.master.write_if.aw_channel, self.master.write_if.w_channel,
@@ -165,6 +214,7 @@ class LiteAgent(uvm_component):
 
     def flush(self):
         self.open.clear()
+        self.raw_reads.clear()
 
 
 class AceAgent(uvm_component):
@@ -254,6 +304,8 @@ class ZciEnv(uvm_env):
 
     def end_of_elaboration_phase(self):
         self.masters = [agent.master for agent in self.ace]
+        self.ref.read_memory = self.mem.line
+        self.ecc_injected = {}
 
     # Start-up
     async def start(self, reset_cycles=20):
@@ -377,6 +429,13 @@ class ZciEnv(uvm_env):
         sf = self.dut.u_dut.g_slice[slice_index].u_sf
         for way in range(SF_WAYS):
             word = int(sf.g_way[way].u_ram.mem[set_index].value)
+
+            # Check the stored SECDED bits, except in a word the test corrupted itself
+            if self.ecc_injected.get((slice_index, set_index, way)) != word:
+                if word >> 35 or word >> 28 & 0x7F != secded(word):
+                    self.scoreboard.error(f"filter word 0x{word:010x} of slice {slice_index}, set {set_index}, "
+                                          f"way {way} has check bits 0x{word >> 28 & 0x7F:02x}, expected "
+                                          f"0x{secded(word):02x} with bits [38:35] zero")
             poison = bool(word & 1)
             owner_unique = bool(word >> 1 & 1)
             presence = {port for port in range(NUM_ACE) if word >> (2 + port) & 1}
@@ -385,6 +444,31 @@ class ZciEnv(uvm_env):
                     self.scoreboard.error(f"line 0x{line_of(addr):x} in two ways of set {set_index}")
                 found = FilterEntry(presence, owner_unique, poison)
         return found
+
+    def filter_word(self, slice_index, set_index, way):
+        return int(self.dut.u_dut.g_slice[slice_index].u_sf.g_way[way].u_ram.mem[set_index].value)
+
+    def find_way(self, addr):
+        """Way of the valid entry holding the line, or None."""
+        slice_index, set_index, tag = slice_of(addr), set_of(addr), tag_of(addr)
+        for way in range(SF_WAYS):
+            word = self.filter_word(slice_index, set_index, way)
+            if word >> 2 & 0xF | word & 1 and word >> 6 & 0x3FFFFF == tag:
+                return way
+        return None
+
+    def flip_filter_bits(self, addr, bits, way=None):
+        """Flip stored bits of the line's filter entry in the way's memory; return the way."""
+        slice_index, set_index = slice_of(addr), set_of(addr)
+        way = self.find_way(addr) if way is None else way
+        if way is None:
+            raise AssertionError(f"line 0x{line_of(addr):x} has no filter entry to corrupt")
+        word = self.filter_word(slice_index, set_index, way)
+        for bit in bits:
+            word ^= 1 << bit
+        self.dut.u_dut.g_slice[slice_index].u_sf.g_way[way].u_ram.mem[set_index].value = word
+        self.ecc_injected[(slice_index, set_index, way)] = word
+        return way
 
     async def quiesce(self, limit=LIFETIME_LIMIT):
         """Wait until every master is idle, then a little longer for the fabric."""
