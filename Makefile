@@ -5,6 +5,8 @@ PYTHON    ?= python3
 ZCI_BUILD ?= $(CURDIR)/build
 MODEL_DIR := $(ZCI_BUILD)/model
 MODEL_TIME_LIMIT ?= 300
+TEST_JOBS   ?= $(shell nproc)
+TEST_RESULTS = $(ZCI_BUILD)/test-results.xml
 
 export TMPDIR ?= /tmp
 
@@ -59,8 +61,12 @@ elab:
 	  grep -i "latch inferred" $(ZCI_BUILD)/elab/$(TOP).log; echo "elab: latch found"; exit 1; fi
 	@echo "elab: $(TOP) clean"
 
+# Run the tests on TEST_JOBS workers, which share one build of each model
 test:
-	ZCI_BUILD=$(ZCI_BUILD) PYTHONUNBUFFERED=1 $(PYTHON) -m pytest -v dv
+	@mkdir -p $(ZCI_BUILD)
+	@rm -f $(TEST_RESULTS)
+	ZCI_BUILD=$(ZCI_BUILD) PYTHONUNBUFFERED=1 $(PYTHON) -m pytest -v -n $(TEST_JOBS) --dist load \
+	  --durations=10 --junitxml=$(TEST_RESULTS) dv
 
 model:
 	@mkdir -p $(MODEL_DIR)
@@ -101,9 +107,33 @@ synth:
 	@echo "synth: timing $(SYN_DESIGN) at the slow corner"
 	$(SYN_FLOW) RUN_SCRIPT=$(CURDIR)/syn/report.tcl RUN_LOG_NAME_STEM=1_3_report run
 
+# Hierarchical synthesis. Every unit is synthesized alone at its default
+# parameters, then the top level with the units as black boxes, and the netlists
+# are timed together. Run it with make -j to synthesize units side by side.
+SYN_UNITS := zci_ace_port zci_lite_port zci_arb zci_trk zci_sf zci_lbuf zci_mem_if \
+             zci_snp zci_resp zci_regs
+SYN_HIER   = $(SYN_FLOW) FLOW_VARIANT=hier DESIGN_NAME=zci_top SYNTH_BLACKBOXES="$(SYN_UNITS)"
+SYN_UNIT_NETLISTS = $(foreach unit,$(SYN_UNITS),$(SYN_DIR)/results/asap7/$(unit)/base/1_2_yosys.v)
+
+.PHONY: synth-hier $(addprefix synth-unit-,$(SYN_UNITS))
+
+$(addprefix synth-unit-,$(SYN_UNITS)): synth-unit-%:
+	@mkdir -p $(SYN_DIR)
+	@echo "synth: unit $*"
+	$(SYN_FLOW) DESIGN_NAME=$* synth
+
+synth-hier: $(addprefix synth-unit-,$(SYN_UNITS))
+	@test -n "$(FLOW_HOME)" || { echo "synth: FLOW_HOME is not set"; exit 1; }
+	@echo "synth: zci_top around the units in $(SYN_DIR)"
+	$(SYN_HIER) $(SYN_DIR)/results/asap7/zci_top/hier/1_2_yosys.v
+	@echo "synth: timing zci_top with the unit netlists at the slow corner"
+	ZCI_UNIT_NETLISTS="$(SYN_UNIT_NETLISTS)" $(SYN_HIER) RUN_SCRIPT=$(CURDIR)/syn/report.tcl \
+	  RUN_LOG_NAME_STEM=1_3_report run
+
 # Mutation testing
+MUTANT_JOBS ?= $(shell nproc)
 MUTANT_ARGS ?=
 
 .PHONY: mutants
 mutants:
-	ZCI_BUILD=$(ZCI_BUILD) $(PYTHON) dv/mutants/run.py $(MUTANT_ARGS)
+	ZCI_BUILD=$(ZCI_BUILD) PYTHONUNBUFFERED=1 $(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) $(MUTANT_ARGS)

@@ -7,6 +7,7 @@ import pytest
 
 README = Path(__file__).resolve().parents[1] / "README.md"
 ROW = re.compile(r"^\|\s*`(test_[A-Za-z0-9_\[\]-]+)`\s*\|\s*(.+?)\s*\|\s*$")
+TOP_TESTS = Path(__file__).resolve().parent / "tests"
 
 
 def known_issues():
@@ -25,3 +26,9 @@ def pytest_collection_modifyitems(config, items):
         reason = issues.get(item.name) or issues.get(item.originalname)
         if reason:
             item.add_marker(pytest.mark.xfail(reason=reason, strict=False))
+
+    # Start one top-level test first, so that its worker builds the shared model
+    # while the others run the unit tests, and queue the other top-level tests last.
+    top = [item for item in items if item.path.parent == TOP_TESTS]
+    rest = [item for item in items if item.path.parent != TOP_TESTS]
+    items[:] = top[:1] + rest + top[1:]

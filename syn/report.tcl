@@ -14,6 +14,14 @@ foreach lef $::env(ADDITIONAL_LEFS) {
   read_lef $lef
 }
 read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+
+# Add the unit netlists of a hierarchical run
+if {[info exists ::env(ZCI_UNIT_NETLISTS)]} {
+  foreach netlist $::env(ZCI_UNIT_NETLISTS) {
+    puts "report: reading $netlist"
+    read_verilog $netlist
+  }
+}
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
@@ -59,6 +67,22 @@ proc rtl_name {name} {
   regsub {/[^/]*$} $name "" name
   return $name
 }
+
+# Count cells and flops by unit
+set unit_cells {}
+foreach inst $insts {
+  dict incr unit_cells [unit_of [$inst getName]]
+}
+set unit_flops {}
+foreach reg [all_registers -cells] {
+  dict incr unit_flops [unit_of [get_full_name $reg]]
+}
+puts "report: cells and flops by unit (ABC names the gates of a flat netlist anew, so they count under (top))"
+foreach unit [lsort [dict keys $unit_cells]] {
+  set flops [expr {[dict exists $unit_flops $unit] ? [dict get $unit_flops $unit] : 0}]
+  puts [format "  %-28s %9d cells %9d flops" $unit [dict get $unit_cells $unit] $flops]
+}
+puts "report: [llength [all_registers -cells]] flops in all"
 
 # Group the worst endpoints by unit
 set paths [find_timing_paths -path_delay max -group_path_count 20 \

@@ -1,9 +1,18 @@
 """Build and run cocotb testbenches on Verilator."""
 
+import fcntl
+import hashlib
+import json
 import os
+import re
+import subprocess
+import sys
+import time
+from contextlib import contextmanager
 from pathlib import Path
 from xml.etree import ElementTree
 
+import cocotb_tools.runner
 from cocotb_tools.runner import get_runner
 
 REPO = Path(__file__).resolve().parents[2]
@@ -21,6 +30,10 @@ VERILATOR_ARGS = [
     "-O2",
 ]
 
+# Compile the C++ of a model on every core, because the other workers are
+# mostly blocked on that model while it builds.
+cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("ZCI_BUILD_JOBS", os.cpu_count() or 4))
+
 
 def read_filelist(name):
     """Return the source paths of an rtl or dv file list, relative to the repository."""
@@ -37,35 +50,99 @@ def read_filelist(name):
     return sources
 
 
+@contextmanager
+def locked(path):
+    """Hold an exclusive lock on a file for the length of the block."""
+    path.parent.mkdir(parents=True, exist_ok=True)
+    with open(path, "a") as handle:
+        fcntl.flock(handle, fcntl.LOCK_EX)
+        try:
+            yield
+        finally:
+            fcntl.flock(handle, fcntl.LOCK_UN)
+
+
+def build_key(top, sources, args):
+    """Hash everything a model depends on, so a finished model is never rebuilt."""
+    digest = hashlib.sha256()
+    version = subprocess.run(["verilator", "--version"], capture_output=True, text=True).stdout
+    digest.update(json.dumps([top, list(args), version.strip()]).encode())
+    for source in sources:
+        digest.update(str(source).encode())
+        digest.update(Path(source).read_bytes())
+    return digest.hexdigest()
+
+
 def build(top, sources, name, extra_args=()):
-    """Compile a Verilator model once per build folder name."""
+    """Compile a Verilator model once per build folder name.
+
+    Parallel pytest workers share one model per name. The first one to take the
+    lock builds it and the others wait, then find the stamp and skip the build.
+    """
     runner = get_runner("verilator")
     build_dir = BUILD_ROOT / name
-    runner.build(
-        sources=[str(s) for s in sources],
-        hdl_toplevel=top,
-        build_dir=str(build_dir),
-        build_args=VERILATOR_ARGS + list(extra_args),
-        timescale=("1ns", "1ps"),
-        always=False,
-    )
+    args = VERILATOR_ARGS + list(extra_args)
+    key = build_key(top, sources, args)
+    stamp = build_dir / "model.stamp"
+    failed = build_dir / "model.failed"
+    session = os.environ.get("PYTEST_XDIST_TESTRUNUID", str(os.getpid()))
+    with locked(BUILD_ROOT / f"{name}.lock"):
+        if stamp.exists() and stamp.read_text() == key and (build_dir / top).exists():
+            print(f"build: {name} is up to date")
+            return runner, build_dir
+
+        # Fail at once when another worker of this run saw the same build fail
+        if failed.exists() and failed.read_text() == f"{key} {session}":
+            raise RuntimeError(f"model {name} failed to build earlier in this run")
+
+        print(f"build: {name} from {len(sources)} sources")
+        start = time.monotonic()
+        stamp.unlink(missing_ok=True)
+        build_dir.mkdir(parents=True, exist_ok=True)
+        try:
+            runner.build(
+                sources=[str(s) for s in sources],
+                hdl_toplevel=top,
+                build_dir=str(build_dir),
+                build_args=args,
+                timescale=("1ns", "1ps"),
+                always=True,
+            )
+        except BaseException:
+            failed.write_text(f"{key} {session}")
+            raise
+        failed.unlink(missing_ok=True)
+        stamp.write_text(key)
+
+        # Log every build, so that a run shows each model was built once
+        with open(BUILD_ROOT / "builds.log", "a") as log:
+            log.write(f"{name} built in {time.monotonic() - start:.0f} s by process {os.getpid()}\n")
     return runner, build_dir
 
 
 def run(top, sources, name, test_module, testcase=None, seed=1, test_dir=None, extra_env=None):
-    """Run cocotb tests and return (tests, failures) from the results file."""
+    """Run cocotb tests and return (tests, failures) from the results file.
+
+    test_dir is the folder of the cocotb test module. Each run works in its own
+    folder under the build, so runs that share a model never share files.
+    """
     runner, build_dir = build(top, sources, name)
+    if test_dir and str(test_dir) not in sys.path:
+        sys.path.insert(0, str(test_dir))
     tag = testcase if isinstance(testcase, str) else "all"
-    results = build_dir / f"results_{test_module}_{tag}.xml"
+    work = build_dir / "runs" / re.sub(r"[^\w.-]+", "_", f"{test_module}_{tag}")
+    work.mkdir(parents=True, exist_ok=True)
+    results = work / "results.xml"
     if results.exists():
         results.unlink()
     runner.test(
         test_module=test_module,
         hdl_toplevel=top,
+        hdl_toplevel_lang="verilog",
         testcase=testcase,
         seed=seed,
         build_dir=str(build_dir),
-        test_dir=str(test_dir) if test_dir else str(build_dir),
+        test_dir=str(work),
         results_xml=str(results),
         extra_env=extra_env or {},
         plusargs=["+verilator+rand+reset+2", f"+verilator+seed+{seed}"],

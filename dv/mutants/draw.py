@@ -277,7 +277,8 @@ def main():
     drawn = shuffle(control, args.count - half, source) + shuffle(data, half, source)
     Path(source).unlink()
 
-    start = len(rows) + 1
+    # Number new rows after the highest id, because rows can leave the table
+    start = max((int(row["id"].lstrip("M")) for row in rows), default=0) + 1
     for offset, (file, number, kind, text) in enumerate(drawn):
         name, new = mutate(text, start + offset)
         module = Path(file).stem

@@ -11,12 +11,16 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
+from xml.etree import ElementTree
 
 REPO = Path(__file__).resolve().parents[2]
 TABLE = REPO / "dv/mutants/mutants.tsv"
 COLUMNS = ["id", "file", "line", "unit", "kind", "operator", "old", "new", "test", "status", "waiver"]
-PENDING = "pending: unit tests not passing"
-SEARCH_WINDOW = 40
+MAX_WAIVED = 2
+
+# Results that match a table status, and results that mean the row could not run
+SETTLED = ("killed", "survived", "equivalent (eqy)")
+NO_RUN = ("not run", "no-build", "line gone", "timeout", "not applied")
 
 
 def read_table():
@@ -38,89 +42,139 @@ def copy_repo(destination):
         shutil.copytree(REPO / folder, destination / folder, ignore=ignore)
 
 
-def model_built(folder):
-    return any(item.is_file() and os.access(item, os.X_OK) and not item.suffix
-               for item in folder.iterdir())
-
-
 def run_group(command, cwd, env, timeout):
     """Run a command in its own process group, and end the whole group on a time-out."""
     process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
-                               stderr=subprocess.PIPE, text=True, start_new_session=True)
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
     try:
-        stdout, stderr = process.communicate(timeout=timeout)
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
-        process.communicate()
-        return None
-    return subprocess.CompletedProcess(command, process.returncode, stdout, stderr)
+        output, _ = process.communicate()
+        return None, output
+    return process.returncode, output
 
 
-def run_tests(copy, build, tests, timeout):
-    """Run pytest on a copy and return (passed, built, seconds, log tail)."""
-    env = dict(os.environ, ZCI_BUILD=str(build), PYTHONDONTWRITEBYTECODE="1")
-    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "--runxfail"]
+def run_tests(copy, build, test, timeout, build_jobs):
+    """Run one unit test on a copy and return (passed, built, seconds, log tail)."""
+    env = dict(os.environ, ZCI_BUILD=str(build), ZCI_BUILD_JOBS=str(build_jobs),
+               PYTHONDONTWRITEBYTECODE="1")
+    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "--runxfail", test]
     start = time.monotonic()
-    result = run_group(command + tests.split(), copy, env, timeout)
-    if result is None:
-        return None, True, time.monotonic() - start, "wall-clock time-out"
-    (build / "pytest.log").write_text(result.stdout + result.stderr)
+    code, output = run_group(command, copy, env, timeout)
+    seconds = time.monotonic() - start
+    (build / "pytest.log").write_text(output)
 
-    # Count a build only if every model the tests asked for was linked
+    # Count a build only if every model the test asked for was finished
     models = [folder for folder in build.iterdir() if folder.is_dir()]
-    built = bool(models) and all(model_built(folder) for folder in models)
-    tail = (result.stdout.strip().splitlines() or [""])[-1]
-    return result.returncode == 0, built, time.monotonic() - start, tail
+    built = bool(models) and all((folder / "model.stamp").exists() for folder in models)
+    if code is None:
+        return None, built, seconds, "wall-clock time-out"
+    tail = (output.strip().splitlines() or [""])[-1]
+    return code == 0, built, seconds, tail
 
 
-def clean_check(test, root, timeout):
-    name = "clean_" + test.replace("/", "_").replace("::", "_").replace(" ", "+")
+def test_key(test):
+    """Turn a pytest node id into (dotted module, test name)."""
+    path, _, name = test.partition("::")
+    return path.removesuffix(".py").replace("/", "."), name
+
+
+def read_results(path):
+    """Return the outcome of every test in a JUnit file written by pytest."""
+    outcomes = {}
+    for case in ElementTree.parse(path).getroot().iter("testcase"):
+        if case.find("failure") is not None or case.find("error") is not None:
+            outcome = "failed"
+        elif case.find("skipped") is not None:
+            outcome = case.find("skipped").get("type", "skipped").removeprefix("pytest.")
+        else:
+            outcome = "passed"
+        key = (case.get("classname", ""), case.get("name", ""))
+        outcomes[key] = (outcome, float(case.get("time", 0)))
+    return outcomes
+
+
+def outcome_of(test, outcomes):
+    module, name = test_key(test)
+    for (classname, case), outcome in outcomes.items():
+        if case == name and classname and module.endswith(classname):
+            return outcome
+    return "missing from the test results", 0.0
+
+
+def clean_check(test, root, timeout, build_jobs):
+    name = "clean_" + test.replace("/", "_").replace("::", "_")
     copy, build = root / name / "repo", root / name / "build"
     copy_repo(copy)
     build.mkdir(parents=True, exist_ok=True)
-    passed, built, seconds, tail = run_tests(copy, build, test, timeout)
-    print(f"mutants: clean {test}: {'pass' if passed else 'FAIL'} in {seconds:.0f} s ({tail})",
-          flush=True)
-    return bool(passed)
+    passed, built, seconds, tail = run_tests(copy, build, test, timeout, build_jobs)
+    outcome = "passed" if passed else "timed out" if passed is None else "failed"
+    print(f"mutants: clean {test} {outcome} in {seconds:.0f} s ({tail})", flush=True)
+    return outcome, seconds
 
 
 def table_version(file):
     """Return the lines of an RTL file as they were when the table last changed."""
     def git(*command):
         return subprocess.run(["git", *command], cwd=REPO, capture_output=True, text=True)
-    commit = git("log", "-1", "--format=%H", "--", str(TABLE.relative_to(REPO))).stdout.strip()
-    shown = git("show", f"{commit}:{file}") if commit else None
+    try:
+        commit = git("log", "-1", "--format=%H", "--", str(TABLE.relative_to(REPO))).stdout.strip()
+        shown = git("show", f"{commit}:{file}") if commit else None
+    except OSError:
+        return None
     if not shown or shown.returncode != 0:
         return None
     return [line.strip() for line in shown.stdout.splitlines()]
 
 
-def find_line(row, current):
-    """Follow the drawn line through later edits, or return None if it is gone."""
+def expected_position(row, current):
+    """Map the drawn line number through the edits made since the table last changed."""
     number = int(row["line"]) - 1
-    if number < len(current) and row["old"] in current[number]:
-        return number
-
-    # Map the line through the diff when the drawn version is in git
     drawn = table_version(row["file"])
-    if drawn and number < len(drawn) and row["old"] in drawn[number]:
-        matcher = difflib.SequenceMatcher(None, drawn, current, autojunk=False)
-        for old_start, new_start, size in matcher.get_matching_blocks():
-            if old_start <= number < old_start + size:
-                return new_start + number - old_start
+    if not drawn or number >= len(drawn) or drawn[number] != row["old"]:
+        return number
+    matcher = difflib.SequenceMatcher(None, drawn, current, autojunk=False)
+    best = None
+    for old_start, new_start, size in matcher.get_matching_blocks():
+        if size == 0:
+            continue
+        if old_start <= number < old_start + size:
+            return new_start + number - old_start
+        distance = min(abs(number - old_start), abs(number - (old_start + size - 1)))
+        if best is None or distance < best[0]:
+            best = (distance, new_start + number - old_start)
+    return best[1] if best else number
+
+
+def find_line(row, current):
+    """Follow the drawn line through later edits, or return None if its text is gone.
+
+    The line is the nearest copy of the old text to where the diff puts it, so a
+    line that only moved is found anywhere in the file. A line whose text was
+    edited counts as gone, because the drawn fault no longer applies to it.
+    """
+    number = int(row["line"]) - 1
+    old = row["old"]
+    if number < len(current) and current[number] == old:
+        return number
+    copies = [index for index, line in enumerate(current) if line == old]
+    if not copies:
+        copies = [index for index, line in enumerate(current) if old in line]
+    if not copies:
         return None
-
-    # Otherwise take the nearest copy of the text, because the file was not yet committed
-    nearby = [index for index, line in enumerate(current)
-              if row["old"] in line and abs(index - number) <= SEARCH_WINDOW]
-    return min(nearby, key=lambda index: abs(index - number)) if nearby else None
+    anchor = expected_position(row, current)
+    return min(copies, key=lambda index: abs(index - anchor))
 
 
-def run_mutant(row, root, timeout):
+def run_mutant(row, root, timeout, build_jobs):
+    """Apply one mutant to a copy, run its test and return (status, seconds, detail)."""
     work = root / row["id"]
     copy, build = work / "repo", work / "build"
     copy_repo(copy)
-    build.mkdir(parents=True, exist_ok=True)
+    if build.exists():
+        shutil.rmtree(build)
+    build.mkdir(parents=True)
 
     # Keep the clean sources of this copy for an equivalence proof
     proof = REPO / "dv/mutants/eqy" / f"{row['id']}.eqy"
@@ -132,20 +186,24 @@ def run_mutant(row, root, timeout):
 
     # Apply the one-line change
     path = copy / row["file"]
+    if not path.exists():
+        return "line gone", 0.0, f"{row['file']} no longer exists"
     lines = path.read_text().splitlines(keepends=True)
     number = find_line(row, [line.strip() for line in lines])
     if number is None:
-        return "line gone", 0.0, ""
-    if number != int(row["line"]) - 1:
-        print(f"mutants: {row['id']} line {row['line']} has moved to {number + 1}", flush=True)
-    lines[number] = lines[number].replace(row["old"], row["new"], 1)
+        return "line gone", 0.0, f"no line of {row['file']} reads `{row['old']}`"
+    moved = f"line {row['line']} is now {number + 1}, " if number != int(row["line"]) - 1 else ""
+    changed = lines[number].replace(row["old"], row["new"], 1)
+    if changed == lines[number]:
+        return "not applied", 0.0, f"{moved}the new text equals the old"
+    lines[number] = changed
     path.write_text("".join(lines))
 
-    passed, built, seconds, tail = run_tests(copy, build, row["test"], timeout)
+    passed, built, seconds, tail = run_tests(copy, build, row["test"], timeout, build_jobs)
     if passed is None:
         status = "timeout"
     elif not built:
-        status = "no-build"
+        status, tail = "no-build", f"the model did not build, see {build / 'pytest.log'}"
     else:
         status = "survived" if passed else "killed"
 
@@ -155,74 +213,123 @@ def run_mutant(row, root, timeout):
         script.write_text(proof.read_text().format(gold=gold, gate=copy))
         shutil.rmtree(work / proof.stem, ignore_errors=True)
         env = dict(os.environ, TMPDIR="/tmp")
-        result = run_group(["eqy", "-j", "2", "-f", script.name], work, env, timeout)
-        if result is not None:
-            (work / "eqy.log").write_text(result.stdout + result.stderr)
-            if result.returncode == 0:
-                status = "equivalent (eqy)"
-            tail = (result.stdout.strip().splitlines() or [""])[-1]
-    if status in ("killed", "survived", "equivalent (eqy)"):
+        code, output = run_group(["eqy", "-j", "2", "-f", script.name], work, env, timeout)
+        (work / "eqy.log").write_text(output)
+        if code == 0:
+            status = "equivalent (eqy)"
+        tail = "eqy " + ("timed out" if code is None else (output.strip().splitlines() or [""])[-1])
+    if status in SETTLED:
         shutil.rmtree(copy)
         shutil.rmtree(gold, ignore_errors=True)
-    return status, seconds, tail
+    return status, seconds, moved + tail
+
+
+def verdict(row):
+    """Compare a row's result with the table and return an error, or None when it matches."""
+    status, expected = row["result"], row["status"]
+    if status.startswith(NO_RUN):
+        return f"could not run ({status})"
+    if status == "survived" and not row["waiver"]:
+        return "survived with no waiver"
+    if expected and status != expected:
+        return f"{status}, but the table says {expected}"
+    return None
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 2,
+                        help="mutants run at once")
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
-    parser.add_argument("--timeout", type=int, default=3600, help="wall-clock limit per run, s")
+    parser.add_argument("--units", nargs="*", help="units whose rows run")
+    parser.add_argument("--passed", type=Path,
+                        help="JUnit file of a test run, in place of the clean runs")
+    parser.add_argument("--timeout", type=int, default=1200,
+                        help="wall-clock limit per run, s, at most five times the clean run")
     parser.add_argument("--update", action="store_true", help="write results into the table")
-    parser.add_argument("--no-clean", action="store_true",
-                        help="skip the clean runs, for tests already seen to pass")
     args = parser.parse_args()
 
     root = Path(os.environ.get("ZCI_BUILD", REPO / "build")) / "mutants"
     root.mkdir(parents=True, exist_ok=True)
     rows = read_table()
-    chosen = [row for row in rows if not args.only or row["id"] in args.only]
-    print(f"mutants: {len(chosen)} rows, {args.jobs} jobs, build folder {root}", flush=True)
+    chosen = [row for row in rows
+              if (not args.only or row["id"] in args.only)
+              and (not args.units or row["unit"] in args.units)]
+    jobs = max(1, args.jobs)
+    build_jobs = max(1, (os.cpu_count() or 2) // jobs)
+    print(f"mutants: {len(chosen)} rows, {jobs} at once, build folder {root}", flush=True)
 
-    # Check the named tests on the clean design
+    # Check each unit's own tests, from the test run or on a clean copy
     tests = sorted({row["test"] for row in chosen})
-    if args.no_clean:
-        clean = dict.fromkeys(tests, True)
+    if args.passed:
+        if not args.passed.exists():
+            print(f"mutants: no test results at {args.passed}")
+            return 1
+        outcomes = read_results(args.passed)
+        clean = {test: outcome_of(test, outcomes) for test in tests}
+        for test, (outcome, seconds) in clean.items():
+            print(f"mutants: {test} {outcome} in the test run ({seconds:.0f} s)", flush=True)
     else:
-        with ThreadPoolExecutor(args.jobs) as pool:
-            clean = dict(zip(tests, pool.map(lambda t: clean_check(t, root, args.timeout), tests)))
+        with ThreadPoolExecutor(jobs) as pool:
+            found = pool.map(lambda t: clean_check(t, root, args.timeout, build_jobs), tests)
+            clean = dict(zip(tests, found))
+    units = {}
+    for row in chosen:
+        units.setdefault(row["unit"], set()).add(row["test"])
+    failing = {unit: sorted(t for t in unit_tests if clean[t][0] != "passed")
+               for unit, unit_tests in units.items()}
+    for unit in sorted(units):
+        if failing[unit]:
+            names = ", ".join(f"{test} {clean[test][0]}" for test in failing[unit])
+            print(f"mutants: {unit} not run, because its own tests do not pass: {names}")
 
-    # Run each mutant whose test passes clean
+    # Run the mutants of every unit whose tests pass, longest tests first
     def job(row):
-        if not clean[row["test"]]:
-            row["status"] = PENDING
-        else:
-            row["status"], seconds, tail = run_mutant(row, root, args.timeout)
-            print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['status']} "
-                  f"in {seconds:.0f} s ({tail})", flush=True)
+        if failing[row["unit"]]:
+            row["result"], row["detail"] = "not run", "its unit's own tests do not pass"
+            return row
+        print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} started",
+              flush=True)
+        # Allow five times the clean run, because a hung mutant must not hold up CI
+        limit = min(args.timeout, max(300, 5 * clean[row["test"]][1]))
+        row["result"], seconds, row["detail"] = run_mutant(row, root, limit, build_jobs)
+        print(f"mutants: {row['id']} {row['unit']} {row['result']} in {seconds:.0f} s "
+              f"({row['detail']})", flush=True)
         return row
 
-    with ThreadPoolExecutor(args.jobs) as pool:
-        list(pool.map(job, chosen))
+    start = time.monotonic()
+    order = sorted(chosen, key=lambda row: -clean[row["test"]][1])
+    with ThreadPoolExecutor(jobs) as pool:
+        list(pool.map(job, order))
+    print(f"mutants: all rows done in {time.monotonic() - start:.0f} s", flush=True)
 
-    # Report
-    write_table(root / "results.tsv", rows)
+    # Compare with the table
+    errors = [(row, verdict(row)) for row in chosen]
+    for row, error in errors:
+        if error:
+            print(f"mutants: {row['id']} {row['unit']} {row['file']}:{row['line']} {error}: "
+                  f"{row['detail']}")
+            if row["result"] == "line gone":
+                print(f"mutants: {row['id']} its line is gone, so the row leaves the table")
+            if row["result"] == "no-build":
+                print(f"mutants: {row['id']} does not build, so the row leaves the table")
+    waived = [row["id"] for row in rows if row["waiver"]]
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: {len(waived)} rows are waived ({' '.join(waived)}), at most {MAX_WAIVED} may be")
+
+    # Report by result and write the results
+    for name in SETTLED + NO_RUN:
+        ids = [row["id"] for row in chosen if row["result"] == name]
+        if ids:
+            print(f"mutants: {len(ids)} {name}: {' '.join(ids)}")
+    results = [dict(row, status=row["result"]) if "result" in row else row for row in rows]
+    write_table(root / "results.tsv", results)
     if args.update:
-        write_table(TABLE, rows)
-    count = {name: sum(row["status"] == name for row in chosen)
-             for name in ("killed", "survived", "equivalent (eqy)", "no-build", "line gone",
-                          "timeout", PENDING)}
-    for row in chosen:
-        if row["status"] not in ("killed",):
-            waiver = f" (waived: {row['waiver']})" if row["waiver"] else ""
-            print(f"mutants: {row['id']} {row['unit']} {row['status']}{waiver}")
-    print(f"mutants: {count['equivalent (eqy)']} proved equivalent, {count['no-build']} no-build, "
-          f"{count['line gone']} line gone, {count['timeout']} timeout, {count[PENDING]} pending")
-    print(f"{count['killed']} killed, {count['survived']} survived")
-    unwaived = [row["id"] for row in chosen if row["status"] == "survived" and not row["waiver"]]
-    if unwaived:
-        print(f"mutants: unwaived survivors: {' '.join(unwaived)}")
-        return 1
-    return 0
+        write_table(TABLE, [dict(row, status=row["result"])
+                            if row.get("result") in SETTLED else row for row in rows])
+    failed = sum(1 for _, error in errors if error)
+    print(f"mutants: {len(chosen) - failed} passed, {failed} failed")
+    return 1 if failed or len(waived) > MAX_WAIVED else 0
 
 
 if __name__ == "__main__":
