@@ -3,7 +3,15 @@ Design review
 
 The plan was reviewed before any RTL was written by reviewers who had no part in
 it and who worked concrete cases through it. A second review of the plan and the
-requirements added the cases SR-1 to SR-6. Each finding below was shown with a
+requirements added the cases SR-1 to SR-6. After the first build the plan was
+changed in five places (the banked line buffer with a free-running R engine, the
+poisoned re-install of a failed eviction, memory-update writes and DVM Complete
+passing a barrier with a capped DVM Complete timer pause, the W data timeout
+with write cancel, and the QoS arbiter with an age limit), and a reviewer with
+no part in the changes worked cases through them, which added DR-12 to DR-16
+and recomputed the read throughput budget (about 0.45 beats per cycle on each
+line buffer bank, 25 of 56 trackers and 13 of 32 slots per ACE-Lite port). Each
+finding below was shown with a
 failing case, and the plan was changed before the affected unit was built. The
 last column names the test or run that covers the finding, or says plainly that
 none exists yet.
@@ -43,7 +51,9 @@ none exists yet.
      - ACE-Lite ports take W data line by line and send each full line as a
        piece. ACE ports keep whole-burst acceptance and answer non-snooping
        bursts over four lines with SLVERR. Local answers drain W.
-     - the ACE-Lite and ACE port checker tests; the splitting itself is not built yet, so a long burst is answered SLVERR with its W beats drained
+     - ``test_no_snoop_burst`` at the top level (16-beat ReadNoSnoop and
+       WriteNoSnoop across both slices) and the ports' split-write tests,
+       including a 64-line ACE-Lite burst
    * - DR-4
      - WriteUnique A, a memory barrier and WriteUnique F from one port. The
        barrier completed at allocation while A still waited in its chain, so
@@ -64,7 +74,8 @@ none exists yet.
      - data corruption
      - From the quarantine cycle, every lookup and entry write treats an
        owner-unique entry naming the port as poisoned.
-     - not built yet: quarantine is not in this release
+     - ``test_quarantined_dirty_read`` at the top level and the filter's
+       quarantine mask test
    * - DR-7
      - A DVM Sync target that never sends its DVM Complete left the Sync open
        for ever.
@@ -85,7 +96,10 @@ none exists yet.
      - data corruption
      - The side array keeps a copy of every way's poison bit, and a rebuilt
        entry is poisoned when that copy was set.
-     - the filter's double-bit error test checks that a way whose poison copy is set is never offered free; the degraded-set rebuild is not built yet
+     - ``test_filter_ecc`` at the top level (uncorrectable entry, broadcast
+       rebuild, interrupt), the tracker's degraded-rebuild tests with a lost
+       poison copy in ``test_trk_flows``, and the filter's lost-poison test;
+       a rebuild of a lost poisoned way is not yet tested at the top level
    * - DR-10
      - A faulty master drops one CR and answers the next AC with data. With
        several snoops open, the data of line Y is taken as line X.
@@ -105,7 +119,8 @@ none exists yet.
      - data corruption
      - A line-holding tracker releases its line on RACK or WACK and only once
        every memory write it issued has its B.
-     - ``test_held_memory_write`` and ``test_readonce_after_clean_share`` at the top level, and the message model
+     - ``test_held_memory_write``, ``test_readonce_after_clean_share`` and
+       ``test_clean_unique_race`` at the top level, and the message model
    * - SR-2
      - A victim way was chosen for one line while a ReadUnique of the victim
        line was already in the lookup pipeline, so its update was lost or
@@ -137,7 +152,8 @@ none exists yet.
      - hang
      - A W data timeout quarantines the port, and quarantine cancels the
        port's incomplete writes, which are reported failed to waiting trackers.
-     - not built yet: the W data timeout and quarantine are not in this release
+     - ``test_write_back_no_wdata`` at the top level and the ACE port's W data
+       timeout test
    * - SR-6
      - A healthy port is quarantined for a late DVM Complete because its own
        reads wait on a dead port and hold every read slot.
@@ -147,3 +163,46 @@ none exists yet.
        pending barrier.
      - not built yet: DVM is answered SLVERR in this release; the rule is in
        the interface specification and the case in the test plan
+   * - DR-12
+     - A port answers every snoop with CRRESP Error. Four misses into four full
+       sets pick victims it owns, so all four eviction trackers fail, and each
+       re-install of its victim needs a fifth eviction tracker.
+     - deadlock
+     - A re-install never needs another tracker. It takes a free way, or puts
+       the poisoned victim into the chosen way and the failing tracker carries
+       on as eviction tracker of that way's old line.
+     - ``test_cr_error_eviction`` at the top level (four sets, every victim's
+       eviction failing) and the tracker's failed-eviction tests in
+       ``test_trk_flows`` (free way, hand-over and four failing at once)
+   * - DR-13
+     - A WriteLineUnique heads its chain and invalidates a dirty copy elsewhere,
+       then its W data never comes and the write is cancelled, so the next read
+       returns stale memory with OKAY.
+     - data corruption
+     - A write enters the fabric only when all its data is in the port's write
+       buffer, so a cancel applies only to writes that never entered.
+     - ``test_write_unique_no_wdata`` at the top level (WriteLineUnique and a
+       partial WriteUnique whose W data never comes) and the ports' W data
+       timeout tests
+   * - DR-14
+     - A DVM Sync target answers CR but its DVM logic hangs, while its cores
+       always have a request waiting on another port, so its paused DVM
+       Complete timer never runs out.
+     - hang
+     - The pause of the timer is capped at one snoop timeout per Sync.
+     - not built yet: DVM is answered SLVERR in this release
+   * - DR-15
+     - A DVM Complete with the ARID of a read still waiting on memory got its
+       R first, so the master paired it and its RACK with the wrong read.
+     - data corruption
+     - DVM Complete takes one of three read slots kept for it and keeps its
+       place in the same-ID chain and RACK order.
+     - not built yet: DVM is answered SLVERR in this release
+   * - DR-16
+     - WriteBacks that pass a barrier take all four reserved trackers and
+       retire only on WACK behind a held same-ID B, while another write waits
+       for a reserved tracker.
+     - deadlock
+     - Memory-update trackers retire at memory B and filter update, and the
+       port tracks their B order and WACK in its slot table.
+     - not built yet: barriers are answered SLVERR in this release

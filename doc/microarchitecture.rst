@@ -47,11 +47,11 @@ Units
    * - zci_sf
      - 2
      - 16 way macros and the side array, init engine, lookup pipeline, victim
-       choice, SECDED with scrub, update writes
+       choice, SECDED with scrub, update writes, quarantine mask and walker
    * - zci_lbuf
      - 2
-     - 64 lines of four beats, three write sources and two read sources,
-       beat valid bits and byte strobes
+     - 64 lines of four beats in two banks, three write sources, response and
+       memory reads per bank, beat valid bits, byte strobes and error flags
    * - zci_mem_if
      - 2
      - AXI4 master, two-line write staging, R beats into the line buffer
@@ -64,7 +64,8 @@ Units
      - completion routing to the ports, line buffer beat reads for R
    * - zci_regs
      - 1
-     - APB register file, timeouts, enables, quota, syndrome log and counters
+     - APB register file, timeouts, enables, quota, QoS weights, syndrome log
+       and counters, quarantine and release
    * - zci_ram_1p, zci_ram_1r1w
      - per RAM
      - RAM wrappers with a behavioral model in simulation and the ASAP7 macros
@@ -116,13 +117,31 @@ for them or any unreserved one. ``o_port_ok[p]`` does the same for the per-port
 quota (register QUOTA). The quota counts normal trackers only, and the arbiter
 lets memory-update writes past a full quota.
 
-The arbiter grants one source per slice per cycle, round robin over the sources
-that are eligible by slice, class, quota and mover room. A write is granted in
-cycle N and allocated in N+1. Its mover reads the port write buffer from N+2,
-writes the four beats into line buffer line ``trk`` in N+4 to N+7, pulses
-``o_wdata_done_valid`` in N+8 and frees the port buffer line with
-``i_wbuf_free_valid`` in N+9. A request that stays eligible is granted within 16
-cycles.
+The tracker computes these checks one cycle early, from its counts after that
+cycle's allocation and victim, and holds them in flops for every case of the
+next cycle (no allocation, a normal allocation from each port, a memory-update
+allocation, with or without a victim). The outputs only select among the flops
+with the allocation register and the victim flag, so the arbiter's pick sees no
+arithmetic from the tracker. The checks see a retirement one cycle after the
+counters do, and a QUOTA write one cycle after it is made, and both can only
+hold a request back. No cycle is added to the request path.
+
+The arbiter grants one source per slice per cycle among the sources that are
+eligible by slice, class, quota and mover room, by the rules of the interface
+specification, section "Arbitration and QoS". Each request has a wait counter,
+and its aged flag is compared with QOS_AGE and registered a cycle ahead. The
+credits of the weighted round robin are kept per slice and source. The grant
+cycle therefore holds only the eligibility mask, nine 16-bit round-robin picks
+run in parallel (the aged level, and per class the sources with and without
+credit), and the choice of the highest level that has a request. The nine picks
+share one pointer, which moves just past every grant, and this shared pointer
+is what gives the wait bound. ``zci_arb_qos`` holds the pick of one slice, and
+the assertion ``a_wait_bound`` checks the bound for every source.
+
+A write is granted in cycle N and allocated in N+1. Its mover reads the port
+write buffer from N+2, writes the four beats into line buffer line ``trk`` in
+N+4 to N+7, pulses ``o_wdata_done_valid`` in N+8 and frees the port buffer line
+with ``i_wbuf_free_valid`` in N+9.
 
 Port write buffer read
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -146,15 +165,43 @@ tracker) and BRESP in ``resp[1:0]`` for writes. Response return passes the
 completion to the port in the next cycle as a pulse (``i_cpl_valid[slice]``),
 and a port takes one completion from each slice in a cycle.
 
-The port returns R beats in ID order. For each beat it reads line buffer beat
-``{slice, trk, beat}`` through response return (``o_lbr``). A request is
-accepted when ``i_lbr_ready`` is high, and the data comes back in the next cycle
-on ``i_lbr_data`` with ``i_lbr_data_valid``. Response return grants a beat read
-only when that beat is valid in the line buffer, so a port may ask for later
-beats before they arrive from memory. Per slice it grants one beat read per
-cycle among the ports whose beat is valid. The first R beat is valid at the port
-three cycles after the completion pulse, and a stream runs at one beat per
-cycle.
+Each accepted read takes a slot, and the slot records the slot of the previous
+read with the same ID. A slot may send R beats once it has completed and its
+predecessor's last beat has been picked, so the beats of one ID leave in
+request order with no gap between bursts. Data can therefore wait in the line
+buffer, and the memory R channel is never held for ordering.
+
+The R engine of a port is not tied to one transaction. In every cycle it picks,
+round robin, one started slot whose next beat is valid in the line buffer of
+its slice, and pushes that beat into a two-entry issue queue. A slot that
+completes in the current cycle can be picked at once. The port learns which
+beats are valid from ``i_lb_beat_valid``, the beat valid bits of both line
+buffers, and keeps a registered four-bit mask per slot. The mask may be one
+cycle old. This is safe because a beat valid bit falls only when the tracker
+retires, after the port's done pulse. Beats of different IDs interleave beat by
+beat unless ``i_rd_interleave_off`` is set, in which case a started burst, all
+its pieces included, keeps the R channel until its last beat.
+
+The head of the issue queue is the port's registered beat read ``o_lbr``
+(``{slice, trk, beat}``), held until ``i_lbr_ready``. The data and the beat's
+error flag come back in the next cycle on ``i_lbr_data`` and ``i_lbr_err`` and
+enter a four-entry R queue. A beat is picked only when the issue queue, the read
+in flight and the R queue leave room for it, so a stream runs at one beat per
+cycle. A beat whose error flag is set is returned with RRESP[1:0] = SLVERR, even
+after earlier beats of the burst went out OKAY. The first R beat is valid at the
+port three cycles after the completion pulse when that beat is already in the
+line buffer. A beat that lands later, such as the addressed beat of a WRAP read
+that memory returns third, waits one more cycle for the registered mask.
+
+A ReadNoSnoop whose burst touches more than one line (``o_pieces`` of the
+checker above 1) is split in the port into line pieces, in the burst's address
+order. The AR takes the slot of the first piece and closes AR, and each later
+piece takes one more slot per cycle. A WRAP burst that starts inside a line
+gives that line two pieces, the first and the last. Every piece is a fabric
+request of its own to its home slice, and because the pieces share the ID, the
+slot chain returns their beats in address order across both slices. Only the
+last beat of the last piece carries RLAST, and only the last piece waits for
+RACK. The slot of an earlier piece is freed once its last beat has been picked.
 
 When the last R beat or the B of a transaction has been handshaken, the port
 pulses ``o_rdone`` or ``o_bdone`` with the tracker. An ACE port pulses
@@ -163,6 +210,17 @@ completed its handshake and waits for RACK or WACK. Every completion gets one
 done pulse. ACE port completions of line-holding types, memory-update writes and
 Evict also get one RACK or WACK pulse. Other ACE port types get a RACK or WACK
 from the master too, which the port consumes without a pulse.
+
+From the cycle ``i_quar`` is high, the read side of a port answers every new AR
+with SLVERR and its beat count and logs no event. Beats of reads accepted before
+are dropped at the R queue instead of being presented, while the port still
+pulses ``o_rdone`` for every tracker and takes every delivered read as
+acknowledged, so the trackers retire. An R beat that waits ``RESP_TIMEOUT``
+cycles logs R_ACCEPT_TIMEOUT, and from then on every R beat is dropped the same
+way until the port is released. A missing RACK logs RACK_TIMEOUT, and in the
+next cycle the port retires the read with its RACK pulse to the tracker. The read
+side counts as drained when no slot is open, no split is running and no done or
+RACK pulse is pending.
 
 Tracker and filter
 ~~~~~~~~~~~~~~~~~~
@@ -195,6 +253,9 @@ with ``sf_lkp_rsp_t``.
    * - ``degraded``, ``ecc_corrected``, ``ecc_uncorrectable``
      - the set is degraded or has an uncorrectable word, and the error flags
        of this read
+   * - ``lost_poison``
+     - the poison copy of a way with an uncorrectable word is set, so a line
+       rebuilt in this set must be poisoned
 
 A stale answer must be replayed. An update (``sf_upd_t``) writes one way and,
 with ``touch``, marks it most recently used. It also writes the way's poison
@@ -203,6 +264,43 @@ a repair write of the lowest corrected way, which is dropped if an update to the
 set was accepted in the cycle of the lookup or the next. An uncorrectable word
 is never a hit, and the degraded flag of its set is written once. Way locks and
 the decision to replay belong to the tracker.
+
+The filter takes the quarantined ACE ports on ``i_quar``. The hit, free and
+victim choice of a lookup answered in cycle N+1 or later sees every entry
+through the mask of cycle N. The mask clears the presence bit of each
+quarantined port, and poisons and clears owner-unique an entry that names such a
+port owner-unique. An entry left with neither presence nor poison is invalid.
+Every update and repair write passes through the same mask, and so does the
+poison copy written with it. The filter pulses ``o_flt_valid`` with the ECC
+event of a lookup in the cycle of its answer.
+
+Filter walker
+~~~~~~~~~~~~~
+
+The walker (``zci_sf_walk``) makes the mask permanent in the array. A port that
+becomes quarantined starts a walk of all 2,048 sets at once, also while another
+walk runs, and ``i_degraded_clear`` starts a clear walk. One read pointer serves
+every walk, and each walk ends when the pointer has passed every set since it
+started, so a walk that joins late wraps around. ``o_walk_busy`` is high from
+the cycle after the walk starts until its last write.
+
+Each step reads one set of all 16 ways in a macro cycle that no write and no
+lookup wants. When the walker has waited 15 cycles it takes the next cycle that
+no repair holds, ahead of lookups and updates. The decoder checks the words in
+the next cycle, and the walker writes the corrected and masked entries of every
+way that changes two cycles after the read, together with their poison copies.
+That write goes ahead of repairs and updates, which wait in their registers. A
+way written by an update or repair in the cycle between read and write is left
+alone, because it already holds the newer entry. An uncorrectable word is never
+rewritten. A step of a clear walk also writes the degraded flag, set exactly
+when the set holds an uncorrectable word. The walker raises no ECC event, and
+the next lookup of the set reports what it finds. ``o_degraded`` is set by
+every degraded flag written and cleared at the end of a clear walk that wrote
+none.
+
+Under a lookup every cycle a step takes at most 19 cycles, which bounds a walk
+to 38,915 cycles. The walk takes at most one macro cycle in 16 for its reads,
+plus a write cycle for each set that changes.
 
 Tracker and snoop engine
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -215,9 +313,23 @@ line ``trk`` of the requesting slice, and then pulses one ``snp_rsp_t`` with a
 mask per CR bit and a mask of write-pending answers. The result is sent only
 after every target has answered and all CD data announced by DataTransfer is in
 the line buffer. A target that does not answer within the snoop timeout is
-reported in ``timeout`` and counted as not holding the line. After a timeout the
-port is not snooped again until reset, and later requests report it as timed out
-at once.
+reported in ``timeout`` and counted as not holding the line. CD beats are
+written with ``fill`` set, so they land only in bytes that the line does not
+hold yet, and W data moved in first survives. Every CD beat of every target is
+still written, and nothing else in the engine relies on CD overwriting.
+
+A port is out of snoops from its snoop timeout, or from the cycle its bit of
+``i_quar`` rises, until the falling edge of that bit or reset. While it is out,
+it is offered no AC, its CR is ignored, its CD is taken and dropped, and every
+request reports it as timed out at once. The engine removes such ports from
+every target mask, the broadcast snoops of degraded sets included, and leaving
+out the requester is the tracker's job. An AC that waits for the port when
+``i_quar`` rises is withdrawn in that cycle, so the port must not expect an
+offered snoop to stay. A snoop open at the port ends as timed out, without a
+fault event. Its queued CD beats are discarded, except a beat that the line
+buffer has already been offered, which must be written. The result waits for
+that write, so no CD write reaches a line after its result. A release must come
+after the open snoop has ended, which the quarantine walk ensures.
 
 Tracker and memory interface
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -233,21 +345,43 @@ pulsed as ``mem_b_t``.
 Line buffer
 ~~~~~~~~~~~
 
+The data of a slice sits in two banks by beat parity, each a ``zci_ram_1r1w``
+of 128 words. Beats 0 and 2 of every tracker are in bank 0, and beats 1 and 3 in
+bank 1. Each bank takes one write and one read per cycle, so a slice serves two
+writes and two reads in a cycle when they fall in different banks.
+
 A write stores the bytes whose strobe is set, ORs the strobes into the stored
-ones and sets the beat's valid bit. The three write sources (memory interface,
-snoop engine, arbiter) share one write per cycle, and the two read sources
-(response return, memory interface) share one read per cycle, round robin. Read
-data appears in the cycle after the read is accepted, and a read and a write of
-one beat in one cycle return the old beat. ``o_beat_valid`` gives the valid bit
-of every beat. The tracker pulses ``i_clear_valid`` when it retires, and a clear
-and a write to one line in one cycle keep the write.
+ones, ORs its error flag into the beat's flag and sets the beat's valid bit. A
+write with ``fill`` set stores only the bytes whose stored strobe is still
+clear. The snoop engine sets it for every CD beat, so that the W data of a
+partial WriteUnique, moved in first, survives the CD merge. The memory interface
+sets ``err`` from RRESP, and the flag comes back with every response read. The
+three write sources (memory interface, snoop engine, arbiter) are picked round
+robin in each bank.
+
+Response return has one read port per bank, and the memory interface reads the
+data of its writes through the same banks. In a bank, a memory read wins once it
+has waited one cycle. The ready of a response read does not depend on its valid,
+which keeps the port pick in response return short. Read data appears in the
+cycle after the read is accepted, and a read and a write of one beat in one
+cycle return the old beat. ``o_beat_valid`` gives the valid bit of every beat.
+The tracker pulses ``i_clear_valid`` when it retires, which clears the valid
+bits, strobes and error flags of its line. A clear and a write to one line in
+one cycle keep the write, and a fill write in that cycle stores its whole beat.
 
 Registers
 ~~~~~~~~~
 
-The register file drives the port enables, the timeouts and the quota. Fault
-events are pulses of ``flt_t`` from every port, the snoop engine and both
-trackers, at most one per source per cycle.
+The register file drives the port enables, the timeouts, the quota, the read
+interleave switches, the QoS weights and age, and the quarantine state
+``o_quar``. Fault events are pulses of ``flt_t`` from every port, the snoop
+engine, both trackers and both filters, at most one per source per cycle. The
+filters are the last two sources. A port event whose code is set in POLICY sets
+the port's bit of ``o_quar`` in the next cycle. A pending release clears it in
+the cycle after the port reports ``i_port_drained`` while neither slice reports
+``i_walk_busy``, and never within two cycles of the quarantine, so that the walk
+it started is seen. ``o_degraded_clear`` pulses one cycle after a write of 1 to
+DEGRADED_CLEAR.
 
 Pipelines and cycle budget
 --------------------------
@@ -344,6 +478,12 @@ Response return
 A completion comes from the completion queue, straight from a snoop result, or
 straight from a memory R beat, one per cycle per slice. Data is never copied.
 The port reads each beat from the line buffer of the tracker that holds it.
+Response return picks, round robin for each slice and bank, one of the ports
+whose registered beat read names that bank, and returns the data and the error
+flag to that port in the next cycle. A port asks only for beats that are already
+valid, so a read waits only for other ports and for the memory interface. With
+two banks, a slice can deliver two beats per cycle to the ports while the memory
+interface reads dirty data for its writes.
 
 RAMs and flops
 --------------
@@ -367,9 +507,9 @@ All arrays over 4,096 bits sit behind ``zci_ram_1p`` or ``zci_ram_1r1w``.
      - 16 ``fakeregfile_128x64`` in one column, bits [63:32] unused
      - one read for lookups, one masked write
    * - Line buffer data
-     - 256 x 128 bits, address ``{trk, beat}``
-     - 4 ``fakeregfile_128x64``, two rows of two
-     - one read and one masked write per cycle
+     - 2 banks of 128 x 128 bits, bank ``beat[0]``, address ``{trk, beat[1]}``
+     - 4 ``fakeregfile_128x64``, two per bank
+     - one read and one masked write per bank per cycle
 
 .. list-table:: Filter way word
    :header-rows: 1
@@ -409,8 +549,10 @@ An entry is valid when any presence bit or its poison bit is set.
 
 Every side-array write carries a bit mask. An update writes its way's poison
 copy and, with ``touch``, only the tree bits on the path to its way. A repair
-writes only the degraded flag. Two trackers working in one set therefore never
-overwrite each other's bits.
+writes the degraded flag and the poison copy of the way it scrubs, and a walker
+step writes the poison copies of the ways it rewrites and, in a clear walk, the
+degraded flag. Two trackers working in one set therefore never overwrite each
+other's bits.
 
 The init engine writes one set of every way and side word per cycle after reset,
 2,048 cycles in all, and the filter takes no lookup or update until it has
@@ -418,9 +560,10 @@ finished.
 
 The following state sits in flops: the port write buffers (five lines on an ACE
 port, eight on an ACE-Lite port), the slot tables, the tracker state, the line
-buffer strobes (256 x 16 bits) and beat valid bits, the snoop engine's request
-table and two-beat CD queue per ACE port, a one-line CD buffer in each ACE port,
-the memory interface's two staged lines, and the 16-entry syndrome log.
+buffer strobes (256 x 16 bits), beat valid bits and error flags, the snoop
+engine's request table and two-beat CD queue per ACE port, a one-line CD buffer
+in each ACE port, the memory interface's two staged lines, and the 16-entry
+syndrome log.
 
 Trackers
 --------
@@ -449,7 +592,95 @@ tracker holds the line until its release point, then retires once its
 completion has been delivered and RACK or WACK, where owed, has arrived. A way
 lock is dropped when the tracker's filter update has been written, at its
 memory B when it has no update, or with its snoop result when it needs
-neither.
+neither. A degraded-set rebuild keeps its lock until the final entry has been
+written, even when an earlier update has cleared the victim from the way.
+
+Upgrades, cache maintenance and unique writes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+CleanUnique and MakeUnique follow the read path. They snoop the other holders
+with CleanInvalid or MakeInvalid, and on a miss they take a free way or a victim
+like ReadShared. Their completion has no data, and the filter update enters the
+requester alone as owner-unique. CleanShared, CleanInvalid and MakeInvalid snoop
+the other holders and write the entry the snoop leaves. WriteUnique and
+WriteLineUnique snoop with CleanInvalid and MakeInvalid, then write the line
+buffer to memory, and they clear owner-unique and, for a whole line, poison.
+
+The W data of a WriteUnique is moved into the tracker's line buffer line at
+allocation, like that of any write. The snoop engine writes every CD beat with
+``fill`` set, which stores only bytes that no write has stored yet. The W bytes
+therefore win over CD data in either arrival order, and the memory write sends
+the merged line with the union of the strobes. A unique write waits for any
+open write-pending wait before its memory write, so the merge with a bypassing
+WriteBack happens in memory. Every one of these types answers only after the
+memory B of the writes it caused, because the completion is held while a memory
+write or filter update is open.
+
+Failed evictions
+~~~~~~~~~~~~~~~~
+
+An eviction tracker fails when a holder of an owner-unique victim times out or
+answers CRRESP Error, when a dirty holder answers CRRESP Error, when the memory
+write of the victim's dirty data fails, or when a bypassing write it waits on
+fails or is cancelled. It then keeps its line and sends an allocating lookup for
+it. A hit or a free way gets the poisoned entry at once. A full set sends the
+answer through the victim compare, and the decision writes the poisoned entry
+into the victim way and hands the victim's line, presence and owner-unique bit
+to the same tracker, which snoops the holders with CleanInvalid as a new
+eviction. No second tracker is needed, so four eviction trackers failing
+together against one port cannot stall the slice. The chain of hand-overs ends,
+because each round poisons one more way and poisoned ways are never victims.
+
+During a hand-over the tracker stands in the CAM for two lines. Its own line
+field moves to the new victim at the decision, so requests for that line chain
+behind it from the next cycle. The failed line is kept as a second CAM line with
+its own tail mark until the tracker releases, so no request reads that line
+before its poisoned entry has been written. The filter update takes its tag from
+the second line until it has been written. When the lookup finds every way
+poisoned, the entry is dropped with ``ALL_WAYS_POISONED``.
+
+Degraded sets
+~~~~~~~~~~~~~
+
+A snooping request that misses in a set whose ``degraded`` flag is set takes a
+way like an allocating miss, and snoops every ACE port except the requester with
+the snoop of its type. The snoop decision then writes the whole entry from the
+answers, for every type, with ``hit_owner_unique`` taken as set for the
+broadcast so that a port that times out or answers CRRESP Error poisons the
+line. The ``lost_poison`` flag of the answer poisons the rebuilt entry as well.
+When the broadcast takes a victim, the decision first writes the new tag with no
+presence bit, which removes the victim from the array before its eviction
+tracker can retire.
+
+Write cancel
+~~~~~~~~~~~~
+
+An ACE port pulses ``i_wcancel_valid`` with the port and line of a
+memory-update write that it cancelled before the write entered the fabric.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 16 48
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_wcancel_valid[NUM_ACE]``
+     - in
+     - logic
+     - pulse, a write of the port was cancelled
+   * - ``i_wcancel[NUM_ACE]``
+     - in
+     - ``wcancel_t``
+     - the port and line of the cancelled write
+
+Each tracker compares the line with its own and records the port, so a slice
+acts only on its own lines. A tracker whose write-pending wait names that port
+ends the wait as if the bypassing write had returned a memory error. It answers
+SLVERR, poisons the line, and logs ``MEM_WRITE_ERROR`` on channel W naming the
+writer. The record is kept for the tracker's whole life, because the cancel can
+arrive before the snoop result that starts the wait.
 
 Line release points
 ~~~~~~~~~~~~~~~~~~~

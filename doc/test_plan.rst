@@ -46,9 +46,18 @@ Targets and properties
      - One port driven by a fault-injecting master, the other seven finish with
        no mismatch or hang, 95% of faults logged with the right syndrome, misses
        printed as a list
-     - none
-     - not written yet, the fault-injecting master does not exist and
-       quarantine is not built
+     - ``ContainmentAceTest`` (ACE port 3), ``ContainmentLiteTest`` (ACE-Lite
+       port 6)
+     - written, fails: 47 of 51 faults logged on port 3 and 44 of 55 on port
+       6, and every miss is an AxBAR = 10 encoding, which the port takes as a
+       normal access
+   * - T-5
+     - Three ports saturate one slice at AxQOS 15 with weights 1, 2 and 4, and
+       a fourth port at AxQOS 0 is served within QOS_AGE + 15 cycles, while the
+       shares of the three stay within 0.05 of their weights
+     - ``QosTest``
+     - covered, the wait is measured from the AR handshake to the R beat of a
+       CleanShared, less the same latency on an idle fabric
    * - P-1
      - Single writer: a unique copy never coexists with another valid copy
      - reference model check on every fill and store in every top-level test,
@@ -62,7 +71,9 @@ Targets and properties
      - covered
    * - P-3
      - Inclusion: the filter covers every valid cached line
-     - quiescent check at the end of every top-level test, both protocol models
+     - quiescent check at the end of every top-level test, which also
+       recomputes the SECDED bits of every filter word it reads, both protocol
+       models
      - covered at quiescent points
    * - P-4
      - Progress: every tracker retires within a bound
@@ -192,14 +203,33 @@ Flows and interface rules
        ``tb_regs.test_pop_when_full``
      - covered
    * - F-22
-     - Barriers, DVM messages and Sync, exclusives, CleanUnique, MakeUnique,
-       cache maintenance, WriteUnique and WriteLineUnique
+     - Barriers, DVM messages and Sync, and exclusives
      - ``ErrorResponseTest`` checks only that they are answered locally
      - not built yet
    * - F-23
-     - Quarantine, release, the walker and the degraded-set rebuild
-     - none
-     - not built yet
+     - Quarantine, release and the walker
+     - ``TimeoutQuarantineTest``, ``SoftwareQuarantineTest``
+     - covered
+   * - F-24
+     - CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid,
+       WriteUnique (full and partial) and WriteLineUnique, each alone from ACE
+       and ACE-Lite ports, with no other holder, clean sharers, a dirty owner
+       and a dirty shared line, checked against the reference model
+     - ``NewTypesTest``
+     - covered
+   * - F-25
+     - ReadNoSnoop and WriteNoSnoop of 16 beats from every ACE-Lite port and of
+       four lines from every ACE port, crossing both slices, with a second
+       read on the same ID behind the burst
+     - ``NoSnoopBurstTest``
+     - covered
+   * - F-26
+     - A correctable filter error is corrected, counted in ECC_CORRECTED and
+       scrubbed. An uncorrectable one degrades its set, counts, raises the
+       interrupt and is rebuilt by broadcast snoops, and DEGRADED_CLEAR
+       clears the set
+     - ``FilterEccTest``
+     - covered
 
 Corner cases of the requirements
 --------------------------------
@@ -215,27 +245,37 @@ Corner cases of the requirements
    * - C-1
      - Two clusters issue CleanUnique on one Shared line at once, the loser is
        invalidated, completes and reissues ReadUnique
-     - message model cover only
-     - not built yet, CleanUnique is answered locally
+     - ``CleanUniqueRaceTest``
+     - covered
    * - C-2
      - A back-invalidation victim races the owner's own WriteBack of that line
-     - ``tb_trk.back_invalidation_races`` (last case)
-     - covered at unit level, top-level test not written yet
+     - ``tb_trk.back_invalidation_races`` (last case),
+       ``BackInvalidationWriteBackTest``
+     - covered
    * - C-3
      - MakeUnique meets a dirty copy elsewhere, which is dropped
-     - message model cover only
-     - not built yet, MakeUnique is answered locally
+     - ``MakeUniqueDirtyTest``
+     - covered
    * - C-4
      - A snoop times out on the only dirty copy, then another port reads that
        line
-     - ``tb_trk.snoop_faults``
-     - partly covered, the timed-out read gets SLVERR and the line is poisoned,
-       but no second read follows
+     - ``tb_trk.snoop_faults``, ``EvictionTimeoutPoisonTest`` (the eviction
+       snoop of an owner-unique victim times out, reads get SLVERR, a partial
+       write keeps the poison and a full-line write clears it),
+       ``SnoopTimeoutDirtyLineTest``
+     - covered
    * - C-5
      - A synchronization barrier arrives while one memory port is held by
        backpressure
      - none
      - not built yet, barriers are answered locally
+   * - C-6
+     - One port answers every snoop with CRRESP Error while misses from the
+       others fill four full sets of one slice whose victims it owns, so four
+       eviction trackers fail at once, with no hang and every lost line
+       answering SLVERR
+     - ``CrErrorEvictionTest``
+     - covered
 
 Deadlock rules
 --------------
@@ -273,9 +313,9 @@ Deadlock rules
      - covered at unit level
    * - D-6
      - Every wait on an outside master is bounded
-     - ``tb_snp.timeout_boundary``, ``tb_ace_port.test_timeouts``
-     - partly covered, a RACK, WACK, R or B timeout only logs its event, and
-       the DVM Complete and W data timeouts are not built
+     - ``tb_snp.timeout_boundary``, ``tb_ace_port.test_timeouts``,
+       ``TimeoutQuarantineTest`` (each timeout alone at the top level)
+     - partly covered, the DVM Complete timeout is not built
    * - D-7
      - One snoop open per ACE port
      - ``tb_snp.random_traffic`` with the assertion ``a_one_snoop``,
@@ -322,8 +362,8 @@ failing case and its fix.
      - not built yet, exclusives are answered locally
    * - DR-6
      - Read of a quarantined owner's line before the walker reaches its set
-     - none
-     - not built yet, quarantine is not in this release
+     - ``QuarantinedDirtyReadTest``
+     - covered
    * - DR-7
      - A DVM Sync target that never sends DVM Complete
      - none
@@ -346,6 +386,11 @@ failing case and its fix.
      - Two updates in one set keep each other's side-array bits
      - ``tb_sf.test_side_mask``
      - covered
+   * - DR-13
+     - A WriteLineUnique and a partial WriteUnique whose W data never comes, to
+       a line another cluster holds dirty
+     - ``WriteUniqueNoWdataTest``
+     - covered
    * - SR-1
      - A dirty line shared while memory writes are held, then a read of memory
      - ``HeldMemoryWriteTest``
@@ -365,8 +410,8 @@ failing case and its fix.
      - covered
    * - SR-5
      - A WriteBack AW whose W data never arrives
-     - none
-     - not built yet, the W data timeout is not in this release
+     - ``WriteBackNoWdataTest``
+     - covered
    * - SR-6
      - A healthy port with its reads stuck behind a dead port owes a DVM
        Complete
@@ -396,19 +441,19 @@ which the top-level memory model provides (``hold_writes``).
      - covered, with a ReadNoSnoop in place of the ReadOnce
    * - M2
      - The CleanUnique loser reissues ReadUnique ahead of the winner's write
-     - none
-     - not built yet, CleanUnique and MakeUnique are answered locally
+     - ``CleanUniqueRaceTest`` (rounds with memory writes held)
+     - covered
    * - M3
      - WriteBack of a port that lost its line to a snoop timeout overwrites
        newer data
-     - ``tb_trk.snoop_faults``
-     - partly covered, the WriteBack writes nothing, but the full case needs
-       WriteLineUnique and quarantine
+     - ``tb_trk.snoop_faults``, ``SnoopTimeoutDirtyLineTest``
+     - covered, with the CR sent after the timeout and a full-line WriteNoSnoop
+       as the newer data
    * - M4
      - A clean-on-share write and a later WriteBack land in memory out of
        order
-     - none
-     - not built yet, the case needs CleanUnique
+     - ``CleanOnShareUpgradeTest``
+     - covered
    * - P1
      - A request of the victim line allocated in the cycle of the eviction
        decision
@@ -431,10 +476,14 @@ Cover points of the random tests
 ``RandomTest`` runs all eight ports on a few lines with random backpressure,
 snoop delays and snoop answers, and ``tb_trk.random_few_lines``,
 ``tb_trk.random_evictions`` and ``tb_trk.random_backpressure`` do the same for
-one slice. Each run must reach every cover point below, and a run that misses
-one fails. ``RandomTest`` logs only the count of each operation and
-``tb_trk.random_run`` the number of write-pending results and evictions, so
-none of these checks is written yet.
+one slice. ``RandomFlowTest`` runs every carried type in the same way, with
+stores through CleanUnique and MakeUnique, cache maintenance, WriteUnique,
+WriteLineUnique and multi-line non-snooping bursts, and ``RandomFlowResetTest``
+adds two resets under that traffic. Each run must reach every cover point
+below, and a run that misses one fails. ``RandomTest`` logs only the count of
+each operation and ``tb_trk.random_run`` the number of write-pending results
+and evictions, so none of these checks is written yet. The two flow tests fail
+only when a new type or either upgrade was never issued.
 
 .. list-table::
    :header-rows: 1
@@ -443,7 +492,7 @@ none of these checks is written yet.
    * - Cover point
      - Random test
    * - every carried type from each kind of port, with OKAY and with SLVERR
-     - ``RandomTest``
+     - ``RandomTest``, ``RandomFlowTest``, ``RandomFlowResetTest``
    * - ReadShared answered with IsShared = 0 and with IsShared = 1
      - ``RandomTest``, ``tb_trk`` random tests
    * - PassDirty or WasUnique data written to memory on a shared read
@@ -485,3 +534,16 @@ finished 244 loads, 207 stores, 64 cleans and 85 evictions on the ACE ports and
 157 ReadOnce, 73 ReadNoSnoop and 90 WriteNoSnoop on the ACE-Lite ports. The
 other unit tests are listed from their source, and their results are those of
 the latest ``make test``.
+
+Of the flow tests, ``NewTypesTest`` (56 cases), ``CleanUniqueRaceTest`` (12
+races, the loser reissuing ReadUnique in the cycle after its CleanUnique),
+``CleanOnShareUpgradeTest``, ``BackInvalidationWriteBackTest`` (10 of 12
+evictions met the pending WriteBack, in two the WriteBack went first),
+``MakeUniqueDirtyTest``, ``EvictionTimeoutPoisonTest``, ``CrErrorEvictionTest``
+(16 CR_ERROR events over the four sets, every miss answered OKAY),
+``NoSnoopBurstTest`` and ``RandomFlowTest`` (1,230 model checks, 4 CleanUnique
+races lost) pass. ``FilterEccTest`` fails only because a correctable error
+writes no syndrome. It counts every error, and STATUS.DEGRADED clears 4,110
+cycles after DEGRADED_CLEAR. ``RandomFlowResetTest`` fails in the first
+traffic after a reset, where ACE-Lite ReadOnce and ACE ReadShared return a
+whole line that memory holds and that no write seen since the reset produced.

@@ -166,7 +166,8 @@ module zci_trk_snoop
     end else if (entry.txn == TXN_READ_ONCE && (poison || entry.rebuild)) begin
       o_cmd.upd = 1'b1;
       o_cmd.presence = entry.rebuild ? kept | requester : entry.hit_presence & ~timed_out;
-      o_cmd.owner_unique = entry.rebuild && !poison && requester == '0 && $onehot(kept) &&
+      o_cmd.owner_unique = entry.rebuild && !poison && requester == '0 && kept != '0 &&
+          (kept & (kept - 1'b1)) == '0 &&
           (kept & s1_r.was_unique) != '0;
     end else if (entry.txn == TXN_READ_ONCE && pending != '0) begin
       // Leave a writer in the state its pending write produces

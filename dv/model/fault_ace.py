@@ -38,9 +38,9 @@ CHAN_CD = 7
 
 # Illegal encodings as (AxBAR, AxSNOOP, AxDOMAIN)
 ILLEGAL_READ_ENCODINGS = [(0, 0b0100, 0b01), (0, 0b0101, 0b10), (0, 0b0001, 0b11), (0, 0b1010, 0b01),
-                          (2, 0b0000, 0b01), (1, 0b0000, 0b11), (0, 0b1100, 0b00)]
+                          (0, 0b0110, 0b01), (1, 0b0000, 0b11), (0, 0b1100, 0b00)]
 ILLEGAL_WRITE_ENCODINGS = [(0, 0b110, 0b01), (0, 0b111, 0b10), (0, 0b001, 0b00), (0, 0b011, 0b11),
-                           (2, 0b000, 0b01), (1, 0b000, 0b11)]
+                           (0, 0b111, 0b01), (1, 0b000, 0b11)]
 
 # Faults that quarantine the port under the reset POLICY
 QUARANTINING = {SYN_RACK_TIMEOUT, SYN_WACK_TIMEOUT, SYN_SNOOP_TIMEOUT, SYN_R_ACCEPT_TIMEOUT,
@@ -185,6 +185,9 @@ class FaultAceMaster(AceMaster):
             # Keep the snoop open for ever: no CR and no CD
             self.drop_cr_armed = False
             self._record("CR missing", SYN_SNOOP_TIMEOUT, CHAN_CR, None, key, t_ac)
+
+            # The fabric counts the port as not holding, so its copy leaves the model
+            self.cache._set(key, State.I)
             return
         if self.cr_error_armed and state not in DIRTY and not pending:
             self.cr_error_armed = False
@@ -208,6 +211,7 @@ class FaultAceMaster(AceMaster):
             # A dirty line always goes with data here, so the CR promises data that never comes
             self.drop_cd_armed = False
             answer = self.cache.snoop(addr, snoop)
+            self.cache._set(key, State.I)
             self._record("CD missing", SYN_SNOOP_TIMEOUT, CHAN_CD, None, key, t_ac)
             hook = getattr(self.ref, "data_lost", None)
             if hook:

@@ -10,11 +10,11 @@ from fault_ace import (
     SYN_R_ACCEPT_TIMEOUT, SYN_WDATA_TIMEOUT, Fault,
 )
 
-ILLEGAL_LITE_READ_ENCODINGS = [(0, 0b0100, 0b01), (0, 0b0110, 0b10), (0, 0b1010, 0b00), (2, 0b0000, 0b01),
+ILLEGAL_LITE_READ_ENCODINGS = [(0, 0b0100, 0b01), (0, 0b0110, 0b10), (0, 0b1010, 0b00), (0, 0b0101, 0b01),
                                (1, 0b0000, 0b11), (0, 0b1011, 0b00)]
 
 # AWBAR[0] clear in every case, because the AxiMaster always sends the W beats
-ILLEGAL_LITE_WRITE_ENCODINGS = [(0, 0b110, 0b01), (0, 0b111, 0b00), (0, 0b001, 0b00), (2, 0b000, 0b01),
+ILLEGAL_LITE_WRITE_ENCODINGS = [(0, 0b110, 0b01), (0, 0b111, 0b00), (0, 0b001, 0b00), (0, 0b111, 0b10),
                                 (0, 0b110, 0b11)]
 
 

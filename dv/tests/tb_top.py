@@ -235,7 +235,7 @@ class LiteTest(ZciTest):
 # Local answers
 @pyuvm.test()
 class ErrorResponseTest(ZciTest):
-    """Types not carried get SLVERR, illegal ones DECERR, with the right beat count and a syndrome."""
+    """Barriers, DVM and exclusives get SLVERR, illegal requests DECERR, with the right beat count and a syndrome."""
 
     async def check_syndrome(self, port, code, chan, ident, addr, what):
         entries = await self.env.regs.syndromes()
@@ -272,22 +272,14 @@ class ErrorResponseTest(ZciTest):
         for port in range(4):
             addr = self.line(port % 2, port, set_index=0x300)
 
-            # Send legal types that are not carried
-            for txn in sorted(set(READ_ENCODING) - CARRIED - {Txn.READ_BARRIER, Txn.DVM_COMPLETE,
-                                                              Txn.DVM_MESSAGE}, key=lambda t: t.value):
-                await self.ace_read(port, txn, addr, 9, SYN_NOT_SUPPORTED, RESP_SLVERR)
-            for txn in (Txn.WRITE_UNIQUE, Txn.WRITE_LINE_UNIQUE):
-                await self.ace_write(port, txn, addr, 10, SYN_NOT_SUPPORTED, RESP_SLVERR)
-
             # Send barriers and a DVM message
             await self.ace_read(port, Txn.READ_BARRIER, 0, 16, SYN_NOT_SUPPORTED, RESP_SLVERR, length=0)
             await self.ace_read(port, Txn.DVM_MESSAGE, 0, 17, SYN_NOT_SUPPORTED, RESP_SLVERR, length=0)
             await self.ace_write(port, Txn.WRITE_BARRIER, 0, 18, SYN_NOT_SUPPORTED, RESP_SLVERR, length=0,
                                  wbeats=0)
 
-            # Send an exclusive and a line-crossing non-snooping burst
+            # Send an exclusive
             await self.ace_read(port, Txn.READ_NO_SNOOP, addr, 11, SYN_NOT_SUPPORTED, RESP_SLVERR, lock=1)
-            await self.ace_read(port, Txn.READ_NO_SNOOP, addr + 32, 12, SYN_NOT_SUPPORTED, RESP_SLVERR)
 
             # Send bursts that break the line rules
             await self.ace_read(port, Txn.READ_SHARED, addr + 16, 19, SYN_LINE_CROSS, RESP_DECERR)
@@ -321,14 +313,8 @@ class ErrorResponseTest(ZciTest):
                 self.expect(len(data) == length, f"{what}: {len(data)} bytes")
                 await self.check_syndrome(lite.port, code, CHAN_AR, ident, addr, what)
 
-            # Read across a line without snooping
-            got, data, _, _ = await lite.read(addr + 48, 32, Txn.READ_NO_SNOOP, arid=0x88)
-            self.expect(got == RESP_SLVERR and len(data) == 32, f"port {lite.port} line-crossing read: {got}")
-            await self.check_syndrome(lite.port, SYN_NOT_SUPPORTED, CHAN_AR, 0x88, addr + 48, "line crossing")
-            for index, (txn, code, resp) in enumerate([
-                    (Txn.WRITE_BACK, SYN_TYPE_NOT_ALLOWED, RESP_DECERR),
-                    (Txn.WRITE_UNIQUE, SYN_NOT_SUPPORTED, RESP_SLVERR),
-                    (Txn.WRITE_LINE_UNIQUE, SYN_NOT_SUPPORTED, RESP_SLVERR)]):
+            # Send a type not allowed on ACE-Lite
+            for index, (txn, code, resp) in enumerate([(Txn.WRITE_BACK, SYN_TYPE_NOT_ALLOWED, RESP_DECERR)]):
                 ident = 0x90 + index
                 before = self.env.mem.line(addr)
                 got, _, _ = await lite.write(addr, self.rng.randbytes(64), txn, awid=ident)

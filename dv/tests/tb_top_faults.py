@@ -64,7 +64,12 @@ class ContainmentRef(RefModel):
         self.exposed = set()
         self.poisoned = set()
         self.faulty = set()
+        self.silenced = set()
         self.failed_reads = []
+
+    def holders(self, addr):
+        """Holders without the ports whose copies the fabric stops tracking at quarantine."""
+        return {port: state for port, state in super().holders(addr).items() if port not in self.silenced}
 
     def expose(self, lines):
         self.exposed |= {line_of(addr) for addr in lines}
@@ -881,6 +886,7 @@ class ContainmentTest(FaultTest):
         self.expect(quarantined is not None, f"port {port} not quarantined after {fault.describe()}")
         await ClockCycles(self.clock, 300)
         reset()
+        self.ref.silenced.discard(port)
         self.ref.release(port)
         cycles = await self.release(port)
         self.log(f"{fault.describe()}: quarantined at {quarantined}, released in {cycles} cycles")
@@ -925,7 +931,7 @@ class ContainmentAceTest(ContainmentTest):
         faulty.cr_error_armed = False
         await self.drain(faulty.idle)
 
-        # One fault that quarantines the port
+        # One fault that quarantines the port; its copies stop counting, as it is idle from here on
         target = rng.choice(coherent)
         if kind in ("wack", "wdata", "b", "cd"):
             for addr in [target] + coherent + [own]:
@@ -940,6 +946,7 @@ class ContainmentAceTest(ContainmentTest):
                     target = addr
                     break
         self.ref.expose(list(faulty.cache.lines) + [target])
+        self.ref.silenced.add(faulty.port)
         if kind == "rack":
             await faulty.evict(target)
             fault, _ = await faulty.missing_rack(target, 12, timeout=self.timeout_cycles)

@@ -19,7 +19,7 @@ from ace_defs import (  # noqa: E402
     REG_ECC_UNCORRECTABLE, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_POLICY, REG_QUARANTINE, REG_SNOOP_TIMEOUT,
     REG_STATUS, RESP_OKAY,
     RESP_SLVERR, STATUS_DEGRADED, SYN_ALL_WAYS_POISONED, SYN_CR_ERROR,
-    SYN_ECC_CORRECTED, SYN_ECC_UNCORRECTABLE, SYN_POISON_READ, SYN_SNOOP_TIMEOUT, Snoop, Txn,
+    SYN_ECC_UNCORRECTABLE, SYN_POISON_READ, SYN_SNOOP_TIMEOUT, Snoop, Txn,
     line_address, line_of, set_of, slice_of,
 )
 from ref_model import FilterEntry, Version  # noqa: E402
@@ -564,16 +564,16 @@ class FilterEccTest(FlowTest):
         self.expect(after == before + 1, f"{what}: ECC_CORRECTED went from {before} to {after}")
         self.expect(word == clean_word, f"{what}: stored word 0x{word:010x} after the lookup, expected the "
                     f"scrubbed word 0x{clean_word:010x}")
-        entries = await self.take_syndromes({SYN_ECC_CORRECTED})
-        self.expect(any(e["code"] == SYN_ECC_CORRECTED and e["port"] == 0 for e in entries),
-                    f"{what}: no ECC_CORRECTED syndrome, log {entries}")
+        # Expect the count only, because a correctable error is never logged
+        entries = await self.take_syndromes(set())
+        self.expect(not entries, f"{what}: correctable error logged, log {entries}")
 
         # Look up the corrupted line itself
         env.flip_filter_bits(y, [bit])
         await m1.load(y)
         await env.quiesce()
         self.expect(await env.regs.read(REG_ECC_CORRECTED) == after + 1, f"{what}: second error not counted")
-        await self.take_syndromes({SYN_ECC_CORRECTED})
+        await self.take_syndromes(set())
         self.log(f"{what}: lookups and counter checks done")
         await env.check_quiescent([x, y])
 

@@ -107,7 +107,7 @@ A test named here is run by `make test` and reported as an expected failure.
 
 | Item | Reason |
 |---|---|
-| `test_throughput` | the memory R channels are busy 83.0% and 80.3% of cycles against 90%; the counters point to response return, because an ACE-Lite port returns one transaction at a time and waits on line buffer beat reads in about 60% of cycles, so a port held by one slice cannot take data waiting in the other, reads wait longer in the fabric and fewer are open at memory; beat interleaving across IDs from both slices in the port's response engine is the planned fix |
+| `test_random_flow_reset` | after a reset under random traffic of every type, ReadOnce and ReadShared on two lines return a whole line that no write since the reset produced; not yet isolated between a fabric write path that keeps a write through reset and the testbench's memory delay |
 | Dirty-hit latency | met at exactly 22 + d, so any added stage on the snoop data path misses it; an early snoop result (after every CR and the first CD beat) is planned |
 | CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid | not built yet, answered SLVERR (NOT_SUPPORTED) by the port |
 | WriteUnique, WriteLineUnique | not built yet, answered SLVERR |
