@@ -170,6 +170,7 @@ module zci_port_rd
   logic  [     SLOTS-1:0]            sent_set;
   logic  [     SLOTS-1:0]            delivered_r;
   logic  [     SLOTS-1:0]            delivered_set;
+  logic  [     SLOTS-1:0]            split_open_r;
   logic  [     SLOTS-1:0]            slice_vec;
   logic  [        SW-1:0]            head_slot;
 
@@ -486,6 +487,20 @@ module zci_port_rd
   assign o_req_valid = req_valid_r;
   assign o_req = req_r;
 
+  // Mark the pieces of a split until its last piece is accepted
+  // Requests are accepted in allocation order, so every slot sent before the
+  // accepted last piece belongs to a burst that is wholly in the fabric.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      split_open_r <= '0;
+    end else begin
+      if (req_valid_r && i_req_ready && final_r[req_r.slot[SW-1:0]]) begin
+        split_open_r <= split_open_r & ~sent_r;
+      end
+      if (al_valid) split_open_r[free_slot] <= !ar_hs || ar_multi;
+    end
+  end
+
   // Ready for a new AR when a slot and room for its fault event will be free
   // and no split is running. An AR that starts a split closes AR at once.
   always_ff @(posedge i_clk) begin
@@ -607,6 +622,7 @@ module zci_port_rd
   logic [ ICNT_W-1:0] iq_count;
   logic [ RCNT_W-1:0] rf_count;
   logic               p1_valid_r;
+  logic [  SLOTS-1:0] held;
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
@@ -622,6 +638,16 @@ module zci_port_rd
     if (i_rd_interleave_off && lock_valid_r) begin
       for (int i = 0; i < SLOTS; i++) begin
         if (id_r[i] != lock_id_r) cand[i] = 1'b0;
+      end
+    end
+
+    // Hold back a split burst whose last piece is not yet in the fabric while
+    // other fabric reads of the port still have beats to pick. Its later pieces
+    // may need trackers or quota that only those reads can free.
+    held = sent_r & pending_r & ~split_open_r;
+    if (i_rd_interleave_off && !lock_valid_r && |held) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (split_open_r[i]) cand[i] = 1'b0;
       end
     end
   end
@@ -697,7 +723,7 @@ module zci_port_rd
       lock_valid_r <= 1'b0;
       piece_free_r <= 1'b0;
     end else begin
-      if (beat_go) lock_valid_r <= !(|(last_pick & final_r));
+      if (beat_go) lock_valid_r <= i_rd_interleave_off && !(|(last_pick & final_r));
       piece_free_r <= |(last_pick & ~final_r);
     end
   end
@@ -1000,6 +1026,10 @@ module zci_port_rd
   a_interleave_off :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_rd_interleave_off && lock_valid_r && beat_go |-> pick_entry.id == lock_id_r);
+  a_split_lock_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rd_interleave_off && !lock_valid_r && beat_go && |(beat_grant & split_open_r)
+                   |-> held == '0);
   a_no_ready_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |=> !o_arready);
 `endif

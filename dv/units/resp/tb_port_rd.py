@@ -113,7 +113,7 @@ class PortRdEnv:
 
     def __init__(self, dut, seed, *, rready_share=0.9, lbr_ready_share=0.8, req_ready_share=0.9,
                  mem_delay=(3, 20), beat_gap=(0, 3), err_share=0.0, rack_delay=(0, 4),
-                 cpl_resp=RESP_OKAY):
+                 cpl_resp=RESP_OKAY, quota=None, slice_delay=None):
         self.dut = dut
         self.rng = random.Random(seed)
         self.cycle = 0
@@ -126,6 +126,8 @@ class PortRdEnv:
         self.err_share = err_share
         self.rack_delay = rack_delay
         self.cpl_resp = cpl_resp
+        self.quota = quota
+        self.slice_delay = slice_delay or {}
         self.serial = 0
         self.ar_queue = deque()
         self.ar_cur = None
@@ -232,8 +234,12 @@ class PortRdEnv:
         else:
             dut.i_arvalid.value = 0
 
-        # Fabric request ready
-        dut.i_req_ready.value = int(rng.random() < self.req_ready_share)
+        # Fabric request ready, within the port's tracker quota of the slice
+        ready = rng.random() < self.req_ready_share
+        if ready and self.quota is not None and int(dut.o_req_valid.value):
+            slice_ = unpack_req(int(dut.o_req.value))["addr"] >> 6 & 1
+            ready = sum(1 for t in self.trackers.values() if t.slice == slice_) < self.quota
+        dut.i_req_ready.value = int(ready)
 
         # Line buffer beats arrive
         due = [event for event in self.beat_events if event[0] <= self.cycle]
@@ -307,7 +313,7 @@ class PortRdEnv:
             self.requests.append((self.cycle, req))
             self.trackers[(slice_, trk)] = Tracker(slice_, trk, req, self.cycle)
             self.line_of[(slice_, trk)] = line
-            start = self.cycle + rng.randint(*self.mem_delay)
+            start = self.cycle + rng.randint(*self.slice_delay.get(slice_, self.mem_delay))
             order = list(range(LINE_BEATS))
             time = start
             for beat in order:
@@ -688,3 +694,39 @@ async def test_same_id_stream(dut):
     cycles = reads[-1].done_cycle - reads[0].done_cycle
     dut._log.info("12 bursts of ID 11: last beats %d cycles apart", cycles)
     assert cycles == 4 * 11, f"bursts of one ID took {cycles} cycles, {4 * 11} expected"
+
+
+@cocotb.test()
+async def test_interleave_off_split_quota(dut):
+    """With interleaving off, a split read whose second piece needs a tracker held by other reads finishes."""
+    env = PortRdEnv(dut, 18, req_ready_share=1.0, mem_delay=(3, 3), quota=2,
+                    slice_delay={1: (120, 120)})
+    env.interleave_off = True
+    await env.start()
+
+    # Fill the quota of slow slice 1, then split a read over both slices
+    base = 0x2468A000
+    first = env.read(TXN_READ_NO_SNOOP, 1, base + 0x040)
+    second = env.read(TXN_READ_NO_SNOOP, 2, base + 0x0C0)
+    split = env.read(TXN_READ_NO_SNOOP, 3, base + 0x100, length=7)
+    await env.run(3000)
+    dut._log.info("last beats at %s, %s and %s (split)", first.done_cycle, second.done_cycle,
+                  split.done_cycle)
+    env.finish()
+    assert split.done_cycle > max(first.done_cycle, second.done_cycle)
+
+
+@cocotb.test()
+async def test_interleave_off_quota_random(dut):
+    """Random reads with interleaving off and a small tracker quota drain with no beat interleaved."""
+    env = PortRdEnv(dut, 19, beat_gap=(0, 4), quota=2, slice_delay={1: (10, 60)})
+    env.interleave_off = True
+    await env.start()
+    rng = random.Random(20)
+    for _ in range(200):
+        random_read(env, rng, ids=[1, 2, 3, 4, 5])
+    await env.run(40000)
+    splits = sum(1 for read in env.reads if len({a >> 6 for a in read.addresses}) > 1)
+    dut._log.info("interleave off, quota 2: %d reads, %d split", len(env.reads), splits)
+    env.finish()
+    assert env.interleaved == 0
