@@ -65,6 +65,9 @@ module zci_arb
   age_t   [NUM_SOURCES-1:0]                   wait_nxt;
   logic   [NUM_SOURCES-1:0]                   aged_r;
   logic   [NUM_SOURCES-1:0]                   aged_nxt;
+  logic   [NUM_SOURCES-1:0][ NUM_SOURCES-1:0] older_r;
+  logic   [NUM_SOURCES-1:0][ NUM_SOURCES-1:0] older_nxt;
+  logic   [NUM_SOURCES-1:0]                   renewed;
 
   // Arbitration
   logic   [ NUM_SLICES-1:0][ NUM_SOURCES-1:0] present;
@@ -164,6 +167,21 @@ module zci_arb
     end
   end
 
+  // Order the waiting requests by arrival. Row i marks the sources whose requests
+  // came before that of source i. A source that is granted or idle is placed behind
+  // every waiting request, and two that arrive together are ordered by index.
+  always_comb begin
+    renewed = ~src_valid | granted;
+    for (int i = 0; i < NUM_SOURCES; i++) begin
+      for (int j = 0; j < NUM_SOURCES; j++) begin
+        if (i == j) older_nxt[i][j] = 1'b0;
+        else if (renewed[i] && renewed[j]) older_nxt[i][j] = j < i;
+        else if (renewed[i] || renewed[j]) older_nxt[i][j] = renewed[i];
+        else older_nxt[i][j] = older_r[i][j];
+      end
+    end
+  end
+
   // Pick one source per slice
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_pick
     zci_arb_qos #(
@@ -176,6 +194,7 @@ module zci_arb
         .i_present (present[s]),
         .i_class   (src_class),
         .i_aged    (aged_r),
+        .i_older   (older_r),
         .i_weight  (src_weight),
         .o_grant   (grant[s])
     );
@@ -307,6 +326,9 @@ module zci_arb
       wbuf_free_valid_r <= '0;
       wait_r            <= '0;
       aged_r            <= '0;
+      for (int i = 0; i < NUM_SOURCES; i++) begin
+        for (int j = 0; j < NUM_SOURCES; j++) older_r[i][j] <= j < i;
+      end
     end else begin
       alloc_valid_r     <= alloc_valid_nxt;
       alloc_moves_r     <= alloc_moves_nxt;
@@ -314,6 +336,7 @@ module zci_arb
       wbuf_free_valid_r <= wbuf_free_valid_nxt;
       wait_r            <= wait_nxt;
       aged_r            <= aged_nxt;
+      older_r           <= older_nxt;
     end
   end
 
@@ -369,47 +392,30 @@ module zci_arb
     ));
   end
 
-  // Check the wait of every request that stays eligible against the bound
-  localparam int BOUND_W = QOS_AGE_W + 2;
-
-  logic [NUM_SOURCES-1:0]              bound_on_r;
-  logic [NUM_SOURCES-1:0]              bound_on_nxt;
-  logic [NUM_SOURCES-1:0][BOUND_W-1:0] bound_wait_r;
-  logic [NUM_SOURCES-1:0][BOUND_W-1:0] bound_wait_nxt;
-  logic [NUM_SOURCES-1:0]              src_eligible;
-  age_t                                age_r;
-  logic [    BOUND_W-1:0]              wait_bound;
-
-  assign wait_bound = BOUND_W'(i_qos_age) + BOUND_W'(NUM_SOURCES - 1);
+  // Count the cycles in which an aged request competes and loses. Only an older aged
+  // request can win such a cycle, and it is renewed behind, so fifteen is the most.
+  logic [NUM_SOURCES-1:0]      src_eligible;
+  logic [NUM_SOURCES-1:0][4:0] passed_r;
+  logic [NUM_SOURCES-1:0][4:0] passed_nxt;
 
   always_comb begin
     for (int i = 0; i < NUM_SOURCES; i++) begin
-      src_eligible[i]   = eligible[addr_slice(src_req[i].addr)][i];
-      bound_on_nxt[i]   = 1'b1;
-      bound_wait_nxt[i] = '0;
-      if (src_valid[i] && !granted[i]) begin
-        bound_on_nxt[i]   = bound_on_r[i] && src_eligible[i] && i_qos_age == age_r &&
-            bound_wait_r[i] != '1;
-        bound_wait_nxt[i] = bound_wait_r[i] + 1'b1;
-      end
+      src_eligible[i] = eligible[addr_slice(src_req[i].addr)][i];
+      passed_nxt[i]   = passed_r[i];
+      if (!src_valid[i] || granted[i]) passed_nxt[i] = '0;
+      else if (aged_r[i] && src_eligible[i] && passed_r[i] != '1)
+        passed_nxt[i] = passed_r[i] + 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    age_r <= i_qos_age;
-    if (!i_rst_n) begin
-      bound_on_r   <= '1;
-      bound_wait_r <= '0;
-    end else begin
-      bound_on_r   <= bound_on_nxt;
-      bound_wait_r <= bound_wait_nxt;
-    end
+    if (!i_rst_n) passed_r <= '0;
+    else passed_r <= passed_nxt;
   end
 
   for (genvar i = 0; i < NUM_SOURCES; i++) begin : g_assert_source
-    a_wait_bound :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     src_valid[i] && src_eligible[i] && bound_on_r[i] |-> bound_wait_r[i] <= wait_bound);
+    a_aged_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) passed_r[i] <= 5'(NUM_SOURCES - 1));
   end
 
   a_source_one_slice :

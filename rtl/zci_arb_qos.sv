@@ -13,6 +13,7 @@ module zci_arb_qos
     input  logic [N-1:0]                      i_present,
     input  logic [N-1:0][$clog2(CLASSES)-1:0] i_class,
     input  logic [N-1:0]                      i_aged,
+    input  logic [N-1:0][              N-1:0] i_older,
     input  logic [N-1:0][   QOS_WEIGHT_W-1:0] i_weight,
     output logic [N-1:0]                      o_grant
 );
@@ -60,12 +61,20 @@ module zci_arb_qos
     end
   end
 
-  // Pick within every level in parallel, then keep the highest level that has a request
+  // Oldest request, the one with no older request beside it
+  function automatic vec_t pick_oldest(vec_t req, vec_t [N-1:0] older);
+    vec_t oldest;
+    for (int i = 0; i < N; i++) oldest[i] = req[i] && (req & older[i]) == '0;
+    return oldest;
+  endfunction
+
+  // Pick within every level in parallel, then keep the highest level that has a request.
+  // Aged requests go oldest first, because a pointer shared with the other levels can
+  // skip a request that competes only now and then for as long as it waits.
   always_comb begin
-    for (int l = 0; l < LEVELS; l++) begin
-      level_pick[l] = pick_from(level_req[l], mask_r);
-      level_any[l]  = |level_req[l];
-    end
+    level_pick[0] = pick_oldest(level_req[0], i_older);
+    for (int l = 1; l < LEVELS; l++) level_pick[l] = pick_from(level_req[l], mask_r);
+    for (int l = 0; l < LEVELS; l++) level_any[l] = |level_req[l];
     level_win = level_any & ~(level_any - 1'b1);
     o_grant   = '0;
     for (int l = 0; l < LEVELS; l++) begin
@@ -121,6 +130,15 @@ module zci_arb_qos
 
 `ifndef SYNTHESIS
   logic higher_waiting;
+  logic older_waiting;
+
+  // Look for an aged request older than the grant
+  always_comb begin
+    older_waiting = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      if (o_grant[i] && (level_req[0] & i_older[i]) != '0) older_waiting = 1'b1;
+    end
+  end
 
   // Look for an eligible source of a higher class than the grant
   always_comb begin
@@ -139,6 +157,8 @@ module zci_arb_qos
   a_aged_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    |(i_eligible & i_aged) |-> (o_grant & ~i_aged) == '0);
+  a_aged_oldest :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_win[0] |-> !older_waiting);
   a_class_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    |o_grant && !level_win[0] |-> !higher_waiting);

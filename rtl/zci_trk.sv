@@ -302,6 +302,8 @@ module zci_trk
   logic [          2:0]            mu_ok_r;
   logic [NUM_PORTS-1:0]            port_ok_r;
   logic [NUM_PORTS-1:0]            port_next_ok_r;
+  logic [TRK_CNT_W-1:0]            quota_r;
+  logic                            quota_changed;
   int                              normal_reserve_mu;
   logic [          1:0]            check_step;
 
@@ -320,9 +322,13 @@ module zci_trk
     o_can_alloc_normal = (i_alloc_valid && alloc_mu) ? normal_mu_ok_r[check_step] :
         normal_ok_r[check_step];
     o_can_alloc_mu = mu_ok_r[check_step];
+
+    // Hold every port for the cycle in which a new QUOTA takes effect, because the
+    // flops still hold the checks made against the old value, which can be higher.
+    quota_changed = i_quota != quota_r;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      o_port_ok[p] = (alloc_normal && i_alloc_req.port == port_t'(p)) ? port_next_ok_r[p] :
-          port_ok_r[p];
+      o_port_ok[p] = !quota_changed &&
+          ((alloc_normal && i_alloc_req.port == port_t'(p)) ? port_next_ok_r[p] : port_ok_r[p]);
     end
   end
 
@@ -333,7 +339,9 @@ module zci_trk
       mu_ok_r        <= '0;
       port_ok_r      <= '0;
       port_next_ok_r <= '0;
+      quota_r        <= '0;
     end else begin
+      quota_r <= i_quota;
       for (int k = 0; k < 3; k++) begin
         normal_ok_r[k]    <= free_after - k > reserve_evict + reserve_mu;
         normal_mu_ok_r[k] <= free_after - k > reserve_evict + normal_reserve_mu;

@@ -5,7 +5,7 @@ from collections import Counter, deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, Timer
 
 NUM_ACE = 4
 NUM_PORTS = 8
@@ -800,3 +800,107 @@ async def tracker_limits(dut):
     assert env.mu_past_quota > 20, "too few memory-update writes met a full quota"
     assert all(env.limit_hits[k] > 20 for k in ("normal", "mu", "quota")), \
         "the limits were not reached often enough to be tested"
+
+
+async def run_openings(dut, qos_age, words, always, opening_eligible, open_inputs, cycles=2000):
+    """Drive fixed requests and check the aged wait of those that compete only at openings.
+
+    Sources in opening_eligible compete only in the cycles where open_inputs marks an
+    opening. A waiting request that is aged and competes may be passed over at most
+    GRANT_SPREAD times, because only older aged requests can go ahead of it.
+    """
+    await reset(dut, qos_age=qos_age)
+    ar_words = [0] * NUM_PORTS
+    aw_words = [0] * NUM_PORTS
+    ar_valid = aw_valid = 0
+    for source, word in words.items():
+        if source % 2 == 0:
+            ar_words[source // 2] = word
+            ar_valid |= 1 << (source // 2)
+        else:
+            aw_words[source // 2] = word
+            aw_valid |= 1 << (source // 2)
+    dut.i_ar_req.value = pack_array(REQ.width, ar_words)
+    dut.i_aw_req.value = pack_array(REQ.width, aw_words)
+    dut.i_ar_valid.value = ar_valid
+    dut.i_aw_valid.value = aw_valid
+    dut.i_lbw_ready.value = 0b11
+    grants = Counter()
+    start_at = {source: 0 for source in words}
+    passed = {source: 0 for source in words}
+    worst = 0
+    openings = 0
+    errors = []
+    for cycle in range(cycles):
+        opening = cycle % 20 == 10
+        openings += opening
+        open_inputs(dut, opening)
+        await ReadOnly()
+        ready = [(int(dut.o_ar_ready.value) >> (i // 2)) & 1 if i % 2 == 0 else
+                 (int(dut.o_aw_ready.value) >> (i // 2)) & 1 for i in range(NUM_SOURCES)]
+        for source in words:
+            if ready[source]:
+                grants[source] += 1
+                start_at[source] = cycle + 1
+                passed[source] = 0
+                continue
+            if source not in always and not (source in opening_eligible and opening):
+                continue
+            if cycle - start_at[source] >= qos_age:
+                passed[source] += 1
+                worst = max(worst, passed[source])
+                if passed[source] > GRANT_SPREAD and len(errors) < 5:
+                    errors.append(f"cycle {cycle}: source {source} aged and passed over "
+                                  f"{passed[source]} times")
+        await RisingEdge(dut.i_clk)
+        await Timer(1, unit="ps")
+    dut._log.info("QOS_AGE %d, %d openings: grants %s, at most %d aged passes", qos_age,
+                  openings, dict(sorted(grants.items())), worst)
+    return grants, errors
+
+
+@cocotb.test()
+async def opening_wait_bound(dut):
+    """Requests that compete only at quota or tracker openings are still served by age."""
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    slice0 = 0x1000 << 7
+    ar = {0: 0, 6: 0, 8: 0}
+
+    # Quota openings of port 0, with port 3 reading in every cycle
+    words = {
+        0: REQ.pack(txn=0, addr=slice0, port=0),
+        1: REQ.pack(txn=EVICT, addr=slice0, port=0),
+        6: REQ.pack(txn=0, addr=slice0, port=3),
+    }
+
+    def quota_opening(dut, opening):
+        dut.i_can_alloc_normal.value = 0b11
+        dut.i_can_alloc_mu.value = 0b11
+        dut.i_port_ok.value = (0xFF << 8) | (0xFF if opening else 0xFE)
+
+    failures = []
+    for age in (0, 16):
+        grants, errors = await run_openings(dut, age, words, {6}, {0, 1}, quota_opening)
+        failures += errors
+        if grants[1] < 45:
+            failures.append(f"QOS_AGE {age}: AW of port 0 granted {grants[1]} times")
+
+    # Tracker openings for normal requests, with a memory-update write in between
+    words = {i: REQ.pack(txn=0, addr=slice0, port=i // 2) for i in ar}
+    words[3] = REQ.pack(txn=20, addr=slice0, port=1, full_line=1)
+
+    def class_opening(dut, opening):
+        dut.i_can_alloc_normal.value = 0b10 | int(opening)
+        dut.i_can_alloc_mu.value = 0b11
+        dut.i_port_ok.value = 0xFFFF
+
+    for age in (0, 16):
+        grants, errors = await run_openings(dut, age, words, set(), set(ar), class_opening)
+        failures += errors
+        for source in ar:
+            if grants[source] < 30:
+                failures.append(f"QOS_AGE {age}: source {source} granted {grants[source]} "
+                                f"times at tracker openings")
+    for text in failures:
+        dut._log.error("%s", text)
+    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
