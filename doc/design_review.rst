@@ -10,8 +10,13 @@ passing a barrier with a capped DVM Complete timer pause, the W data timeout
 with write cancel, and the QoS arbiter with an age limit), and a reviewer with
 no part in the changes worked cases through them, which added DR-12 to DR-16
 and recomputed the read throughput budget (about 0.45 beats per cycle on each
-line buffer bank, 25 of 56 trackers and 13 of 32 slots per ACE-Lite port). Each
-finding below was shown with a
+line buffer bank, 25 of 56 trackers and 13 of 32 slots per ACE-Lite port). Once
+the banked line buffer, the new R engine and the QoS arbiter were built, a
+reviewer with no part in them worked cases through their RTL, which added DR-17
+to DR-19, and recomputed the budget from the RTL: about 0.45 response reads per
+cycle on each bank (0.90 with dirty-data staging reads at the same rate), 27 of
+56 normal trackers per slice for the ACE-Lite streams and 14 of 32 slots per
+ACE-Lite port. Each finding below was shown with a
 failing case, and the plan was changed before the affected unit was built. The
 last column names the test or run that covers the finding, or says plainly that
 none exists yet.
@@ -206,3 +211,37 @@ none exists yet.
      - Memory-update trackers retire at memory B and filter update, and the
        port tracks their B order and WACK in its slot table.
      - not built yet: barriers are answered SLVERR in this release
+   * - DR-17
+     - An ACE-Lite port with R interleaving turned off holds its quota of
+       trackers in slice 1 with two undelivered reads, then starts the beats of
+       a ReadNoSnoop split over both slices. The burst locks the R channel
+       while its second piece waits for a slice 1 tracker that only the two
+       locked-out reads can free.
+     - deadlock
+     - With interleaving off, a split burst may start before its last piece
+       is accepted only when no other read of the port that was sent still
+       has beats to send, so a locked burst never waits for trackers held by
+       reads it locks out.
+     - the R engine's ``test_interleave_off_split_quota`` (the case above) and
+       ``test_interleave_off_quota_random`` (200 reads, quota 2); not yet a
+       top-level test
+   * - DR-18
+     - A port at its quota has an AR and an AW waiting while another port is
+       granted every cycle. At each quota opening the round-robin pointer wraps
+       to the lowest source, so the port's AR wins every opening and its AW is
+       never granted.
+     - hang
+     - Aged requests are granted oldest first by an arrival-order matrix, so
+       an aged request is granted by the 16th cycle in which it competes,
+       whether it competes every cycle or only at openings.
+     - the arbiter's ``opening_wait_bound`` test (quota and tracker-class
+       openings, QOS_AGE 0 and 16) and the assertion ``a_aged_wait_bound``
+   * - DR-19
+     - QUOTA is lowered while a port holds trackers. In the first cycle of the
+       new value the registered quota check still uses the old one, so one more
+       tracker is granted than the new quota allows.
+     - minor
+     - The tracker registers QUOTA and holds every port's grant in the cycle
+       a new value takes effect.
+     - checked by a lowered-QUOTA run outside the suite; no test in the suite
+       changes QUOTA under traffic yet

@@ -29,7 +29,7 @@ Trackers per slice                    64, of which 4 are kept for memory-update
 Port write buffer                     ACE 4 lines plus 1 kept for memory-update
                                       writes, ACE-Lite 8 lines
 Snoops open per ACE port              one
-Request acceptance per port           one AR per cycle, one AW every other cycle
+Request acceptance per port           one AR and one AW per cycle
 Timeouts after reset                  4,096 cycles
 ===================================== ============================================
 
@@ -714,7 +714,9 @@ WriteBack, WriteClean and WriteEvict from an ACE port are not held by QUOTA.
 Among the competing requests the slice picks as follows.
 
 1. A request that has waited QOS_AGE cycles or more wins over every class.
-   Aged requests are served round robin.
+   Aged requests are served in the order in which they arrived. Requests that
+   arrived in the same cycle go in queue order, where the AR queue of port p is
+   queue 2p and its AW queue is 2p+1.
 2. Otherwise the highest class wins. The class is AxQOS[3:2], so AxQOS 12 to
    15 is class 3 and AxQOS 0 to 3 is class 0.
 3. Within a class, queues with credit go first, round robin. A grant spends
@@ -730,13 +732,16 @@ only when no higher class competes, or by age.
 
 The wait of a request counts from the first cycle it is offered to the arbiter,
 which is the cycle after the port has checked it, to the cycle of its grant,
-including cycles in which it could not compete. A request that competes in
-every cycle of its wait is granted after at most QOS_AGE + 15 cycles, provided
-that QOS_AGE is not written during the wait. QOS_AGE = 0 makes every request
-aged, which turns the arbitration into plain round robin with a bound of 15
-cycles. A request that could not compete for a while keeps aging, and once it
-is aged it is granted at most 15 cycles after it can compete again, provided
-that it keeps competing.
+including cycles in which it could not compete. In a cycle in which an aged
+request competes and is not granted, the grant goes to an aged request that
+arrived before it, and each of the other 15 queues holds at most one such
+request. An aged request is therefore granted by the 16th cycle in which it
+competes while aged. The bound holds whether the request competes in every
+cycle or only when its port falls below QUOTA or a tracker of its class frees
+up, and it holds even if QOS_AGE is written during the wait. A request that
+competes in every cycle of its wait is granted after at most QOS_AGE + 15
+cycles, provided that QOS_AGE is not written during the wait. QOS_AGE = 0
+makes every request aged, so requests are then granted in order of arrival.
 
 Barriers, DVM and exclusives
 ----------------------------
@@ -955,19 +960,11 @@ Not in this release
 The hardware of this release does not yet do the following, although the
 sections above specify it. The README lists each item as a known issue.
 
-* No port is quarantined. QUARANTINE, STATUS.QUARANTINE, STATUS.DEGRADED,
-  ECC_CORRECTED and ECC_UNCORRECTABLE read 0, and IRQ_STATUS bits 2 and 3 are
-  never set.
-* POLICY, DVM_TIMEOUT and WDATA_TIMEOUT are stored with no effect, and RELEASE
-  and DEGRADED_CLEAR are accepted with no effect.
-* A RACK, WACK, R or B timeout logs its event, but the waiting tracker is not
-  retired and responses to the port are not dropped.
-* A miss in a degraded set reads memory instead of being rebuilt by broadcast
-  snoops.
-* A non-snooping burst that crosses a line is answered SLVERR (NOT_SUPPORTED)
-  instead of being split into line pieces.
-* Barriers, DVM, exclusives and the types listed under Types carried in this
-  release are answered locally.
+* Barriers, DVM messages and exclusive accesses are answered locally with
+  SLVERR (NOT_SUPPORTED) and the right beat count, so DVM_TIMEOUT is stored
+  with no effect.
+* Memory-update trackers retire on WACK, not at memory B with the B order and
+  WACK kept in the port's slot table.
 
 Reset and initialization
 ------------------------

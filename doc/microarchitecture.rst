@@ -123,20 +123,32 @@ next cycle (no allocation, a normal allocation from each port, a memory-update
 allocation, with or without a victim). The outputs only select among the flops
 with the allocation register and the victim flag, so the arbiter's pick sees no
 arithmetic from the tracker. The checks see a retirement one cycle after the
-counters do, and a QUOTA write one cycle after it is made, and both can only
-hold a request back. No cycle is added to the request path.
+counters do, which can only hold a request back. A new QUOTA value reaches the
+flops one cycle after it takes effect, so the tracker holds ``o_port_ok`` low
+for every port in that cycle, because a lowered quota would otherwise let one
+more request through. No cycle is added to the request path.
 
 The arbiter grants one source per slice per cycle among the sources that are
 eligible by slice, class, quota and mover room, by the rules of the interface
 specification, section "Arbitration and QoS". Each request has a wait counter,
 and its aged flag is compared with QOS_AGE and registered a cycle ahead. The
 credits of the weighted round robin are kept per slice and source. The grant
-cycle therefore holds only the eligibility mask, nine 16-bit round-robin picks
-run in parallel (the aged level, and per class the sources with and without
-credit), and the choice of the highest level that has a request. The nine picks
-share one pointer, which moves just past every grant, and this shared pointer
-is what gives the wait bound. ``zci_arb_qos`` holds the pick of one slice, and
-the assertion ``a_wait_bound`` checks the bound for every source.
+cycle therefore holds only the eligibility mask, nine 16-bit picks run in
+parallel (the aged level, and per class the sources with and without credit),
+and the choice of the highest level that has a request. The eight class picks
+are round robin and share one pointer, which moves just past every grant.
+
+The aged level picks the oldest request from an arrival order matrix
+(``older_r``), in which row i marks the sources whose requests arrived before
+that of source i. A granted or idle source is moved behind every other source
+when the matrix is written, so the pick itself is a 16-bit AND-OR per source,
+which is no deeper than a round-robin pick. A pointer would not do for this
+level, because a request that competes only at quota or tracker openings can
+meet the pointer in the same place at every opening and lose each time.
+``zci_arb_qos`` holds the pick of one slice. The assertion
+``a_aged_wait_bound`` counts, for every source, the cycles in which its request
+is aged, competes and is not granted, and checks that there are never more than
+15.
 
 A write is granted in cycle N and allocated in N+1. Its mover reads the port
 write buffer from N+2, writes the four beats into line buffer line ``trk`` in
@@ -180,7 +192,10 @@ buffers, and keeps a registered four-bit mask per slot. The mask may be one
 cycle old. This is safe because a beat valid bit falls only when the tracker
 retires, after the port's done pulse. Beats of different IDs interleave beat by
 beat unless ``i_rd_interleave_off`` is set, in which case a started burst, all
-its pieces included, keeps the R channel until its last beat.
+its pieces included, keeps the R channel until its last beat. A split burst
+whose last piece has not yet been accepted by the arbiter starts only when no
+other fabric read of the port still has beats to pick, because its later pieces
+can need trackers or quota that those reads hold.
 
 The head of the issue queue is the port's registered beat read ``o_lbr``
 (``{slice, trk, beat}``), held until ``i_lbr_ready``. The data and the beat's
@@ -1095,14 +1110,8 @@ The following parts of the design are specified but not built. Requests that
 need them are answered locally by the ports, as the interface specification
 describes.
 
-* Barriers, DVM messages and the DVM Complete timeout.
-* CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, WriteUnique
-  and WriteLineUnique.
-* Exclusive accesses and the exclusive monitors.
-* Splitting of non-snooping bursts that cross a line into line pieces.
-* Quarantine (policy, masking of lookups and entry writes, the walker,
-  release), the W data timeout, and retiring trackers or dropping responses on
-  a RACK, WACK, R or B timeout.
-* Rebuilding degraded sets by broadcast snoops, the degraded clear, and the ECC
-  events and counters.
-* QoS weighting in the arbiter, which grants round robin.
+* The barrier and DVM unit: barriers, DVM messages, DVM Sync and Complete, and
+  the DVM Complete timeout.
+* The exclusive monitors and CleanUnique exclusives.
+* Retiring memory-update trackers at memory B, with the port keeping their B
+  order and WACK in its slot table.

@@ -55,7 +55,9 @@ Targets and properties
      - Three ports saturate one slice at AxQOS 15 with weights 1, 2 and 4, and
        a fourth port at AxQOS 0 is served within QOS_AGE + 15 cycles, while the
        shares of the three stay within 0.05 of their weights
-     - ``QosTest``
+     - ``QosTest``, and the arbiter's ``opening_wait_bound`` for requests that
+       compete only at quota or tracker-class openings (granted by the 16th
+       cycle in which they compete aged)
      - covered, the wait is measured from the AR handshake to the R beat of a
        CleanShared, less the same latency on an idle fabric
    * - P-1
@@ -188,9 +190,10 @@ Flows and interface rules
        ``tb_snp.quarantined_port_answers_at_once``
      - covered
    * - F-19
-     - AW taken at most every other cycle, AR every cycle
-     - none
-     - not written yet
+     - AW and AR taken every cycle while the port has room, as the interface
+       specification gives it under Acceptance
+     - ``tb_ace_port.test_aw_every_cycle``, ``tb_lite_port.test_aw_every_cycle``
+     - covered
    * - F-20
      - Filter stale window, SECDED correct and scrub, degraded flag written
        once
