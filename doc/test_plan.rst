@@ -40,17 +40,16 @@ Targets and properties
    * - T-3
      - ReadNoSnoop and ReadOnce streams from the four ACE-Lite ports keep both
        memory R channels busy 90% of 20,000 cycles with L = 100
-     - none (``tb_lite_port.test_read_stream`` checks one port's R stream only)
-     - not written yet
+     - ``ThroughputTest``
+     - covered, 99.2% and 94.5%
    * - T-4
      - One port driven by a fault-injecting master, the other seven finish with
        no mismatch or hang, 95% of faults logged with the right syndrome, misses
        printed as a list
      - ``ContainmentAceTest`` (ACE port 3), ``ContainmentLiteTest`` (ACE-Lite
        port 6)
-     - written, fails: 47 of 51 faults logged on port 3 and 44 of 55 on port
-       6, and every miss is an AxBAR = 10 encoding, which the port takes as a
-       normal access
+     - covered, 50 of 50 faults logged with the right syndrome on port 3 and
+       55 of 55 on port 6
    * - T-5
      - Three ports saturate one slice at AxQOS 15 with weights 1, 2 and 4, and
        a fourth port at AxQOS 0 is served within QOS_AGE + 15 cycles, while the
@@ -528,15 +527,21 @@ What was run
 pipeline model 164,776 states in 120 s, at a load average of 47 on eight
 threads.
 
+``make lint``, ``make elab``, ``make test`` and ``make mutants`` were run
+through ``.ci/run`` on a clean clone. ``make test`` ran 79 tests on eight
+workers: 78 passed and ``RandomFlowResetTest`` failed as a listed known issue.
+``make mutants`` killed 26 rows, proved 3 equivalent with eqy and found the
+waived M19 surviving.
+
 ``LatencyTest`` passes with a memory latency L of 20 cycles and a snooped delay
 d of 10 cycles. On every ACE port and both slices the miss takes 34 cycles
-(14 + L, limit 38) and the dirty hit 32 cycles (22 + d, limit 32).
-
-The eleven top-level tests and the 21 tests of ``tb_trk`` pass. ``RandomTest``
-finished 244 loads, 207 stores, 64 cleans and 85 evictions on the ACE ports and
-157 ReadOnce, 73 ReadNoSnoop and 90 WriteNoSnoop on the ACE-Lite ports. The
-other unit tests are listed from their source, and their results are those of
-the latest ``make test``.
+(14 + L, limit 38) and the dirty hit 31 cycles (21 + d, limit 32).
+``ThroughputTest`` keeps the two memory R channels busy 99.2% and 94.5% of
+20,000 cycles. ``ContainmentAceTest`` logged 50 of 50 injected faults with the
+right syndrome and ``ContainmentLiteTest`` 55 of 55, with no mismatch or hang
+on the other ports. ``QosTest`` measured 64 cycles of extra wait for the low-QoS
+port with QOS_AGE = 64 and shares of 0.143, 0.285 and 0.571 for weights 1, 2 and
+4.
 
 Of the flow tests, ``NewTypesTest`` (56 cases), ``CleanUniqueRaceTest`` (12
 races, the loser reissuing ReadUnique in the cycle after its CleanUnique),
@@ -544,9 +549,10 @@ races, the loser reissuing ReadUnique in the cycle after its CleanUnique),
 evictions met the pending WriteBack, in two the WriteBack went first),
 ``MakeUniqueDirtyTest``, ``EvictionTimeoutPoisonTest``, ``CrErrorEvictionTest``
 (16 CR_ERROR events over the four sets, every miss answered OKAY),
-``NoSnoopBurstTest`` and ``RandomFlowTest`` (1,230 model checks, 4 CleanUnique
-races lost) pass. ``FilterEccTest`` fails only because a correctable error
-writes no syndrome. It counts every error, and STATUS.DEGRADED clears 4,110
-cycles after DEGRADED_CLEAR. ``RandomFlowResetTest`` fails in the first
-traffic after a reset, where ACE-Lite ReadOnce and ACE ReadShared return a
-whole line that memory holds and that no write seen since the reset produced.
+``FilterEccTest``, ``NoSnoopBurstTest`` and ``RandomFlowTest`` pass.
+``RandomFlowResetTest`` fails in the first traffic after a reset, where ACE-Lite
+ReadOnce and ACE ReadShared return a whole line that memory holds and that no
+write seen since the reset produced. It is listed as a known issue.
+
+The cover points of the random tests are not yet read from a coverage database,
+and ``make model`` was not run again after the tracker flows were added.

@@ -23,24 +23,43 @@ Software sees the registers through `sw/zci_regs.h`.
 
 ## Features in this release
 
-- ReadShared, ReadClean, ReadNotSharedDirty and ReadUnique from the ACE ports,
-  with snoops to the filter's holders, data from CD or memory, clean-on-share
-  memory writes and PassDirty passed on for ReadUnique.
+- Every coherent read from the ACE ports (ReadClean, ReadNotSharedDirty,
+  ReadShared, ReadUnique) with snoops to the filter's holders, data from CD or
+  memory, clean-on-share memory writes and PassDirty passed on for ReadUnique.
+- CleanUnique and MakeUnique from the ACE ports, including the CleanUnique race
+  whose loser completes and reissues ReadUnique, and MakeUnique dropping dirty
+  copies elsewhere.
+- CleanShared, CleanInvalid, MakeInvalid, WriteUnique and WriteLineUnique from
+  ACE and ACE-Lite ports, with a partial WriteUnique merged over snooped dirty
+  data in the line buffer.
 - WriteBack, WriteClean, WriteEvict and Evict from the ACE ports, on four
   reserved trackers per slice, with the write-pending snoop race handled by the
   WriteBack bypass.
-- ReadNoSnoop, ReadOnce and WriteNoSnoop within one line from every port.
+- ReadNoSnoop, ReadOnce and WriteNoSnoop from every port, with non-snooping
+  bursts split into line pieces across both slices.
 - Same-line serialization in each slice through a CAM chain, line release
   points by type, and the cross-slice same-ID stall of the ACE ports.
-- Back-invalidation of filter victims with pseudo-LRU choice that skips locked
-  and poisoned ways.
-- Filter SECDED with correction, scrub and degraded-set marking, in a masked
-  1R1W side array.
+- Back-invalidation with pseudo-LRU victims that skip locked and poisoned ways,
+  and a failed eviction re-installed as a poisoned entry without another
+  tracker.
+- Filter SECDED with correction and scrub, degraded sets rebuilt by broadcast
+  snoops, ECC counters and interrupt, and DEGRADED_CLEAR.
 - Port checkers that answer illegal encodings, types not allowed on the port and
   malformed bursts locally with DECERR or SLVERR and the right beat count.
-- Snoop timeout, RACK/WACK and R/B acceptance timeouts that log a syndrome.
-- APB registers: version, status, port enables, quota, timeouts, interrupts,
-  the 16-entry syndrome log and per-port fault counters.
+- Timeouts on every wait on an outside master (CR and CD, RACK, WACK, R and B
+  acceptance, W data), each logging a syndrome and quarantining the port by
+  POLICY. A quarantined port answers locally, drops its responses, cancels its
+  incomplete writes, is never snooped, and has its owner-unique lines poisoned
+  from the first cycle, made permanent by the filter walker. Software can
+  quarantine and release a port.
+- A port R engine that picks any ready slot each cycle, interleaves IDs across
+  both slices (per port, by register) and returns a memory error on the beat
+  it hit; a line buffer banked by beat parity.
+- QoS arbitration per slice: AxQOS class, weighted round robin with per-port
+  weights and an age limit.
+- APB registers: version, status, port enables, quota, timeouts, QoS weights and
+  age, interleave control, interrupts, quarantine and release, the 16-entry
+  syndrome log, per-port fault counters and ECC counters.
 
 ## Building and testing
 
@@ -49,13 +68,14 @@ the packages pinned in `dv/requirements.txt`, and rumur for the protocol models.
 
 | Command | What it does |
 |---|---|
-| `make lint elab test` | the checks that CI runs (`.ci/run` installs the packages and calls this) |
+| `make lint elab test mutants` | the checks that CI runs (`.ci/run` installs the packages and calls them, with the mutants of every unit whose tests passed) |
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make elab` | Yosys elaboration with checks for latches, loops and driver faults |
-| `make test` | every unit and top-level test under `dv/` with pytest |
+| `make test` | every unit and top-level test under `dv/` with pytest on `TEST_JOBS` workers (default `nproc`), each model built once |
 | `make model` | the rumur models in `dv/murphi/`, outside CI |
-| `make mutants` | the mutant table in `dv/mutants/`, outside CI for now |
+| `make mutants` | the mutant table in `dv/mutants/`, each mutant against its unit test, `MUTANT_JOBS` at a time |
 | `make synth` | OpenROAD-flow synthesis and timing at the slow corner, outside CI |
+| `make synth-hier` | every unit synthesized alone, then `zci_top` around them, timed together, outside CI |
 
 `make lint TOP=<unit>` and `make elab TOP=<unit>` check one unit alone. Build
 output goes to `build/` (set `ZCI_BUILD` to move it).
@@ -68,13 +88,15 @@ each row is the one that measured it.
 | Figure | Target | Measured | Target of `make` |
 |---|---|---|---|
 | Miss latency, idle fabric (`test_latency`) | 18 cycles + L | 14 cycles + L | `test` |
-| Dirty-hit latency, idle fabric (`test_latency`) | 22 cycles + d | 22 cycles + d, met with no margin | `test` |
-| Memory R channel busy, ACE-Lite read streams, L = 100, 20,000 cycles (`test_throughput`) | 90% on each port | 83.0% and 80.3%, missed | `test` |
-| Containment with a fault-injecting port | 95% of faults logged | not measured, quarantine and the fault-injecting model are not built | none |
+| Dirty-hit latency, idle fabric (`test_latency`) | 22 cycles + d | 21 cycles + d | `test` |
+| Memory R channel busy, ACE-Lite read streams, L = 100, 20,000 cycles (`test_throughput`) | 90% on each port | 99.2% and 94.5% | `test` |
+| Containment, faults logged with the right syndrome, one faulty ACE port (`test_containment_ace`) | 95% | 50 of 50 (100%), no data mismatch or hang on the other seven ports | `test` |
+| Containment, faults logged with the right syndrome, one faulty ACE-Lite port (`test_containment_lite`) | 95% | 55 of 55 (100%), no data mismatch or hang on the other seven ports | `test` |
+| Wait of a low-QoS request under high-QoS saturation (`test_qos`) | at most QOS_AGE + 15 cycles at the arbiter | 64 cycles over the idle latency with QOS_AGE = 64, and shares of 0.143, 0.285 and 0.571 for weights 1, 2 and 4 | `test` |
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
-| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 26 killed, 3 proved equivalent, 1 waived | `mutants` |
-| Unit synthesis, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | 58.7 ps (`zci_trk`) to 763 ps, every unit met | `synth SYN_DESIGN=<unit>` |
+| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 26 killed, 3 proved equivalent with eqy, 1 survivor waived (M19) | `mutants` |
+| Unit synthesis, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | `zci_ace_port` +495.7 ps (62,053 cells, 9,199 flops); the other units were not resynthesized after this release's changes | `synth SYN_DESIGN=<unit>` |
 | Whole-design synthesis | timed at 450 MHz | not finished, see the known issues | `synth` |
 
 L is the memory latency measured at the memory port (AR handshake to the first R
@@ -108,23 +130,21 @@ A test named here is run by `make test` and reported as an expected failure.
 | Item | Reason |
 |---|---|
 | `test_random_flow_reset` | after a reset under random traffic of every type, ReadOnce and ReadShared on two lines return a whole line that no write since the reset produced; not yet isolated between a fabric write path that keeps a write through reset and the testbench's memory delay |
-| Dirty-hit latency | met at exactly 22 + d, so any added stage on the snoop data path misses it; an early snoop result (after every CR and the first CD beat) is planned |
-| CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid | not built yet, answered SLVERR (NOT_SUPPORTED) by the port |
-| WriteUnique, WriteLineUnique | not built yet, answered SLVERR |
-| Barriers, DVM messages, DVM Sync and Complete | not built yet, answered SLVERR; the barrier and DVM rules of the second review (SR-3, SR-6) are specified but not built |
-| Exclusive accesses | not built yet, any AxLOCK request is answered SLVERR |
-| Multi-line non-snooping bursts | not split into lines yet, answered SLVERR |
-| Quarantine and fault policy | not built yet: RACK, WACK, R and B acceptance timeouts only log, POLICY, RELEASE and QUARANTINE have no effect, and a port whose snoop timed out is never snooped again until reset while its other owner-unique lines are not poisoned |
-| W data timeout (SR-5) | not built yet; a master that sends a WriteBack AW without its W data hangs the trackers that wait for that write |
-| Degraded filter sets | the tracker ignores the degraded and uncorrectable flags, so a miss in a degraded set reads memory without the broadcast rebuild (DR-9) and a lost dirty copy can be returned stale with OKAY |
-| Filter ECC events | not wired to the ECC counters and IRQ_STATUS.ECC_UNCORRECTABLE; DEGRADED_CLEAR has no effect |
-| Back-invalidation faults | an eviction tracker cannot poison its victim line on a snoop timeout, CRRESP Error or failed write, because the way already holds the new tag; these are logged only |
-| Late memory read error | an error on a memory read beat after the first is logged, but the completion has already gone out with OKAY |
-| QoS arbitration | ARQOS and AWQOS are ignored, grants are round robin, and there is no hard starvation bound while class or quota room switches on and off |
-| AW acceptance | a port takes an AW at most every other cycle |
-| Whole-design synthesis | `make synth` on `zci_top` did not finish (about 1.0 million cells before mapping, mostly the port write buffers and slot tables in flops and the trackers); the port write buffers should move into register-file macros |
-| Timing risks | the response return path from the port's beat request through the line buffer read pick into the macro address and the tracker's quota checks into the arbiter pick are the tightest unit paths (70.9 ps and 58.7 ps before placement) and are not timed across units |
-| Mutants in CI | `make mutants` is not yet called by `.ci/run`, although every unit's tests pass, because a full run takes about 40 minutes on this machine; it is run by hand and its results are in the table |
-| CI time | `.ci/run` takes about 17 minutes against the ten-minute aim, mostly the top-level model build and the top-level tests run one by one |
+| Barriers, DVM messages, DVM Sync and Complete | not built yet, answered SLVERR (NOT_SUPPORTED); the barrier and DVM rules (SR-3, SR-6, DR-4, DR-7, DR-14, DR-15) are specified but not built, and DVM_TIMEOUT has no effect |
+| Exclusive accesses | not built yet, any AxLOCK request is answered SLVERR (DR-5 not built) |
+| Memory-update tracker retirement (DR-16) | memory-update trackers still retire on WACK instead of at memory B with the port keeping their B order and WACK |
+| QUOTA change under traffic | the one-cycle overshoot of a lowered QUOTA (DR-19) is fixed and was checked by a run outside the suite, but no test in the suite changes QUOTA under traffic |
+| QoS test | `test_qos` saturates the AR requests of one slice only; AW arbitration under QoS load is covered by the arbiter's unit tests alone |
+| Whole-design synthesis | `make synth` on `zci_top` did not finish in two attempts; the second ran flat for over two hours on a machine loaded by other runs and was still in ABC when stopped, with no cell count or slack. Of the units synthesized alone on this release only `zci_ace_port` finished (62,053 cells, 9,199 flops, worst setup slack +495.7 ps at the slow corner before placement). `make synth-hier` was added to synthesize unit by unit but has not been run to the end |
+| Timing risks | not timed across units: the path from the AW inputs through the checker's piece count to AWREADY, the short select from the arbiter's allocation register through the tracker's registered quota checks back into the pick, and the response path from the port beat request to the line buffer macro address |
+| File size | `zci_port_rd.sv` (about 850 lines of logic) and `zci_port_wr.sv` (866 lines) are past the 600-line split guideline |
+| ACE AW acceptance | an ACE port takes AWs back to back only while its write buffer has room for the largest write it accepts (four lines), so two ordinary writes in a row at most; Evicts can come every cycle |
+| Late RACK or WACK after a timeout | after an ack timeout retires a transaction, a late RACK or WACK from the master is taken as the acknowledge of the next one |
+| AC withdrawn at quarantine | the snoop engine masks ACVALID in the cycle a port is quarantined, so an offered snoop can be withdrawn without a handshake |
+| Degraded clear | a new double-bit error in an already degraded set during a clear walk, with the broken way overwritten before the walker reaches the set, lets the flag be cleared while a line that lost its entry may be untracked (found by reasoning, not tested) |
+| ECC events | the walker scrubs and finds errors without raising events, two lookups in flight to one set can both count one uncorrectable error, and a corrected error in the lookup that also finds a new uncorrectable one is not counted |
+| Tracker lock hazard | a memory write error in the same cycle as the tracker's filter-update completion can clear its way lock just before the poison update is queued (found by reasoning, not tested) |
+| Untested cases | a failed memory write of a dirty victim (the memory model cannot inject write errors), a rebuild of a lost poisoned way at the top level, a split burst with a poisoned piece, DVM timeouts, AW traffic in the QoS test; no tracker test checks `has_data` after a memory read error on a queued completion |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
+| CI time | `.ci/run` took 30 min 49 s on this machine (package check, lint and elab about 3 min, `make test` 829 s on eight workers, `make mutants` 831 s), against the half-hour aim; lint, elab and test together took about 17 minutes against the ten-minute aim. Other simulations shared the cores during part of that run. The fourteen tracker and filter mutants dominate `make mutants` because each builds its large unit model again |
