@@ -23,7 +23,7 @@ from ace_defs import (  # noqa: E402
     line_address, line_of, set_of, slice_of,
 )
 from ref_model import FilterEntry, Version  # noqa: E402
-from tb_top import FULL_STRB, ZciTest, random_delays  # noqa: E402
+from tb_top import FULL_STRB, RandomTraffic, ZciTest, random_delays  # noqa: E402
 from tb_top_more import filler, wait_until  # noqa: E402
 from zci_env import now  # noqa: E402
 
@@ -831,20 +831,8 @@ class NewTypesTest(FlowTest):
 
 
 # Random traffic over every type
-class FlowTraffic:
+class FlowTraffic(RandomTraffic):
     """Random traffic of every carried type on a few shared lines."""
-
-    def __init__(self, test, coherent, private, rng):
-        self.test = test
-        self.env = test.env
-        self.coherent = coherent
-        self.private = private
-        self.rng = rng
-        self.stop = False
-        self.counts = {}
-
-    def count(self, what):
-        self.counts[what] = self.counts.get(what, 0) + 1
 
     async def ace(self, master, operations):
         rng = random.Random(self.rng.random())
