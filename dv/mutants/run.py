@@ -20,6 +20,7 @@ MAX_WAIVED = 2
 
 # Results that match a table status, and results that mean the row could not run
 SETTLED = ("killed", "survived", "equivalent (eqy)")
+BUILD_ALLOWANCE = 900
 NO_RUN = ("not run", "no-build", "line gone", "timeout", "not applied")
 
 
@@ -290,8 +291,9 @@ def main():
             return row
         print(f"mutants: {row['id']} {row['file']}:{row['line']} {row['operator']} started",
               flush=True)
-        # Allow five times the clean run, because a hung mutant must not hold up CI
-        limit = min(args.timeout, max(300, 5 * clean[row["test"]][1]))
+        # Allow five times the clean run, and at least the time a loaded machine needs to
+        # build the unit model again, because the clean time may not include that build
+        limit = min(args.timeout, max(BUILD_ALLOWANCE, 5 * clean[row["test"]][1]))
         row["result"], seconds, row["detail"] = run_mutant(row, root, limit, build_jobs)
         print(f"mutants: {row['id']} {row['unit']} {row['result']} in {seconds:.0f} s "
               f"({row['detail']})", flush=True)
