@@ -31,6 +31,7 @@ module zci_regs
     output timeout_t                 o_resp_timeout,
     output logic     [TRK_CNT_W-1:0] o_quota,
     output timeout_t                 o_wdata_timeout,
+    output timeout_t                 o_dvm_timeout,
     output logic     [NUM_PORTS-1:0] o_rd_interleave_off,
 
     // QoS
@@ -391,6 +392,7 @@ module zci_regs
   assign o_ack_timeout       = ack_timeout_r;
   assign o_resp_timeout      = resp_timeout_r;
   assign o_wdata_timeout     = wdata_timeout_r;
+  assign o_dvm_timeout       = dvm_timeout_r;
   assign o_rd_interleave_off = rd_interleave_off_r;
   assign o_qos_weight        = qos_weight_r;
   assign o_qos_age           = qos_age_r;

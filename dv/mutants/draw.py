@@ -200,11 +200,11 @@ def split_line(text):
     return None
 
 
-def candidates():
+def candidates(files=None):
     """List every (file, line, kind, text) where at least one operator applies."""
     found = []
     for path in sorted((REPO / "rtl").glob("zci_*.sv")):
-        if path.name in SKIP_FILES:
+        if path.name in SKIP_FILES or (files and path.name not in files):
             continue
         in_asserts = False
         for number, text in enumerate(path.read_text().splitlines(), 1):
@@ -256,6 +256,7 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--count", type=int, default=30, help="faults to draw, half control")
     parser.add_argument("--add", action="store_true", help="append a new draw to the table")
+    parser.add_argument("--files", nargs="+", help="draw only from these RTL files, by name")
     args = parser.parse_args()
 
     rows = read_table()
@@ -264,7 +265,7 @@ def main():
 
     # Leave out lines already in the table
     taken = {(row["file"], int(row["line"])) for row in rows}
-    pool = [item for item in candidates() if (item[0], item[1]) not in taken]
+    pool = [item for item in candidates(args.files) if (item[0], item[1]) not in taken]
     # Seed each draw from the table size, so the first draw uses 1
     seed = len(rows) + 1
     source = random_source(seed)
