@@ -18,7 +18,8 @@ Parameters and sizes
 ===================================== ============================================
 Item                                  Value
 ===================================== ============================================
-ACE ports, ports 0 to 3               ID 6 bits, 16 reads and 16 writes open
+ACE ports, ports 0 to 3               ID 6 bits, 16 reads and 16 writes open,
+                                      3 more reads for DVM Complete
 ACE-Lite ports, ports 4 to 7          ID 8 bits, 32 reads and 16 writes open
 Memory ports, one per slice           ID 6 bits (the tracker index), 64 reads and
                                       64 writes open at most
@@ -26,6 +27,7 @@ Home slice of a line                  address bit 6
 Filter set and tag in a slice         set = address[17:7], tag = address[39:18]
 Trackers per slice                    64, of which 4 are kept for memory-update
                                       writes and 4 for back-invalidations
+Exclusive monitors                    4 per port in each slice
 Port write buffer                     ACE 4 lines plus 1 kept for memory-update
                                       writes, ACE-Lite 8 lines
 Snoops open per ACE port              one
@@ -197,7 +199,7 @@ CleanInvalid                 0      1001     00, 01, 10   ACE, ACE-Lite
 MakeInvalid                  0      1101     00, 01, 10   ACE, ACE-Lite
 DVM Complete                 0      1110     01, 10       ACE
 DVM Message                  0      1111     01, 10       ACE
-Read barrier                 1      0000     any but 11   ACE, ACE-Lite
+Read barrier                 1      0000     any but 11   ACE
 ============================ ====== ======== ============ =================
 
 ============================ ====== ======== ============ =================
@@ -210,22 +212,19 @@ WriteClean                   0      010      00, 01, 10   ACE
 WriteBack                    0      011      00, 01, 10   ACE
 Evict                        0      100      01, 10       ACE
 WriteEvict                   0      101      00, 01, 10   ACE
-Write barrier                1      000      any but 11   ACE, ACE-Lite
+Write barrier                1      000      any but 11   ACE
 ============================ ====== ======== ============ =================
 
 Any other combination is an illegal encoding.
 
-Types carried in this release
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Types carried
+~~~~~~~~~~~~~
 
-The fabric carries ReadNoSnoop, ReadOnce, ReadClean, ReadNotSharedDirty,
-ReadShared, ReadUnique, CleanUnique, MakeUnique, CleanShared, CleanInvalid,
-MakeInvalid, WriteNoSnoop, WriteUnique, WriteLineUnique, WriteBack, WriteClean,
-WriteEvict and Evict. The port answers barriers and DVM transactions with SLVERR
-and the right beat count and logs ``NOT_SUPPORTED``, and so it does for an
-exclusive access (AxLOCK set) and for a non-snooping burst that crosses a line.
-Such a request never enters the fabric. The README lists these types as known
-issues.
+The fabric carries every type in the tables above on the ports that allow it.
+Barriers and DVM transactions are allowed on ACE ports only, so an ACE-Lite
+port answers them with DECERR (TYPE_NOT_ALLOWED). An exclusive access that
+touches more than one line is answered SLVERR and logs ``NOT_SUPPORTED``, and
+never enters the fabric.
 
 Checks and local answers
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -294,7 +293,7 @@ of these checks, and no syndrome is logged for it.
      - SLVERR
      - WRITE_TOO_LONG
    * - 12
-     - the type is not carried in this release, or AxLOCK is set
+     - an exclusive access touches more than one line
      - SLVERR
      - NOT_SUPPORTED
 
@@ -420,8 +419,8 @@ when any holder transfers data, otherwise from memory.
 Memory is kept up to date for every line that has more than one holder, so only
 an owner-unique line can hold data that exists nowhere else. RRESP[1:0] and
 BRESP are OKAY unless an error case below applies. ACE-Lite ports return
-RRESP[1:0] only. Exclusive accesses, once carried, return EXOKAY as described
-under Barriers, DVM and exclusives.
+RRESP[1:0] only. Exclusive accesses return EXOKAY or OKAY as described under
+Barriers, DVM and exclusives.
 
 A WriteBack, WriteClean, WriteEvict or Evict clears only the writer's presence
 bit. Owner-unique is cleared only when no holder is left, so an Evict serialized
@@ -665,14 +664,11 @@ A read meets a write of another port
    order. A load never returns bytes from a write that is later in that order.
 
 Barrier against traffic in both slices
-   A memory barrier completes when every earlier transaction of the port on
-   that channel, in both slices, heads its line's chain and has all its CRs, has
-   its data or has completed. A synchronization barrier completes when every
-   earlier transaction has completed, including the memory B of writes.
-   WriteBack, WriteClean, WriteEvict and Evict are not held behind a pending
-   barrier, because their data is already visible through snoops and two
-   barriers that each hold back a WriteBack needed by the other port would
-   deadlock.
+   A barrier pair completes when every read taken before its AR half and every
+   write taken before its AW half has its completion from either slice,
+   including the memory B of writes. Later requests of the port stay out of
+   the fabric until then, except WriteBack, WriteClean, WriteEvict, Evict and
+   DVM Complete, which pass it.
 
 Exclusive pairs against other writers
    A CleanUnique exclusive passes when the requester is still present in the
@@ -701,7 +697,10 @@ Same-ID requests across the slices
 Memory-update writes and the reserved trackers
    A WriteBack, WriteClean or WriteEvict may enter a slice ahead of the same
    port's earlier writes to other lines, so the four trackers kept for them can
-   always be reached. Same-ID B order is still kept by the port.
+   always be reached. Its tracker retires at its memory B and filter update,
+   without waiting for its B to be given or for its WACK, so a same-ID B held
+   behind an earlier write never keeps a reserved tracker. The port keeps
+   same-ID B order and WACK order in its slots.
 
 Arbitration and QoS
 ~~~~~~~~~~~~~~~~~~~
@@ -746,33 +745,146 @@ makes every request aged, so requests are then granted in order of arrival.
 Barriers, DVM and exclusives
 ----------------------------
 
-These are not carried in this release and are answered with SLVERR. Once they
-are carried, they behave as follows.
+Barriers
+~~~~~~~~
 
-A barrier arrives as an AR half and an AW half, and each half gets its own
-one-beat R or B response. The port holds later requests of that channel until
-the barrier completes, except WriteBack, WriteClean, WriteEvict, Evict and DVM
-Complete, which pass a pending barrier. A memory barrier completes when every
-earlier transaction of the port is observable, and a synchronization barrier
-when every earlier transaction has completed, including the memory B of its
-writes.
+A barrier is taken on ACE ports only. It arrives as an AR half and an AW half,
+and the k-th barrier on AR pairs with the k-th barrier on AW. Each half gets
+its own one-beat response (R with RRESP 0 and RLAST, or B with BRESP OKAY) in
+the same-ID order of its channel. Both responses are given in the cycle range
+after the pair completes, and never before both halves have been taken.
 
-A DVM message is sent on AC to every other ACE port that is not
-quarantined, and the originator gets its R when all of them have answered on
-CR. A DVM Sync is answered the same way. Each target then sends a DVM Complete
-on AR, which is answered at once and needs no read slot. When every target of a
-Sync has completed, the fabric sends a DVM Complete on AC to the originator. A
-port may have one DVM Sync open. The DVM Complete timeout of a target is paused
-while any of the target's own requests waits on another port, so that a dead
-port cannot get a healthy one quarantined.
+A pair completes when every read taken before its AR half and every write
+taken before its AW half has its completion from the fabric. A read has it
+when its data is in the line buffer (or, for a dataless type, its result is
+decided), and a write when its memory B has arrived, so a synchronization
+barrier waits for the memory B of every earlier write. A locally answered
+request counts as complete. A memory barrier waits for the same point. This
+is later than the point at which an earlier transaction becomes observable,
+which the ACE rules allow, and it is why a memory barrier and a
+synchronization barrier cost the same in this release.
 
-A CleanUnique exclusive returns EXOKAY when the requester is still present in
-the filter at its serialization, and OKAY with no change of state when it is
-not. An AXI exclusive read sets a monitor for its port, ID and line, and any
-write or unique grant to the line clears every monitor of the line. An
-exclusive write returns EXOKAY and is performed only when its monitor is still
-set, and otherwise returns OKAY and is not performed. An exclusive ReadOnce
-snoops with ReadShared.
+From the cycle a half is taken until its pair completes, the port holds every
+later request of that channel out of the fabric, with these exceptions:
+
+* WriteBack, WriteClean, WriteEvict and Evict pass a pending barrier on AW,
+  because their data is already visible through snoops and two barriers that
+  each hold back a WriteBack needed by the other port would deadlock;
+* DVM Complete passes a pending barrier on AR, because it is answered by the
+  port itself.
+
+Later requests are still taken into the port's slots while they are held, so
+their acceptance is not delayed. A port takes a barrier AW half only when no
+barrier is pending on AW, and the AW channel waits otherwise. Barrier halves
+on AR queue in order. AxBAR[1] of the two halves need not agree. A barrier's
+address, length, size and burst are ignored.
+
+DVM messages
+~~~~~~~~~~~~
+
+A DVM message is taken on ACE ports only, as an AR with ARSNOOP 1111. ARADDR
+carries the message, which the fabric forwards unchanged. When ARADDR[0] is 1
+the message has two parts, and its second part is the port's next DVM message
+AR. The fabric holds the first part until the second has been taken.
+ARADDR[14:12] = 100 marks a DVM Sync, and the fabric reads no other field.
+
+The fabric sends each message on AC with ACSNOOP 1111 and ACADDR equal to
+ARADDR, to every ACE port other than the originator that is not quarantined.
+The two parts of a message go to each target back to back, with no other snoop
+in between. A target answers each part on CR. CRRESP of a DVM snoop is not
+checked, and a CD beat sent for it is dropped. When every target has answered
+every part, the originator gets one R beat with RRESP 0 for each part, in its
+same-ID order. A target that does not answer within SNOOP_TIMEOUT is handled
+as for any snoop (SNOOP_TIMEOUT), and the message completes without it. The
+fabric sends one DVM message at a time, taking the originators in turn.
+
+A DVM Sync is forwarded and answered in the same way. Every target of a Sync
+then owes a DVM Complete, which it sends as an AR with ARSNOOP 1110. The port
+answers a DVM Complete itself with one R beat (RRESP 0) as soon as its same-ID
+order allows, and it keeps three read slots for DVM Complete beyond the 16
+normal read slots, so a DVM Complete is taken even when every normal slot is
+open. Its R keeps its place in the same-ID order and in RACK order. A target
+owes its DVM Completes in the order in which it received the Syncs, and a
+DVM Complete counts for the oldest Sync it owes from the cycle its AR is
+taken. A DVM Complete from a port that owes none is answered and otherwise
+ignored.
+
+When every target of a Sync has sent its DVM Complete, the fabric sends a DVM
+Complete to the originator on AC (ACSNOOP 1110, ACADDR 0) and takes its CR.
+Only then can the originator's next DVM Sync be forwarded, so a port has at
+most one Sync open and its next Sync waits in the port. A Sync with no target
+is followed at once by its DVM Complete on AC.
+
+Each Sync a target owes has a timer that starts when the Sync has every CR and
+counts cycles up to DVM_TIMEOUT. The timer of a target does not count in a
+cycle in which a request of that target waits for a snoop of another port,
+because a cluster blocked on a dead peer cannot send its DVM Complete.
+These paused cycles are limited to SNOOP_TIMEOUT per Sync, after which the
+timer counts in every cycle. When a timer reaches DVM_TIMEOUT, the fabric logs
+DVM_TIMEOUT for the target (channel AC, ID 0, the Sync's ARADDR) and counts
+that Sync as completed by the target. DVM_TIMEOUT = 0 disables the timers.
+
+When a port is quarantined, every Sync it owes counts as completed by it at
+once, it is no longer sent DVM messages, and its own open Sync is dropped, so
+no DVM Complete is sent to it. A DVM message of the quarantined port that has
+not yet been forwarded is answered SLVERR by the port.
+
+Exclusive accesses
+~~~~~~~~~~~~~~~~~~
+
+An exclusive access has AxLOCK set. It must lie within one line, and an
+exclusive access that touches more than one line is answered SLVERR
+(NOT_SUPPORTED). Every other exclusive access is carried.
+
+================================ ======== ==========================================
+Exclusive type                   Ports    Outcome
+================================ ======== ==========================================
+ReadNoSnoop, ReadOnce            all      sets the port's monitor, RRESP EXOKAY
+ReadClean, ReadShared            ACE      normal read, RRESP EXOKAY
+CleanUnique                      ACE      EXOKAY and the normal flow when the
+                                          requester holds the line, else OKAY
+WriteNoSnoop, WriteUnique        all      EXOKAY and performed when its monitor
+                                          is set, else OKAY and not performed
+================================ ======== ==========================================
+
+A CleanUnique exclusive passes when the requester's presence bit is set in the
+filter at its serialization. It then snoops and updates the filter as any
+CleanUnique does and returns EXOKAY. A failing one returns OKAY, sends no
+snoop, writes no memory and leaves the filter unchanged. The master must then
+read the line again. When two clusters holding a line Shared race CleanUnique
+exclusives, the one serialized first passes and invalidates the other, whose
+CleanUnique then fails.
+
+An exclusive ReadNoSnoop or ReadOnce sets a monitor for its port, ID and line
+at its serialization. An exclusive ReadOnce snoops with ReadShared instead of
+ReadOnce, so a holder that keeps the line ends shared and any later store
+needs a unique grant, which clears the monitor. Its outcome is otherwise that
+of a ReadOnce.
+
+An exclusive WriteNoSnoop or WriteUnique passes when a monitor of its port,
+ID and line is set at its serialization. It is then performed as a normal
+write, returns EXOKAY and clears every monitor of the line, its own included.
+A failing one returns OKAY, writes no memory, sends no snoop and changes no
+monitor or filter entry.
+
+Every monitor of a line is cleared at the serialization of any of the
+following to that line: a performed WriteNoSnoop, WriteUnique,
+WriteLineUnique, WriteBack or WriteClean, and any ReadClean,
+ReadNotSharedDirty, ReadShared, ReadUnique, CleanUnique, MakeUnique or
+MakeInvalid. ReadClean, ReadNotSharedDirty and ReadShared clear the monitors
+because they can grant a unique copy, after which the cluster may store
+without a further request. A failing exclusive write, a read that cannot
+grant a unique copy, CleanShared, CleanInvalid, WriteEvict and Evict leave
+the monitors as they are.
+
+Each slice has four monitors for each port, used for the lines homed in that
+slice, so a port has eight in all. An exclusive read reuses the port's
+monitor for the same ID and line when there is one, else takes a free monitor
+of the port, else replaces the port's monitors in that slice in turn, oldest
+first. An exclusive write whose monitor was replaced fails. One port's
+exclusive reads never take another port's monitors. Reset clears every
+monitor. Quarantine leaves a port's monitors as they are, and a read that
+returns an error still sets its monitor.
 
 Errors
 ------
@@ -796,7 +908,7 @@ Wrong size or length of a line type         BAD_SIZE_LEN (5)           DECERR   
 FIXED burst                                 FIXED_BURST (6)            SLVERR                           AR, AW log
 Narrow multi-beat coherent burst            NARROW_COHERENT (7)        SLVERR                           AR, AW log
 Non-snooping ACE write over four lines      WRITE_TOO_LONG (8)         SLVERR                           AW     log
-Type not carried in this release            NOT_SUPPORTED (9)          SLVERR                           AR, AW log
+Exclusive access over more than one line    NOT_SUPPORTED (9)          SLVERR                           AR, AW log
 Request to a disabled port                  PORT_DISABLED (10)         SLVERR                           AR, AW log
 RACK missing for the timeout                RACK_TIMEOUT (11)          tracker retired                  R      quarantine
 WACK missing for the timeout                WACK_TIMEOUT (12)          tracker retired                  B      quarantine
@@ -911,8 +1023,8 @@ Offset Name              Access Reset        Fields
                                              RACK or WACK, 0 disables
 0x018  RESP_TIMEOUT      RW     4096         [15:0] cycles an R or B may wait for ready,
                                              0 disables
-0x01C  DVM_TIMEOUT       RW     4096         [15:0] cycles from a Sync's CR to the target's
-                                             DVM Complete, 0 disables
+0x01C  DVM_TIMEOUT       RW     4096         [15:0] cycles from a Sync's last CR to each
+                                             target's DVM Complete, 0 disables
 0x020  WDATA_TIMEOUT     RW     4096         [15:0] cycles from AW to the last W beat,
                                              0 disables
 0x024  RD_INTERLEAVE_OFF RW     0            [7:0] one bit per port, 1 keeps the R beats of
@@ -953,18 +1065,6 @@ is set whenever a port becomes quarantined. The software header
 A port that is disabled in PORT_ENABLE is still snooped, because its master may
 still hold lines that the filter names. To stop snoops to a port, it must be
 quarantined.
-
-Not in this release
--------------------
-
-The hardware of this release does not yet do the following, although the
-sections above specify it. The README lists each item as a known issue.
-
-* Barriers, DVM messages and exclusive accesses are answered locally with
-  SLVERR (NOT_SUPPORTED) and the right beat count, so DVM_TIMEOUT is stored
-  with no effect.
-* Memory-update trackers retire on WACK, not at memory B with the B order and
-  WACK kept in the port's slot table.
 
 Reset and initialization
 ------------------------

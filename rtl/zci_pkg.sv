@@ -44,6 +44,7 @@ package zci_pkg;
 
   // Port slot tables and write buffers
   localparam int ACE_RD_SLOTS = 16;
+  localparam int DVM_CPL_SLOTS = 3;
   localparam int ACE_WR_SLOTS = 16;
   localparam int LITE_RD_SLOTS = 32;
   localparam int LITE_WR_SLOTS = 16;
@@ -88,6 +89,15 @@ package zci_pkg;
   localparam int QOS_AGE_W = 10;
   localparam int QOS_AGE_DEFAULT = 256;
   localparam logic [31:0] VERSION = 32'h0001_0000;
+
+  // Exclusive monitors, per port in each slice
+  localparam int MON_PER_PORT = 4;
+
+  // DVM message fields in ARADDR and ACADDR
+  localparam int DVM_TWO_PART_BIT = 0;
+  localparam int DVM_TYPE_LSB = 12;
+  localparam int DVM_TYPE_W = 3;
+  localparam logic [DVM_TYPE_W-1:0] DVM_TYPE_SYNC = 3'b100;
 
   // Address fields
   typedef logic [ADDR_W-1:0] addr_t;
@@ -196,14 +206,30 @@ package zci_pkg;
                        TXN_DVM_MESSAGE, TXN_READ_BARRIER};
   endfunction
 
-  // Types the fabric carries today; a port answers the others with SLVERR
+  // Types the fabric carries; a port answers the others with SLVERR
   function automatic logic txn_supported(txn_e txn);
     return txn inside {TXN_READ_NO_SNOOP, TXN_READ_ONCE, TXN_READ_CLEAN,
                        TXN_READ_NOT_SHARED_DIRTY, TXN_READ_SHARED, TXN_READ_UNIQUE,
                        TXN_CLEAN_UNIQUE, TXN_MAKE_UNIQUE, TXN_CLEAN_SHARED,
-                       TXN_CLEAN_INVALID, TXN_MAKE_INVALID,
+                       TXN_CLEAN_INVALID, TXN_MAKE_INVALID, TXN_DVM_COMPLETE,
+                       TXN_DVM_MESSAGE, TXN_READ_BARRIER,
                        TXN_WRITE_NO_SNOOP, TXN_WRITE_UNIQUE, TXN_WRITE_LINE_UNIQUE,
-                       TXN_WRITE_BACK, TXN_WRITE_CLEAN, TXN_WRITE_EVICT, TXN_EVICT};
+                       TXN_WRITE_BACK, TXN_WRITE_CLEAN, TXN_WRITE_EVICT, TXN_EVICT,
+                       TXN_WRITE_BARRIER};
+  endfunction
+
+  // Writes whose tracker retires at memory B and filter update, before WACK
+  function automatic logic txn_retires_at_b(txn_e txn);
+    return txn inside {TXN_WRITE_BACK, TXN_WRITE_CLEAN, TXN_WRITE_EVICT, TXN_EVICT};
+  endfunction
+
+  // Exclusive types checked against the monitors
+  function automatic logic txn_monitored(txn_e txn);
+    return txn inside {TXN_READ_NO_SNOOP, TXN_READ_ONCE, TXN_WRITE_NO_SNOOP, TXN_WRITE_UNIQUE};
+  endfunction
+
+  function automatic logic dvm_is_sync(addr_t addr);
+    return addr[DVM_TYPE_LSB+:DVM_TYPE_W] == DVM_TYPE_SYNC;
   endfunction
 
   // ACSNOOP encodings
@@ -373,6 +399,24 @@ package zci_pkg;
     data_t data;
     logic  last;
   } cd_t;
+
+  // DVM message from an originator port; a two-part message carries both parts
+  typedef struct packed {
+    addr_t             addr;
+    addr_t             addr2;
+    logic              two_part;
+    logic [PROT_W-1:0] prot;
+  } dvm_req_t;
+
+  // DVM snoop from the barrier and DVM unit to the snoop engine
+  typedef struct packed {
+    addr_t             addr;
+    addr_t             addr2;
+    logic              two_part;
+    snp_e              snoop;
+    ace_mask_t         targets;
+    logic [PROT_W-1:0] prot;
+  } dvm_snp_t;
 
   // Memory requests and responses
   typedef struct packed {
