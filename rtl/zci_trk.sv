@@ -11,7 +11,7 @@ module zci_trk
 
     // Allocation
     input  logic                 i_alloc_valid,
-    // QoS, exclusive and write buffer fields are for the arbiter and the exclusive monitors
+    // QoS and write buffer fields are for the arbiter
     /* verilator lint_off UNUSEDSIGNAL */
     input  req_t                 i_alloc_req,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -69,12 +69,17 @@ module zci_trk
     input  trk_ref_t [  NUM_ACE-1:0] i_wack,
     input  logic     [  NUM_ACE-1:0] i_wcancel_valid,
     input  wcancel_t [  NUM_ACE-1:0] i_wcancel,
+    input  logic     [  NUM_ACE-1:0] i_mu_bdone_valid,
+    input  wcancel_t [  NUM_ACE-1:0] i_mu_bdone,
 
     // Line buffer and faults
     output logic o_lbuf_clear_valid,
     output trk_t o_lbuf_clear_trk,
     output logic o_flt_valid,
-    output flt_t o_flt
+    output flt_t o_flt,
+
+    // Requesters with a snoop issued or queued and its result not yet back
+    output logic [NUM_ACE-1:0] o_port_wait
 );
 
   localparam int CNT_W = TRK_CNT_W + 1;
@@ -115,6 +120,8 @@ module zci_trk
   trk_vec_t                  grant_upd;
   trk_vec_t                  grant_cpl;
   trk_vec_t                  grant_retire;
+  trk_vec_t                  grant_clr;
+  trk_vec_t                  cpl_taken;
   trk_vec_t                  upd_done;
   trk_vec_t                  cpl_direct_sel;
   trk_vec_t                  rbeat_sel;
@@ -143,7 +150,9 @@ module zci_trk
   trk_vec_t                  req_upd;
   trk_vec_t                  req_cpl;
   trk_vec_t                  req_retire;
+  trk_vec_t                  req_clr;
   trk_vec_t                  flt_busy;
+  trk_vec_t                  snp_open_vec;
 
   for (genvar t = 0; t < NUM_TRK; t++) begin : g_entry
     zci_trk_entry u_entry (
@@ -166,6 +175,8 @@ module zci_trk
         .i_grant_upd    (grant_upd[t]),
         .i_grant_cpl    (grant_cpl[t]),
         .i_grant_retire (grant_retire[t]),
+        .i_grant_clr    (grant_clr[t]),
+        .i_cpl_taken    (cpl_taken[t]),
         .i_upd_done     (upd_done[t]),
         .i_cpl_direct   (cpl_direct_sel[t]),
         .i_rbeat        (rbeat_sel[t]),
@@ -218,6 +229,8 @@ module zci_trk
     assign req_upd[t] = st[t].valid && st[t].req_upd;
     assign req_cpl[t] = st[t].valid && st[t].req_cpl;
     assign req_retire[t] = st[t].req_retire && !flt_busy[t];
+    assign req_clr[t] = st[t].valid && st[t].req_clr;
+    assign snp_open_vec[t] = st[t].valid && st[t].snp_open;
 
     for (genvar c = 0; c < CMD_SRCS; c++) begin : g_cmd
       assign cmd_sel[t][c] = cmd_valid[c] && cmd[c].trk == trk_t'(t);
@@ -266,6 +279,7 @@ module zci_trk
     alloc_info.slot          = i_alloc_req.slot;
     alloc_info.id            = i_alloc_req.id;
     alloc_info.prot          = i_alloc_req.prot;
+    alloc_info.excl          = i_alloc_req.excl;
     alloc_info.full_line     = i_alloc_req.full_line;
     alloc_info.pred_valid    = |alloc_pred;
     alloc_info.pred          = trk_index(alloc_pred);
@@ -415,6 +429,8 @@ module zci_trk
   lkp_info_t               a2_r;
   lkp_info_t               a3_r;
   logic      [SF_WAYS-1:0] a3_locks_r;
+  logic                    a3_excl_pass_r;
+  logic                    excl_pass;
 
   assign lkp_load  = !lkp_r.valid || i_lkp_ready;
   assign pick_load = !pick_r.valid || lkp_load;
@@ -442,6 +458,8 @@ module zci_trk
       pick_nxt.txn       = st[index].txn;
       pick_nxt.line      = st[index].line;
       pick_nxt.port      = st[index].port;
+      pick_nxt.id        = st[index].id;
+      pick_nxt.excl      = st[index].excl;
       pick_nxt.full_line = st[index].full_line;
       pick_nxt.sent_mask = st[index].avoid;
     end
@@ -459,6 +477,8 @@ module zci_trk
       lkp_src.txn       = i_alloc_req.txn;
       lkp_src.line      = alloc_line;
       lkp_src.port      = i_alloc_req.port;
+      lkp_src.id        = i_alloc_req.id;
+      lkp_src.excl      = i_alloc_req.excl;
       lkp_src.full_line = i_alloc_req.full_line;
       lkp_direct        = lkp_load;
     end
@@ -487,28 +507,51 @@ module zci_trk
     end
   end
 
+  // Lookup payload along the filter pipeline
   always_ff @(posedge i_clk) begin
-    {pick_r.trk, pick_r.txn, pick_r.line, pick_r.port, pick_r.full_line, pick_r.sent_mask} <= {
+    {pick_r.trk, pick_r.txn, pick_r.line, pick_r.port, pick_r.id, pick_r.excl, pick_r.full_line,
+     pick_r.sent_mask} <= {
       pick_nxt.trk,
       pick_nxt.txn,
       pick_nxt.line,
       pick_nxt.port,
+      pick_nxt.id,
+      pick_nxt.excl,
       pick_nxt.full_line,
       pick_nxt.sent_mask
     };
-    {lkp_r.trk, lkp_r.txn, lkp_r.line, lkp_r.port, lkp_r.full_line, lkp_r.sent_mask} <= {
-      lkp_nxt.trk, lkp_nxt.txn, lkp_nxt.line, lkp_nxt.port, lkp_nxt.full_line, lkp_nxt.sent_mask
+    {lkp_r.trk, lkp_r.txn, lkp_r.line, lkp_r.port, lkp_r.id, lkp_r.excl, lkp_r.full_line,
+     lkp_r.sent_mask} <= {
+      lkp_nxt.trk,
+      lkp_nxt.txn,
+      lkp_nxt.line,
+      lkp_nxt.port,
+      lkp_nxt.id,
+      lkp_nxt.excl,
+      lkp_nxt.full_line,
+      lkp_nxt.sent_mask
     };
-    {a1_r.trk, a1_r.txn, a1_r.line, a1_r.port, a1_r.full_line, a1_r.sent_mask} <= {
-      lkp_r.trk, lkp_r.txn, lkp_r.line, lkp_r.port, lkp_r.full_line, lkp_r.sent_mask
+    {a1_r.trk, a1_r.txn, a1_r.line, a1_r.port, a1_r.id, a1_r.excl, a1_r.full_line,
+     a1_r.sent_mask} <= {
+      lkp_r.trk,
+      lkp_r.txn,
+      lkp_r.line,
+      lkp_r.port,
+      lkp_r.id,
+      lkp_r.excl,
+      lkp_r.full_line,
+      lkp_r.sent_mask
     };
-    {a2_r.trk, a2_r.txn, a2_r.line, a2_r.port, a2_r.full_line, a2_r.sent_mask} <= {
-      a1_r.trk, a1_r.txn, a1_r.line, a1_r.port, a1_r.full_line, a1_r.sent_mask
+    {a2_r.trk, a2_r.txn, a2_r.line, a2_r.port, a2_r.id, a2_r.excl, a2_r.full_line,
+     a2_r.sent_mask} <= {
+      a1_r.trk, a1_r.txn, a1_r.line, a1_r.port, a1_r.id, a1_r.excl, a1_r.full_line, a1_r.sent_mask
     };
-    {a3_r.trk, a3_r.txn, a3_r.line, a3_r.port, a3_r.full_line, a3_r.sent_mask} <= {
-      a2_r.trk, a2_r.txn, a2_r.line, a2_r.port, a2_r.full_line, a2_r.sent_mask
+    {a3_r.trk, a3_r.txn, a3_r.line, a3_r.port, a3_r.id, a3_r.excl, a3_r.full_line,
+     a3_r.sent_mask} <= {
+      a2_r.trk, a2_r.txn, a2_r.line, a2_r.port, a2_r.id, a2_r.excl, a2_r.full_line, a2_r.sent_mask
     };
     a3_locks_r <= set_locks(lock_vec, line_vec, way_vec, line_set(a2_r.line));
+    a3_excl_pass_r <= excl_pass;
   end
 
   assign o_lkp_valid     = lkp_r.valid;
@@ -525,6 +568,8 @@ module zci_trk
   logic      cpl_direct_ok;
   flt_note_t flt_lkp;
   flt_note_t flt_snp;
+  logic      mon_set;
+  logic      mon_clr;
 
   assign lkp_rsp_sel = i_lkp_rsp_valid ? trk_vec_t'(1) << i_lkp_rsp.trk : '0;
   assign lkp_dropped = st[a3_r.trk].wait_pred || st[a3_r.trk].bypass;
@@ -551,6 +596,7 @@ module zci_trk
       .i_lkp             (a3_r),
       .i_locks           (a3_locks_r),
       .i_dropped         (lkp_dropped),
+      .i_excl_pass       (a3_excl_pass_r),
       .i_valid           (valid_vec),
       .i_lines           (line_vec),
       .i_lock            (lock_vec),
@@ -567,7 +613,9 @@ module zci_trk
       .o_victim_pending  (victim_pending),
       .o_evict_go        (evict_go),
       .o_evict           (evict_info),
-      .o_flt             (flt_lkp)
+      .o_flt             (flt_lkp),
+      .o_mon_set         (mon_set),
+      .o_mon_clr         (mon_clr)
   );
 
   // Snoop results
@@ -610,6 +658,7 @@ module zci_trk
       .o_retire_valid    (retire_valid),
       .o_retire_trk      (retire_trk),
       .o_upd_done        (upd_done),
+      .o_cpl_taken       (cpl_taken),
       .i_lkp_cmd_valid   (cmd_valid[CMD_LKP]),
       .i_lkp_cmd         (cmd[CMD_LKP]),
       .i_lkp             (a3_r),
@@ -640,15 +689,74 @@ module zci_trk
       .o_lbuf_clear_trk  (o_lbuf_clear_trk)
   );
 
+  // Memory-update writes past their completion, one record per ACE write slot
+
+  // A memory-update tracker retires once its completion is taken, but its port counts the
+  // write as pending until the B handshake. The record lets a later snoop of the line take
+  // such an answer as a write that is already in memory. It is written when the completion
+  // leaves, at least two cycles before the port can give the B, and dropped by the port's
+  // pulse for that B. A new tracker of the same write slot, or of the same port and line,
+  // also drops it, because the port reuses a slot and its master uses the line again only
+  // after the WACK.
+  localparam int WSLOT_W = $clog2(ACE_WR_SLOTS);
+
+  logic       [NUM_ACE-1:0][ACE_WR_SLOTS-1:0] done_valid_r;
+  logic       [NUM_ACE-1:0][ACE_WR_SLOTS-1:0] done_valid_nxt;
+  logic       [NUM_ACE-1:0][ACE_WR_SLOTS-1:0] done_wc_r;
+  line_addr_t [NUM_ACE-1:0][ACE_WR_SLOTS-1:0] done_line_r;
+  logic                                       done_set;
+  logic       [        1:0]                   done_port;
+  logic       [WSLOT_W-1:0]                   done_slot;
+
+  assign done_set  = o_cpl_valid && i_cpl_ready && st[o_cpl.trk].is_mu;
+  assign done_port = o_cpl.port[1:0];
+  assign done_slot = WSLOT_W'(o_cpl.slot);
+
+  always_comb begin
+    done_valid_nxt = done_valid_r;
+    for (int p = 0; p < NUM_ACE; p++) begin
+      for (int w = 0; w < ACE_WR_SLOTS; w++) begin
+        if (i_mu_bdone_valid[p] && i_mu_bdone[p].line == done_line_r[p][w]) begin
+          done_valid_nxt[p][w] = 1'b0;
+        end
+      end
+    end
+    if (i_alloc_valid && i_alloc_req.port < PORT_W'(NUM_ACE)) begin
+      for (int w = 0; w < ACE_WR_SLOTS; w++) begin
+        if (done_line_r[i_alloc_req.port[1:0]][w] == alloc_line) begin
+          done_valid_nxt[i_alloc_req.port[1:0]][w] = 1'b0;
+        end
+      end
+      if (txn_is_write(i_alloc_req.txn)) begin
+        done_valid_nxt[i_alloc_req.port[1:0]][WSLOT_W'(i_alloc_req.slot)] = 1'b0;
+      end
+    end
+    if (done_set) done_valid_nxt[done_port][done_slot] = 1'b1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) done_valid_r <= '0;
+    else done_valid_r <= done_valid_nxt;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (done_set) begin
+      done_line_r[done_port][done_slot] <= st[o_cpl.trk].line;
+      done_wc_r[done_port][done_slot]   <= st[o_cpl.trk].txn == TXN_WRITE_CLEAN;
+    end
+  end
+
   // Note the write-backs of the snooped line that were released ahead of the snooping
   // tracker and whose B the port has not yet taken. A write-pending answer for such a
   // port refers to a write that is already in memory, so the tracker must not wait on it.
   // A finished bypassing write still holds the line while it waits for its predecessor,
   // and it is counted too, because it will never bypass again.
   always_comb begin
-    trk_vec_t ahead;
-    ahead = line_match(valid_vec, line_vec, o_snp.addr[ADDR_W-1:LINE_OFS_W]) &
-        (~holds_vec | bypass_done_vec) & write_open_vec;
+    trk_vec_t   ahead;
+    line_addr_t snp_line;
+    snp_line = o_snp.addr[ADDR_W-1:LINE_OFS_W];
+    ahead = line_match(valid_vec, line_vec, snp_line) & (~holds_vec | bypass_done_vec) &
+        write_open_vec;
     ahead_wb = '0;
     ahead_wc = '0;
     for (int t = 0; t < NUM_TRK; t++) begin
@@ -657,8 +765,98 @@ module zci_trk
         ahead_wc = ahead_wc | mu_wc_port[t];
       end
     end
+    for (int p = 0; p < NUM_ACE; p++) begin
+      for (int w = 0; w < ACE_WR_SLOTS; w++) begin
+        if (done_valid_r[p][w] && done_line_r[p][w] == snp_line) begin
+          ahead_wb[p] = ahead_wb[p] | !done_wc_r[p][w];
+          ahead_wc[p] = ahead_wc[p] | done_wc_r[p][w];
+        end
+      end
+    end
     ahead_sel = (o_snp_valid && i_snp_ready) ? trk_vec_t'(1) << o_snp.trk : '0;
   end
+
+  // Exclusive monitors
+
+  // The check is made one cycle before the decision, and a set or clear reaches the monitors
+  // one cycle after its decision. Both are safe because the next tracker of the same line
+  // starts only after this one has released it, and its lookup then takes at least seven
+  // cycles to reach the decision. Against other lines a set or clear lands up to two cycles
+  // late, which is still before any response of that decision reaches its port.
+  logic       mon_set_r;
+  port_t      mon_set_port_r;
+  id_t        mon_set_id_r;
+  line_addr_t mon_set_line_r;
+  logic       mon_clr_r;
+  line_addr_t mon_clr_line_r;
+  trk_vec_t   pick_clr;
+  trk_t       clr_index;
+
+  zci_excl u_excl (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_chk_port (a2_r.port),
+      .i_chk_id   (a2_r.id),
+      .i_chk_line (a2_r.line),
+      .o_chk_pass (excl_pass),
+      .i_set_valid(mon_set_r),
+      .i_set_port (mon_set_port_r),
+      .i_set_id   (mon_set_id_r),
+      .i_set_line (mon_set_line_r),
+      .i_clr_valid(mon_clr_r),
+      .i_clr_line (mon_clr_line_r)
+  );
+
+  // Take the clear of a bypassing write in a cycle without a decision clear. The waiting
+  // tracker does not see the write end before the clear is taken, so the line is not
+  // released to a later exclusive write while its monitors still stand.
+  zci_rr_pick #(
+      .N(NUM_TRK)
+  ) u_pick_clr (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (req_clr),
+      .i_advance(!mon_clr),
+      .o_grant  (pick_clr)
+  );
+
+  assign grant_clr = mon_clr ? '0 : pick_clr;
+  assign clr_index = trk_index(pick_clr);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mon_set_r <= 1'b0;
+      mon_clr_r <= 1'b0;
+    end else begin
+      mon_set_r <= mon_set;
+      mon_clr_r <= mon_clr || grant_clr != '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    mon_set_port_r <= a3_r.port;
+    mon_set_id_r   <= a3_r.id;
+    mon_set_line_r <= a3_r.line;
+    mon_clr_line_r <= mon_clr ? a3_r.line : st[clr_index].line;
+  end
+
+  // Requesters waiting for snoops
+  logic [NUM_ACE-1:0] port_wait_r;
+  logic [NUM_ACE-1:0] port_wait_nxt;
+
+  always_comb begin
+    port_wait_nxt = '0;
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (snp_open_vec[t]) port_wait_nxt = port_wait_nxt | port_mask(st[t].port);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) port_wait_r <= '0;
+    else port_wait_r <= port_wait_nxt;
+  end
+
+  assign o_port_wait = port_wait_r;
 
 
   // Fault events
@@ -757,6 +955,14 @@ module zci_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {|grant_cpl, |cpl_direct_sel, cmd_valid[CMD_SNOOP] && cmd[CMD_SNOOP].cpl_direct}
   ));
+  a_monitor_set_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   mon_set |-> a3_r.excl && a3_r.txn inside {TXN_READ_NO_SNOOP, TXN_READ_ONCE});
+  a_monitor_clear_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({mon_clr, grant_clr != '0}));
+  a_record_after_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   done_set |-> o_cpl.port < PORT_W'(NUM_ACE) && o_cpl.slot < SLOT_W'(ACE_WR_SLOTS));
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_cnt_r) == NUM_TRK - $countones(
       valid_vec

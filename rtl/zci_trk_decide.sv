@@ -15,9 +15,13 @@ module zci_trk_decide
     /* verilator lint_off UNUSEDSIGNAL */
     input sf_lkp_rsp_t               i_lkp_rsp,
     /* verilator lint_on UNUSEDSIGNAL */
+    // The ID was checked against the monitors before the decision
+    /* verilator lint_off UNUSEDSIGNAL */
     input lkp_info_t                 i_lkp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic        [SF_WAYS-1:0] i_locks,
     input logic                      i_dropped,
+    input logic                      i_excl_pass,
 
     // Trackers
     input trk_vec_t                 i_valid,
@@ -38,7 +42,11 @@ module zci_trk_decide
     output logic       o_victim_pending,
     output logic       o_evict_go,
     output trk_alloc_t o_evict,
-    output flt_note_t  o_flt
+    output flt_note_t  o_flt,
+
+    // Exclusive monitors of the decided line
+    output logic o_mon_set,
+    output logic o_mon_clr
 );
 
   lock_note_t               note_lkp_r;
@@ -75,6 +83,8 @@ module zci_trk_decide
     logic      whole_line;
     logic      poisoned_hit;
     logic      rebuild_miss;
+    logic      excl_fail;
+    logic      performed;
 
     writer_known = 1'b0;
     writes_memory = 1'b0;
@@ -93,7 +103,14 @@ module zci_trk_decide
 
     // A MakeUnique clears poison, so only the other read types stop at a poisoned entry
     poisoned_hit = i_lkp_rsp.hit && hit_poison && !txn_is_write(txn) && txn != TXN_MAKE_UNIQUE;
-    wants_way = (txn_wants_way(txn) || txn == TXN_BACK_INVAL || rebuild) && !i_lkp_rsp.hit;
+
+    // Fail an exclusive CleanUnique whose requester has left the entry, or an exclusive
+    // write without its monitor. Either is answered OKAY and changes nothing.
+    excl_fail = i_lkp.excl && !poisoned_hit &&
+        ((txn == TXN_CLEAN_UNIQUE && !(i_lkp_rsp.hit && (hit_presence & requester) != '0)) ||
+         (txn inside {TXN_WRITE_NO_SNOOP, TXN_WRITE_UNIQUE} && !i_excl_pass));
+    wants_way = (txn_wants_way(txn) || txn == TXN_BACK_INVAL || rebuild) && !i_lkp_rsp.hit &&
+        !excl_fail;
     free_ok = i_lkp_rsp.free_valid && !locks_now[i_lkp_rsp.free_way];
     victim_ok = !i_lkp_rsp.free_valid && i_lkp_rsp.victim_valid && !locks_now[i_lkp_rsp.victim_way];
     all_poisoned = !i_lkp_rsp.free_valid && !i_lkp_rsp.victim_valid && i_lkp_rsp.no_way
@@ -104,6 +121,7 @@ module zci_trk_decide
     o_lkp_cmd_valid = i_lkp_rsp_valid && i_lkp.valid && !dropped;
     v1_nxt = '0;
     note_lkp_nxt = '0;
+    performed = 1'b1;
     o_flt = '0;
     o_flt.trk = i_lkp.trk;
     o_flt.chan = CHAN_AR;
@@ -115,8 +133,13 @@ module zci_trk_decide
     end else begin
       o_lkp_cmd.lkp_done = 1'b1;
       o_lkp_cmd.resp     = {2'b00, RESP_OKAY};
+      o_lkp_cmd.exokay   = i_lkp.excl && !excl_fail;
 
-      if (rebuild) begin
+      if (excl_fail) begin
+        o_lkp_cmd.cpl  = 1'b1;
+        o_lkp_cmd.done = 1'b1;
+        performed      = 1'b0;
+      end else if (rebuild) begin
         // Degraded set, so snoop every other ACE port and rebuild the entry from the answers
         if (victim_ok) begin
           o_lkp_cmd.lkp_done = 1'b0;
@@ -124,6 +147,7 @@ module zci_trk_decide
           v1_nxt.valid       = o_lkp_cmd_valid;
           v1_nxt.trk         = i_lkp.trk;
           v1_nxt.txn         = txn;
+          v1_nxt.excl        = i_lkp.excl;
           v1_nxt.rebuild     = 1'b1;
           v1_nxt.lost_poison = i_lkp_rsp.lost_poison;
           v1_nxt.line        = i_lkp.line;
@@ -140,7 +164,7 @@ module zci_trk_decide
           o_lkp_cmd.lock             = 1'b1;
           o_lkp_cmd.way              = i_lkp_rsp.free_way;
           o_lkp_cmd.snoop            = 1'b1;
-          o_lkp_cmd.snoop_type       = txn_snoop(txn);
+          o_lkp_cmd.snoop_type       = txn_snoop(txn, i_lkp.excl);
           o_lkp_cmd.targets          = ~requester;
           o_lkp_cmd.hit_presence     = ~requester;
           o_lkp_cmd.hit_owner_unique = 1'b1;
@@ -170,7 +194,7 @@ module zci_trk_decide
               o_lkp_cmd.lock             = 1'b1;
               o_lkp_cmd.way              = i_lkp_rsp.hit_way;
               o_lkp_cmd.snoop            = 1'b1;
-              o_lkp_cmd.snoop_type       = txn_snoop(txn);
+              o_lkp_cmd.snoop_type       = txn_snoop(txn, i_lkp.excl);
               o_lkp_cmd.targets          = others;
               o_lkp_cmd.hit_presence     = hit_presence;
               o_lkp_cmd.hit_owner_unique = hit_owner_unique;
@@ -182,6 +206,7 @@ module zci_trk_decide
               v1_nxt.valid       = o_lkp_cmd_valid;
               v1_nxt.trk         = i_lkp.trk;
               v1_nxt.txn         = txn;
+              v1_nxt.excl        = i_lkp.excl;
               v1_nxt.line        = i_lkp.line;
               v1_nxt.port        = i_lkp.port;
               v1_nxt.way         = i_lkp_rsp.victim_way;
@@ -220,7 +245,7 @@ module zci_trk_decide
               o_lkp_cmd.lock             = 1'b1;
               o_lkp_cmd.way              = i_lkp_rsp.hit_way;
               o_lkp_cmd.snoop            = 1'b1;
-              o_lkp_cmd.snoop_type       = txn_snoop(txn);
+              o_lkp_cmd.snoop_type       = txn_snoop(txn, i_lkp.excl);
               o_lkp_cmd.targets          = others;
               o_lkp_cmd.hit_presence     = hit_presence;
               o_lkp_cmd.hit_owner_unique = hit_owner_unique;
@@ -262,6 +287,7 @@ module zci_trk_decide
               v1_nxt.valid       = o_lkp_cmd_valid;
               v1_nxt.trk         = i_lkp.trk;
               v1_nxt.txn         = txn;
+              v1_nxt.excl        = i_lkp.excl;
               v1_nxt.line        = i_lkp.line;
               v1_nxt.port        = i_lkp.port;
               v1_nxt.way         = i_lkp_rsp.victim_way;
@@ -304,6 +330,7 @@ module zci_trk_decide
 
             // A degraded set may have lost the writer's entry, and a cache flush must keep its data
             if (rebuild_miss && txn inside {TXN_WRITE_BACK, TXN_WRITE_CLEAN}) writes_memory = 1'b1;
+            performed = writes_memory;
             if (writer_known) begin
               o_lkp_cmd.lock         = 1'b1;
               o_lkp_cmd.way          = i_lkp_rsp.hit_way;
@@ -342,6 +369,13 @@ module zci_trk_decide
       note_lkp_nxt.set   = set;
       note_lkp_nxt.way   = o_lkp_cmd.way;
     end
+
+    // Set and clear the monitors at serialization. A miss held for its victim check is
+    // already serialized, because no other tracker of its line can decide before it.
+    // An exclusive read sets its monitor even when it is answered with an error.
+    o_mon_set = o_lkp_cmd_valid && !o_lkp_cmd.replay && i_lkp.excl && txn_monitored(txn) &&
+        !txn_is_write(txn);
+    o_mon_clr = o_lkp_cmd_valid && !o_lkp_cmd.replay && txn_clears_monitors(txn) && performed;
   end
 
   // Victim check and back-invalidation
@@ -367,10 +401,11 @@ module zci_trk_decide
 
   // Compare the victim line with every tracker, one cycle ahead of the decision
   always_ff @(posedge i_clk) begin
-    {v1_r.trk, v1_r.txn, v1_r.rebuild, v1_r.lost_poison, v1_r.line, v1_r.port, v1_r.way,
+    {v1_r.trk, v1_r.txn, v1_r.excl, v1_r.rebuild, v1_r.lost_poison, v1_r.line, v1_r.port, v1_r.way,
      v1_r.victim} <= {
       v1_nxt.trk,
       v1_nxt.txn,
+      v1_nxt.excl,
       v1_nxt.rebuild,
       v1_nxt.lost_poison,
       v1_nxt.line,
@@ -378,10 +413,11 @@ module zci_trk_decide
       v1_nxt.way,
       v1_nxt.victim
     };
-    {v2_r.trk, v2_r.txn, v2_r.rebuild, v2_r.lost_poison, v2_r.line, v2_r.port, v2_r.way,
+    {v2_r.trk, v2_r.txn, v2_r.excl, v2_r.rebuild, v2_r.lost_poison, v2_r.line, v2_r.port, v2_r.way,
      v2_r.victim} <= {
       v1_r.trk,
       v1_r.txn,
+      v1_r.excl,
       v1_r.rebuild,
       v1_r.lost_poison,
       v1_r.line,
@@ -441,7 +477,7 @@ module zci_trk_decide
       o_victim_cmd.upd              = 1'b1;
       o_victim_cmd.touch            = 1'b1;
       o_victim_cmd.snoop            = 1'b1;
-      o_victim_cmd.snoop_type       = txn_snoop(v2_r.txn);
+      o_victim_cmd.snoop_type       = txn_snoop(v2_r.txn, v2_r.excl);
       o_victim_cmd.targets          = ~port_mask(v2_r.port);
       o_victim_cmd.hit_presence     = ~port_mask(v2_r.port);
       o_victim_cmd.hit_owner_unique = 1'b1;
@@ -521,6 +557,11 @@ module zci_trk_decide
   ) == '0);
   a_answer_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_rsp_valid |-> i_lkp.valid);
+  a_excl_fail_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_lkp_cmd_valid && o_lkp_cmd.lkp_done && i_lkp.excl && !o_lkp_cmd.exokay |->
+                   !o_lkp_cmd.snoop && !o_lkp_cmd.mem_wr && !o_lkp_cmd.upd && !o_lkp_cmd.lock &&
+                   !o_mon_clr && !o_mon_set);
   a_distinct_trackers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_lkp_cmd_valid && o_victim_cmd_valid |-> o_lkp_cmd.trk != o_victim_cmd.trk);

@@ -29,6 +29,8 @@ module zci_trk_entry
     input logic i_grant_upd,
     input logic i_grant_cpl,
     input logic i_grant_retire,
+    input logic i_grant_clr,
+    input logic i_cpl_taken,
     input logic i_upd_done,
     input logic i_cpl_direct,
 
@@ -72,6 +74,8 @@ module zci_trk_entry
   slot_t                        slot_r;
   id_t                          id_r;
   logic       [     PROT_W-1:0] prot_r;
+  logic                         excl_r;
+  logic                         exokay_r;
   logic                         full_line_r;
 
   // Chain
@@ -136,6 +140,7 @@ module zci_trk_entry
   logic                         wait_wack_r;
   logic                         bydone_r;
   logic                         bydone_err_r;
+  logic                         clr_pending_r;
 
   // Next-state copies
   logic                         valid_nxt;
@@ -145,6 +150,8 @@ module zci_trk_entry
   slot_t                        slot_nxt;
   id_t                          id_nxt;
   logic       [     PROT_W-1:0] prot_nxt;
+  logic                         excl_nxt;
+  logic                         exokay_nxt;
   logic                         full_line_nxt;
   logic                         tail_nxt;
   logic                         holds_nxt;
@@ -203,6 +210,7 @@ module zci_trk_entry
   logic                         wait_wack_nxt;
   logic                         bydone_nxt;
   logic                         bydone_err_nxt;
+  logic                         clr_pending_nxt;
 
   trk_alloc_t                   alloc;
   logic                         alloc_any;
@@ -221,6 +229,8 @@ module zci_trk_entry
   ace_mask_t                    wait_left;
   ace_mask_t                    cancel_hit;
   logic                         wait_failed;
+  logic                         retires_at_b;
+  logic                         alloc_clears;
 
   // Select the decision addressed to this tracker
   always_comb begin
@@ -241,6 +251,10 @@ module zci_trk_entry
   assign cancel_hit = wpend_wait_r & cancel_seen_r;
   assign wait_left = wpend_wait_r & ~(i_bydone ? i_bydone_port : '0) & ~cancel_hit;
   assign wait_failed = (i_bydone && i_bydone_err) || cancel_hit != '0;
+  assign retires_at_b = txn_retires_at_b(txn_r) && port_r < PORT_W'(NUM_ACE);
+
+  // A WriteBack or WriteClean that bypasses is performed at once, so it clears the monitors
+  assign alloc_clears = alloc.txn inside {TXN_WRITE_BACK, TXN_WRITE_CLEAN};
 
   // Release the line once every step that orders later trackers is over. A bypassing
   // write also waits for its predecessor, so trackers chained behind it never start while
@@ -257,6 +271,8 @@ module zci_trk_entry
     slot_nxt             = slot_r;
     id_nxt               = id_r;
     prot_nxt             = prot_r;
+    excl_nxt             = excl_r;
+    exokay_nxt           = exokay_r;
     full_line_nxt        = full_line_r;
     tail_nxt             = tail_r;
     holds_nxt            = holds_r;
@@ -315,6 +331,7 @@ module zci_trk_entry
     wait_wack_nxt        = wait_wack_r;
     bydone_nxt           = bydone_r && !i_bydone_take;
     bydone_err_nxt       = bydone_err_r;
+    clr_pending_nxt      = clr_pending_r && !i_grant_clr;
 
     // Chain and line ownership
     if (i_untail) tail_nxt = 1'b0;
@@ -402,6 +419,7 @@ module zci_trk_entry
       end
       if (cmd.wpend_wait != '0) wpend_wait_nxt = cmd.wpend_wait;
       if (cmd.done && !cmd.reinstall) done_nxt = 1'b1;
+      if (cmd.exokay) exokay_nxt = 1'b1;
     end
 
     // Start a bypassing write ahead of the tracker that waits for it
@@ -415,6 +433,7 @@ module zci_trk_entry
       cpl_resp_nxt      = {2'b00, RESP_OKAY};
       cpl_has_data_nxt  = 1'b0;
       done_nxt          = 1'b1;
+      clr_pending_nxt   = txn_r inside {TXN_WRITE_BACK, TXN_WRITE_CLEAN};
       if (txn_r == TXN_WRITE_EVICT) begin
         bydone_nxt     = 1'b1;
         bydone_err_nxt = 1'b0;
@@ -533,6 +552,9 @@ module zci_trk_entry
       wait_bdone_nxt = 1'b0;
       b_acked_nxt    = 1'b1;
     end
+
+    // A memory-update write retires once its completion has left, and the port keeps its B
+    if (i_cpl_taken && retires_at_b) wait_bdone_nxt = 1'b0;
     if (i_ahead) begin
       ahead_wb_nxt = i_ahead_wb;
       ahead_wc_nxt = i_ahead_wc;
@@ -549,6 +571,8 @@ module zci_trk_entry
       slot_nxt = alloc.slot;
       id_nxt = alloc.id;
       prot_nxt = alloc.prot;
+      excl_nxt = alloc.excl;
+      exokay_nxt = 1'b0;
       full_line_nxt = alloc.full_line;
       tail_nxt = 1'b1;
       holds_nxt = 1'b1;
@@ -597,15 +621,15 @@ module zci_trk_entry
       // Pass the bypass on at once for a WriteEvict, which leaves memory as it is
       bydone_nxt = alloc.bypass && alloc.txn == TXN_WRITE_EVICT;
       bydone_err_nxt = 1'b0;
+      clr_pending_nxt = alloc.bypass && alloc_clears;
       rel_on_rack_nxt = txn_holds_line(alloc.txn) && alloc.port < PORT_W'(NUM_ACE);
       wait_rdone_nxt = 1'b0;
       wait_bdone_nxt = 1'b0;
       b_acked_nxt = 1'b0;
       wait_rack_nxt = i_alloc_valid && txn_holds_line(alloc.txn) && !txn_is_write(alloc.txn) &&
           alloc.port < PORT_W'(NUM_ACE);
-      wait_wack_nxt = i_alloc_valid && alloc.port < PORT_W'(NUM_ACE) &&
-          (txn_is_mem_update(alloc.txn) || alloc.txn == TXN_EVICT ||
-           (txn_holds_line(alloc.txn) && txn_is_write(alloc.txn)));
+      wait_wack_nxt = i_alloc_valid && txn_holds_line(alloc.txn) && txn_is_write(alloc.txn) &&
+          alloc.port < PORT_W'(NUM_ACE);
     end
 
     // Retire
@@ -657,6 +681,8 @@ module zci_trk_entry
       wait_rack_r    <= 1'b0;
       wait_wack_r    <= 1'b0;
       bydone_r       <= 1'b0;
+      clr_pending_r  <= 1'b0;
+      exokay_r       <= 1'b0;
     end else begin
       valid_r        <= valid_nxt;
       tail_r         <= tail_nxt;
@@ -697,6 +723,8 @@ module zci_trk_entry
       wait_rack_r    <= wait_rack_nxt;
       wait_wack_r    <= wait_wack_nxt;
       bydone_r       <= bydone_nxt;
+      clr_pending_r  <= clr_pending_nxt;
+      exokay_r       <= exokay_nxt;
     end
   end
 
@@ -708,6 +736,7 @@ module zci_trk_entry
     slot_r             <= slot_nxt;
     id_r               <= id_nxt;
     prot_r             <= prot_nxt;
+    excl_r             <= excl_nxt;
     full_line_r        <= full_line_nxt;
     pred_r             <= pred_nxt;
     bypass_target_r    <= bypass_target_nxt;
@@ -739,6 +768,8 @@ module zci_trk_entry
     o_state.slot             = slot_r;
     o_state.id               = id_r;
     o_state.prot             = prot_r;
+    o_state.excl             = excl_r;
+    o_state.exokay           = exokay_r;
     o_state.full_line        = full_line_r;
     o_state.is_mu            = valid_r && txn_is_mem_update(txn_r) && port_r < PORT_W'(NUM_ACE);
     o_state.is_evict         = valid_r && txn_r == TXN_BACK_INVAL;
@@ -788,7 +819,11 @@ module zci_trk_entry
         && !wait_rdone_r && !wait_bdone_r && !wait_rack_r && !wait_wack_r && !bydone_r
         && (wdata_ok_r || !is_write_data);
 
-    o_state.bydone = bydone_r;
+    o_state.req_clr = clr_pending_r;
+    o_state.snp_open = need_snp_r || snp_busy_r;
+
+    // Keep the waiting tracker from seeing the write end until its monitor clear is taken
+    o_state.bydone = bydone_r && !clr_pending_r;
     o_state.bydone_target = bypass_target_r;
     o_state.bydone_err = bydone_err_r;
     o_state.bydone_keep = txn_r == TXN_WRITE_CLEAN;
@@ -827,6 +862,14 @@ module zci_trk_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_wr |-> wpend_wait_r == '0);
   a_mem_b_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_b |-> wr_busy_r);
+  a_no_bdone_at_b :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bdone |-> wait_bdone_r && !retires_at_b);
+  a_wack_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wack |-> wait_wack_r);
+  a_exokay_excl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r && exokay_r |-> excl_r);
+  a_clear_before_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bydone_take |-> !clr_pending_r);
 `endif
 
 endmodule

@@ -27,6 +27,7 @@ module zci_trk_issue
     output logic     o_retire_valid,
     output trk_t     o_retire_trk,
     output trk_vec_t o_upd_done,
+    output trk_vec_t o_cpl_taken,
 
     // Requests taken straight from a decision or a data beat
     input  logic       i_lkp_cmd_valid,
@@ -265,7 +266,16 @@ module zci_trk_issue
     end
   end
 
-  assign o_upd_done = (upd_valid_r && i_upd_ready) ? trk_vec_t'(1) << upd_trk_r : '0;
+  assign o_upd_done  = (upd_valid_r && i_upd_ready) ? trk_vec_t'(1) << upd_trk_r : '0;
+  assign o_cpl_taken = (cpl_valid_r && i_cpl_ready) ? trk_vec_t'(1) << cpl_r.trk : '0;
+
+  // Turn OKAY into EXOKAY for an exclusive access that passed
+  function automatic logic [RRESP_ACE_W-1:0] excl_resp(logic [RRESP_ACE_W-1:0] resp, logic exokay);
+    logic [RRESP_ACE_W-1:0] result;
+    result = resp;
+    if (exokay && resp[1:0] == RESP_OKAY) result[1:0] = RESP_EXOKAY;
+    return result;
+  endfunction
 
   // Completions, from the queue first, else straight from a snoop result or a data beat
   /* verilator lint_off UNUSEDSIGNAL */
@@ -284,7 +294,7 @@ module zci_trk_issue
       cpl_nxt.trk      = index;
       cpl_nxt.is_write = txn_is_write(i_state[index].txn);
       cpl_nxt.has_data = i_state[index].cpl_has_data;
-      cpl_nxt.resp     = i_state[index].cpl_resp;
+      cpl_nxt.resp     = excl_resp(i_state[index].cpl_resp, i_state[index].exokay);
     end else if (i_snp_cmd_valid && i_snp_cmd.cpl_direct) begin
       cpl_valid_nxt    = 1'b1;
       cpl_nxt.port     = i_state[i_snp_cmd.trk].port;
@@ -297,6 +307,7 @@ module zci_trk_issue
         cpl_nxt.resp[RRESP_IS_SHARED] =
             (i_snp_cmd.presence & ~port_mask(i_state[i_snp_cmd.trk].port)) != '0;
       end
+      cpl_nxt.resp = excl_resp(cpl_nxt.resp, i_state[i_snp_cmd.trk].exokay);
     end else if (cpl_load && i_mem_rbeat_valid && beat_entry.cpl_on_data
                  && (!beat_entry.cpl_at_last || i_mem_rbeat.last)
                  && !(i_snp_cmd_valid && i_snp_cmd.trk == i_mem_rbeat.trk)) begin
@@ -306,7 +317,7 @@ module zci_trk_issue
       cpl_nxt.trk      = i_mem_rbeat.trk;
       cpl_nxt.is_write = 1'b0;
       cpl_nxt.has_data = beat_entry.cpl_has_data && !i_mem_rbeat.err;
-      cpl_nxt.resp     = beat_entry.cpl_resp;
+      cpl_nxt.resp     = excl_resp(beat_entry.cpl_resp, beat_entry.exokay);
       if (i_mem_rbeat.err) cpl_nxt.resp = {2'b00, RESP_SLVERR};
       o_cpl_direct_sel = trk_vec_t'(1) << i_mem_rbeat.trk;
     end

@@ -21,6 +21,8 @@ package zci_trk_pkg;
     txn_e               txn;
     line_addr_t         line;
     port_t              port;
+    id_t                id;
+    logic               excl;
     logic               full_line;
     logic [SF_WAYS-1:0] sent_mask;
   } lkp_info_t;
@@ -37,6 +39,7 @@ package zci_trk_pkg;
     logic       valid;
     trk_t       trk;
     txn_e       txn;
+    logic       excl;
     logic       rebuild;
     logic       lost_poison;
     line_addr_t line;
@@ -63,6 +66,7 @@ package zci_trk_pkg;
     slot_t             slot;
     id_t               id;
     logic [PROT_W-1:0] prot;
+    logic              excl;
     logic              full_line;
     logic              pred_valid;
     trk_t              pred;
@@ -113,6 +117,7 @@ package zci_trk_pkg;
     logic                   cpl_shared_dyn;
     logic [RRESP_ACE_W-1:0] resp;
     logic                   has_data;
+    logic                   exokay;
     ace_mask_t              wpend_wait;
     logic                   done;
   } trk_cmd_t;
@@ -126,6 +131,8 @@ package zci_trk_pkg;
     slot_t                  slot;
     id_t                    id;
     logic [PROT_W-1:0]      prot;
+    logic                   excl;
+    logic                   exokay;
     logic                   full_line;
     logic                   is_mu;
     logic                   is_evict;
@@ -167,6 +174,8 @@ package zci_trk_pkg;
     logic                   req_upd;
     logic                   req_cpl;
     logic                   req_retire;
+    logic                   req_clr;
+    logic                   snp_open;
     logic                   bydone;
     trk_t                   bydone_target;
     logic                   bydone_err;
@@ -219,10 +228,12 @@ package zci_trk_pkg;
                          TXN_WRITE_EVICT, TXN_EVICT, TXN_BACK_INVAL});
   endfunction
 
-  // Snoop sent to the other holders, written as a priority chain so that synthesis builds no ROM
-  function automatic snp_e txn_snoop(txn_e txn);
+  // Snoop sent to the other holders, written as a priority chain so that synthesis builds no ROM.
+  // An exclusive ReadOnce snoops with ReadShared, so that a later store needs a unique grant.
+  function automatic snp_e txn_snoop(txn_e txn, logic excl);
     snp_e snoop;
     snoop = SNP_READ_ONCE;
+    if (txn == TXN_READ_ONCE && excl) snoop = SNP_READ_SHARED;
     if (txn == TXN_READ_SHARED) snoop = SNP_READ_SHARED;
     if (txn == TXN_READ_CLEAN) snoop = SNP_READ_CLEAN;
     if (txn == TXN_READ_NOT_SHARED_DIRTY) snoop = SNP_READ_NOT_SHARED_DIRTY;
@@ -235,6 +246,19 @@ package zci_trk_pkg;
       snoop = SNP_MAKE_INVALID;
     end
     return snoop;
+  endfunction
+
+  // Exclusive reads that return EXOKAY whatever the monitors hold
+  function automatic logic txn_excl_read(txn_e txn);
+    return txn inside {TXN_READ_NO_SNOOP, TXN_READ_ONCE, TXN_READ_CLEAN, TXN_READ_SHARED};
+  endfunction
+
+  // Types whose serialization clears every monitor of the line; writes only when performed
+  function automatic logic txn_clears_monitors(txn_e txn);
+    return txn inside {TXN_READ_CLEAN, TXN_READ_NOT_SHARED_DIRTY, TXN_READ_SHARED,
+                       TXN_READ_UNIQUE, TXN_CLEAN_UNIQUE, TXN_MAKE_UNIQUE, TXN_MAKE_INVALID,
+                       TXN_WRITE_NO_SNOOP, TXN_WRITE_UNIQUE, TXN_WRITE_LINE_UNIQUE,
+                       TXN_WRITE_BACK, TXN_WRITE_CLEAN};
   endfunction
 
   // Index of the single set bit of a tracker vector

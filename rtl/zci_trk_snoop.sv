@@ -65,6 +65,7 @@ module zci_trk_snoop
     ace_mask_t  stays;
     logic       invalidating;
     logic       shared_read;
+    logic       once_shared;
     logic       poison;
     logic       use_data;
     logic       write_back;
@@ -77,6 +78,7 @@ module zci_trk_snoop
     requester = port_mask(entry.port);
     invalidating = txn_invalidates(entry.txn);
     shared_read = txn_is_read_shared(entry.txn);
+    once_shared = entry.txn == TXN_READ_ONCE && entry.excl;
     dataless = txn_is_dataless(entry.txn);
     unique_write = entry.txn inside {TXN_WRITE_UNIQUE, TXN_WRITE_LINE_UNIQUE};
     replaces = entry.txn inside {TXN_MAKE_UNIQUE, TXN_WRITE_LINE_UNIQUE}
@@ -96,7 +98,7 @@ module zci_trk_snoop
     kept = invalidating ? '0 : (s1_r.kept & good) | failed | (pending & entry.ahead_wc);
     wait_ports = poison ? '0 : pending & ~entry.ahead_wb & ~entry.ahead_wc;
     use_data = good_data != '0 && !poison && wait_ports == '0;
-    write_back   = use_data && (dirty != '0 || (shared_read
+    write_back   = use_data && (dirty != '0 || ((shared_read || once_shared)
                    && (s1_r.was_unique & s1_r.kept & good_data) != '0));
     if (entry.txn inside {TXN_READ_UNIQUE, TXN_MAKE_UNIQUE, TXN_MAKE_INVALID}) write_back = 1'b0;
     if (unique_write) write_back = 1'b1;
@@ -163,6 +165,11 @@ module zci_trk_snoop
       o_cmd.upd    = 1'b1;
       o_cmd.presence = stays;
       o_cmd.poison = !replaces && (lost || entry.hit_poison);
+    end else if (once_shared) begin
+      // Leave the holders that keep a copy shared, with memory made current above
+      o_cmd.upd = 1'b1;
+      o_cmd.presence = kept | (entry.rebuild ? requester : entry.hit_presence & requester);
+      o_cmd.owner_unique = !poison && !entry.rebuild && entry.hit_owner_unique && kept == '0;
     end else if (entry.txn == TXN_READ_ONCE && (poison || entry.rebuild)) begin
       o_cmd.upd = 1'b1;
       o_cmd.presence = entry.rebuild ? kept | requester : entry.hit_presence & ~timed_out;

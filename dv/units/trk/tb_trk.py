@@ -12,7 +12,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from trk_model import (  # noqa: E402
-    CLEAN_UNIQUE, CPL, DATALESS, ENTRY, EVICT, FLT, INVALIDATING_SNOOPS, LKP_REQ, LKP_RSP,
+    CLEAN_UNIQUE, CPL, DATALESS, ENTRY, EVICT, EXOKAY, FLT, INVALIDATING_SNOOPS, LKP_REQ, LKP_RSP,
     MAKE_INVALID, MAKE_UNIQUE,
     MEM_B, MEM_REQ, MEM_UPDATES, NUM_ACE, NUM_PORTS, NUM_TRK, OKAY, RBEAT, READ_CLEAN,
     READ_NO_SNOOP, READ_NOT_SHARED_DIRTY, READ_ONCE, READ_SHARED, READ_SHARED_FAMILY, READ_UNIQUE,
@@ -24,6 +24,7 @@ from trk_model import (  # noqa: E402
 )
 
 VALID_STATES = ("UC", "UD", "SC", "SD")
+RETIRES_AT_B = MEM_UPDATES + (EVICT,)
 HOLDS_LINE = READ_SHARED_FAMILY + (READ_UNIQUE,) + DATALESS + UNIQUE_WRITES
 HOLDS_LINE_READS = READ_SHARED_FAMILY + (READ_UNIQUE,) + DATALESS
 FULL_STRB = (1 << 16) - 1
@@ -38,13 +39,17 @@ def merge(old, new, strobes):
     return (old & ~mask) | (new & mask)
 
 
+ACE_WR_SLOTS = 16
+
+
 class Txn:
-    def __init__(self, port, txn, line, slot, value=None, strobes=None):
+    def __init__(self, port, txn, line, slot, value=None, strobes=None, excl=False, ident=None):
         self.port = port
         self.txn = txn
         self.line = line
         self.slot = slot
-        self.id = slot
+        self.id = slot if ident is None else ident
+        self.excl = excl
         self.value = value
         self.strobes = strobes or [FULL_STRB] * 4
         self.full_line = all(s == FULL_STRB for s in self.strobes)
@@ -54,6 +59,7 @@ class Txn:
         self.issued = None
         self.cpl = None
         self.data = None
+        self.mem_data = None
         self.delivered = None
         self.retired = None
         self.alloc_cycle = None
@@ -62,6 +68,11 @@ class Txn:
     @property
     def is_write(self):
         return self.txn in WRITES
+
+    @property
+    def retires_at_b(self):
+        """The port keeps the B and WACK of these writes and pulses neither to the tracker."""
+        return self.port < NUM_ACE and self.txn in RETIRES_AT_B
 
     def __repr__(self):
         return f"Txn(p{self.port} txn={self.txn} line={self.line:#x} trk={self.trk})"
@@ -111,6 +122,7 @@ class Harness:
         self.can_mu = 0
         self.port_ok = 0
         self.next_slot = 0
+        self.write_slots = [set() for _ in range(NUM_ACE)]
         self.read_error_lines = set()
         self.write_error_lines = set()
         self.timeout_ports = set()
@@ -178,11 +190,16 @@ class Harness:
         if unique and len(holders) > 1:
             self.error(f"line {line:#x}: unique copy at {unique} beside {holders}")
 
-    def issue(self, port, txn, line, strobes=None, hold=False, value=None):
+    def issue(self, port, txn, line, strobes=None, hold=False, value=None, excl=False, ident=None):
         """Queue a request, applying what the master does at the AR or AW handshake."""
         self.mem_value(line)
         self.next_slot = (self.next_slot + 1) % 32
-        tx = Txn(port, txn, line, self.next_slot, strobes=strobes)
+        slot = self.next_slot
+        # An ACE port reuses a write slot only after the WACK of its last write
+        if port < NUM_ACE and txn in WRITES:
+            slot = min(set(range(ACE_WR_SLOTS)) - self.write_slots[port])
+            self.write_slots[port].add(slot)
+        tx = Txn(port, txn, line, slot, strobes=strobes, excl=excl, ident=ident)
         tx.hold = hold
         tx.issued = self.cycle
         if txn in MEM_UPDATES:
@@ -362,6 +379,9 @@ class Harness:
             self.mem_reads.append((cycle, req["trk"], req["line"]))
             self.trace(req["line"], f"memory read trk {req['trk']}")
             data = self.mem_value(req["line"])
+            reader = self.by_trk.get(req["trk"])
+            if reader is not None and reader.txn == READ_NO_SNOOP:
+                reader.mem_data = data
             err = int(req["line"] in self.read_error_lines)
             start = max(cycle + self.rng.randint(*self.mem_latency), self.last_rbeat + 1)
             for beat in range(4):
@@ -409,11 +429,17 @@ class Harness:
             self.error(f"completion routed to port {cpl['port']} slot {cpl['slot']} for {tx}")
         if cpl["is_write"] != int(tx.is_write):
             self.error(f"completion is_write {cpl['is_write']} for {tx}")
+        # An exclusive access succeeds with EXOKAY, and a failing exclusive write is not performed
+        granted = cpl["resp"] & 3 == (EXOKAY if tx.excl else OKAY)
         if tx.is_write:
-            if tx.txn in UNIQUE_WRITES and cpl["resp"] & 3 == OKAY:
+            if tx.txn in UNIQUE_WRITES and granted:
                 old = self.history.latest(tx.line)
                 self.history.store(tx.line, self.cycle, tuple(
                     merge(old[b], tx.value[b], tx.strobes[b]) for b in range(4)))
+            # Tests enter a plain WriteNoSnoop when they issue it, which is also its allocation
+            # order, so a passing exclusive one goes in at its allocation
+            if tx.txn == WRITE_NO_SNOOP and tx.excl and granted:
+                self.history.insert(tx.line, tx.alloc_cycle, tx.value)
             self.schedule("bdone", tx, self.rng.randint(*self.b_delay))
         elif cpl["has_data"]:
             self.deliveries.append(tx)
@@ -424,7 +450,10 @@ class Harness:
                 self.history.store(tx.line, self.cycle, self.mem_value(tx.line))
             # Make the store of a granted upgrade before RACK; a requester that lost its copy
             # must ask again with ReadUnique
-            if tx.port < NUM_ACE and cpl["resp"] & 3 == OKAY and (
+            if tx.excl and tx.txn == CLEAN_UNIQUE and granted and (
+                    self.cache_state(tx.port, tx.line) == "I"):
+                self.error(f"{tx} passed although its requester holds no copy")
+            if tx.port < NUM_ACE and granted and (
                     tx.txn == MAKE_UNIQUE or (tx.txn == CLEAN_UNIQUE
                                               and self.cache_state(tx.port, tx.line) != "I")):
                 self.store(tx.port, tx.line)
@@ -446,6 +475,9 @@ class Harness:
             tx.data = tuple(self.lbuf[tx.trk]["data"])
             tx.delivered = self.cycle
             allowed = self.history.allowed(tx.line, tx.issued, self.cycle)
+            # A ReadNoSnoop returns what memory holds, even when a cache holds the line dirty
+            if tx.txn == READ_NO_SNOOP and tx.mem_data is not None:
+                allowed.append(tx.mem_data)
             if tx.data not in allowed:
                 self.error(f"{tx} returned {tx.data[0]:#x}, expected one of "
                            f"{[hex(a[0]) for a in allowed]}")
@@ -529,7 +561,9 @@ class Harness:
         dut.i_wcancel_valid.value = valid
         dut.i_wcancel.value = word
 
-        # Port events
+        # Port events; the B of a memory-update write is reported with its port and line
+        mu_valid = 0
+        mu_word = 0
         for kind in ("rdone", "bdone", "rack", "wack"):
             ports = NUM_PORTS if kind in ("rdone", "bdone") else NUM_ACE
             valid = 0
@@ -538,11 +572,20 @@ class Harness:
                 queue = self.port_events[kind][port]
                 if queue and queue[0][0] <= cycle:
                     _, tx = queue.popleft()
-                    valid |= 1 << port
-                    refs |= tx.trk << (7 * port)
+                    # The port consumes the WACK of a type that does not hold its line
+                    silent = (kind == "bdone" and tx.retires_at_b) or (
+                        kind == "wack" and tx.txn not in HOLDS_LINE)
+                    if not silent:
+                        valid |= 1 << port
+                        refs |= tx.trk << (7 * port)
+                    elif kind == "bdone" and tx.txn in MEM_UPDATES:
+                        mu_valid |= 1 << port
+                        mu_word |= WCANCEL.pack(port=port, line=tx.line) << (WCANCEL.width * port)
                     self.port_event(kind, tx)
             getattr(dut, f"i_{kind}_valid").value = valid
             getattr(dut, f"i_{kind}").value = refs
+        dut.i_mu_bdone_valid.value = mu_valid
+        dut.i_mu_bdone.value = mu_word
 
     def port_event(self, kind, tx):
         if kind == "rdone":
@@ -565,6 +608,8 @@ class Harness:
         else:
             self.busy[tx.port].discard(tx.line)
             self.open_reads.pop((tx.port, tx.line), None)
+            if kind == "wack":
+                self.write_slots[tx.port].discard(tx.slot)
 
     def allocate(self, alloc_idx):
         dut = self.dut
@@ -597,7 +642,7 @@ class Harness:
         dut.i_alloc_valid.value = 1
         dut.i_alloc_req.value = REQ.pack(
             txn=chosen.txn, addr=chosen.line << 6, port=chosen.port, slot=chosen.slot,
-            id=chosen.id, prot=chosen.prot, full_line=int(chosen.full_line))
+            id=chosen.id, prot=chosen.prot, excl=int(chosen.excl), full_line=int(chosen.full_line))
         # Lowering the flags until they are sampled again keeps a second allocation out
         self.can_normal = 0
         self.can_mu = 0
@@ -628,6 +673,7 @@ class Harness:
     def idle(self):
         return (not self.queue and not self.inflight and not self.snp_results and not self.rbeats
                 and not self.mem_bs and not self.by_trk
+                and not any(queue for queues in self.port_events.values() for queue in queues)
                 and int(self.dut.free_cnt_r.value) == NUM_TRK)
 
     def preload(self, port_states, line, way=None, owner_unique=None, poison=0):
@@ -710,6 +756,8 @@ async def start(dut, clock=True, **kwargs):
         getattr(dut, f"i_{kind}").value = 0
     dut.i_wcancel_valid.value = 0
     dut.i_wcancel.value = 0
+    dut.i_mu_bdone_valid.value = 0
+    dut.i_mu_bdone.value = 0
     for _ in range(5):
         await FallingEdge(dut.i_clk)
     dut.i_rst_n.value = 1

@@ -12,6 +12,7 @@ def test_trk():
         rtl / "zci_pkg.sv",
         rtl / "zci_trk_pkg.sv",
         rtl / "zci_rr_pick.sv",
+        rtl / "zci_excl.sv",
         rtl / "zci_trk_entry.sv",
         rtl / "zci_trk_decide.sv",
         rtl / "zci_trk_snoop.sv",

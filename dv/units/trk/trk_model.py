@@ -61,6 +61,7 @@ SNOOP_OF = {
 
 # Responses and syndromes
 OKAY = 0
+EXOKAY = 1
 SLVERR = 2
 SYN_SNOOP_PROTOCOL = 15
 SYN_SNOOP_TIMEOUT = 13
@@ -203,6 +204,35 @@ class FilterModel:
         }
 
 
+class MonitorModel:
+    """Exclusive monitors of one slice: four per port, each with an ID and a line."""
+
+    PER_PORT = 4
+
+    def __init__(self):
+        self.entries = [[None] * self.PER_PORT for _ in range(NUM_PORTS)]
+        self.next = [0] * NUM_PORTS
+
+    def set(self, port, ident, line):
+        entries = self.entries[port]
+        if (ident, line) in entries:
+            return
+        if None in entries:
+            entries[entries.index(None)] = (ident, line)
+            return
+        entries[self.next[port]] = (ident, line)
+        self.next[port] = (self.next[port] + 1) % self.PER_PORT
+
+    def check(self, port, ident, line):
+        return (ident, line) in self.entries[port]
+
+    def clear(self, line):
+        for entries in self.entries:
+            for index, entry in enumerate(entries):
+                if entry is not None and entry[1] == line:
+                    entries[index] = None
+
+
 class History:
     """Every value a line has held, with the cycle it became the latest."""
 
@@ -214,6 +244,14 @@ class History:
 
     def store(self, line, cycle, value):
         self.values[line].append((cycle, value))
+
+    def insert(self, line, cycle, value):
+        """Enter a value that became the latest at an earlier cycle."""
+        history = self.values[line]
+        index = len(history)
+        while index > 1 and history[index - 1][0] > cycle:
+            index -= 1
+        history.insert(index, (cycle, value))
 
     def latest(self, line):
         return self.values[line][-1][1]

@@ -1,0 +1,161 @@
+// Exclusive monitors
+
+module zci_excl
+  import zci_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Check of an exclusive write, combinational on the current state
+    input  port_t      i_chk_port,
+    input  id_t        i_chk_id,
+    input  line_addr_t i_chk_line,
+    output logic       o_chk_pass,
+
+    // Set by an exclusive read, applied at the clock edge
+    input logic       i_set_valid,
+    input port_t      i_set_port,
+    input id_t        i_set_id,
+    input line_addr_t i_set_line,
+
+    // Clear every monitor of a line, applied at the clock edge before a set of the same cycle
+    input logic       i_clr_valid,
+    input line_addr_t i_clr_line
+);
+
+  localparam int MON_W = $clog2(MON_PER_PORT);
+
+  typedef logic [MON_PER_PORT-1:0] mon_vec_t;
+
+  mon_vec_t   [NUM_PORTS-1:0]                   valid_r;
+  mon_vec_t   [NUM_PORTS-1:0]                   valid_nxt;
+  id_t        [NUM_PORTS-1:0][MON_PER_PORT-1:0] id_r;
+  line_addr_t [NUM_PORTS-1:0][MON_PER_PORT-1:0] line_r;
+  logic       [NUM_PORTS-1:0][       MON_W-1:0] next_r;
+  logic       [NUM_PORTS-1:0][       MON_W-1:0] next_nxt;
+  mon_vec_t   [NUM_PORTS-1:0]                   clr_hit;
+  mon_vec_t                                     chk_hit;
+  mon_vec_t                                     set_same;
+  mon_vec_t                                     set_free;
+  mon_vec_t                                     set_slot;
+  logic                                         set_replace;
+
+  // Check the requester's own monitors only
+  always_comb begin
+    for (int m = 0; m < MON_PER_PORT; m++) begin
+      chk_hit[m] = valid_r[i_chk_port][m] && id_r[i_chk_port][m] == i_chk_id &&
+          line_r[i_chk_port][m] == i_chk_line;
+    end
+  end
+
+  assign o_chk_pass = |chk_hit;
+
+  // Clear every monitor of the line
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int m = 0; m < MON_PER_PORT; m++) begin
+        clr_hit[p][m] = i_clr_valid && valid_r[p][m] && line_r[p][m] == i_clr_line;
+      end
+    end
+  end
+
+  // Pick the set slot from what is left after the clear
+  always_comb begin
+    mon_vec_t left;
+    left     = valid_r[i_set_port] & ~clr_hit[i_set_port];
+    set_free = '0;
+    for (int m = 0; m < MON_PER_PORT; m++) begin
+      set_same[m] = left[m] && id_r[i_set_port][m] == i_set_id &&
+          line_r[i_set_port][m] == i_set_line;
+    end
+    for (int m = MON_PER_PORT - 1; m >= 0; m--) begin
+      if (!left[m]) set_free = mon_vec_t'(1) << m;
+    end
+    set_replace = set_same == '0 && set_free == '0;
+    if (set_same != '0) set_slot = set_same;
+    else if (set_free != '0) set_slot = set_free;
+    else set_slot = mon_vec_t'(1) << next_r[i_set_port];
+  end
+
+  always_comb begin
+    valid_nxt = valid_r;
+    next_nxt  = next_r;
+    for (int p = 0; p < NUM_PORTS; p++) valid_nxt[p] = valid_r[p] & ~clr_hit[p];
+    if (i_set_valid) begin
+      valid_nxt[i_set_port] = valid_nxt[i_set_port] | set_slot;
+      if (set_replace) next_nxt[i_set_port] = next_r[i_set_port] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+      next_r  <= '0;
+    end else begin
+      valid_r <= valid_nxt;
+      next_r  <= next_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < MON_PER_PORT; m++) begin
+      if (i_set_valid && set_slot[m]) begin
+        id_r[i_set_port][m]   <= i_set_id;
+        line_r[i_set_port][m] <= i_set_line;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // The pointer steps through every monitor of the port, so it needs a power of two
+  initial begin
+    a_mon_pow2 : assert (MON_PER_PORT == 1 << MON_W);
+  end
+
+  a_set_one_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_set_valid |-> $onehot(set_slot));
+  a_check_one_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(chk_hit));
+  a_set_valid_after :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_set_valid |=> monitor_set(
+      $past(i_set_port), $past(i_set_id), $past(i_set_line)
+  ));
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_unique
+    for (genvar m = 0; m < MON_PER_PORT; m++) begin : g_pair
+      for (genvar n = m + 1; n < MON_PER_PORT; n++) begin : g_other
+        a_no_twin :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                         !(valid_r[p][m] && valid_r[p][n] && id_r[p][m] == id_r[p][n] &&
+                           line_r[p][m] == line_r[p][n]));
+      end
+    end
+  end
+  a_clear_gone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_clr_valid && !(i_set_valid && i_set_line == i_clr_line) |=>
+                   !line_held(
+      $past(i_clr_line)
+  ));
+
+  function automatic logic monitor_set(port_t port, id_t id, line_addr_t line);
+    logic hit;
+    hit = 1'b0;
+    for (int m = 0; m < MON_PER_PORT; m++) begin
+      if (valid_r[port][m] && id_r[port][m] == id && line_r[port][m] == line) hit = 1'b1;
+    end
+    return hit;
+  endfunction
+
+  function automatic logic line_held(line_addr_t line);
+    logic hit;
+    hit = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int m = 0; m < MON_PER_PORT; m++) begin
+        if (valid_r[p][m] && line_r[p][m] == line) hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+`endif
+
+endmodule
