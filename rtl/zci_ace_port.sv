@@ -132,8 +132,19 @@ module zci_ace_port
     output logic     o_drained,
     output logic     o_wcancel_valid,
     output wcancel_t o_wcancel,
+    output logic     o_mu_bdone_valid,
+    output wcancel_t o_mu_bdone,
     output logic     o_flt_valid,
-    output flt_t     o_flt
+    output flt_t     o_flt,
+
+    output logic     o_bar_rd_ready,
+    output logic     o_bar_wr_ready,
+    input  logic     i_bar_done,
+    output logic     o_dvm_valid,
+    output dvm_req_t o_dvm,
+    input  logic     i_dvm_ready,
+    input  logic     i_dvm_done,
+    output logic     o_dvm_cpl
 );
   // Only the checker sources wait for room, because a timeout fires once per wait
   /* verilator lint_off UNUSEDSIGNAL */
@@ -157,7 +168,7 @@ module zci_ace_port
       .PORT      (PORT),
       .LITE      (1'b0),
       .ID_BITS   (ACE_ID_W),
-      .SLOTS     (ACE_RD_SLOTS),
+      .SLOTS     (ACE_RD_SLOTS + DVM_CPL_SLOTS),
       .RRESP_BITS(RRESP_ACE_W)
   ) u_rd (
       .i_clk              (i_clk),
@@ -206,6 +217,13 @@ module zci_ace_port
       .o_rdone            (o_rdone),
       .o_rack_valid       (o_rack_valid),
       .o_rack             (o_rack),
+      .o_bar_ready        (o_bar_rd_ready),
+      .i_bar_done         (i_bar_done),
+      .o_dvm_valid        (o_dvm_valid),
+      .o_dvm              (o_dvm),
+      .i_dvm_ready        (i_dvm_ready),
+      .i_dvm_done         (i_dvm_done),
+      .o_dvm_cpl          (o_dvm_cpl),
       .o_flt_valid        (rd_flt_valid),
       .o_flt              (rd_flt)
   );
@@ -272,7 +290,11 @@ module zci_ace_port
       .o_wpend          (wpend),
       .o_wcancel_valid  (o_wcancel_valid),
       .o_wcancel        (o_wcancel),
+      .o_mu_bdone_valid (o_mu_bdone_valid),
+      .o_mu_bdone       (o_mu_bdone),
       .o_drained        (wr_drained),
+      .o_bar_ready      (o_bar_wr_ready),
+      .i_bar_done       (i_bar_done),
       .o_flt_valid      (wr_flt_valid),
       .o_flt            (wr_flt)
   );

@@ -128,6 +128,19 @@ module zci_lite_port
   /* verilator lint_off UNUSEDSIGNAL */
   wcancel_t       wcancel_unused;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic           bar_rd_unused;
+  logic           mu_bdone_valid_unused;
+  // An ACE-Lite port has no memory-update writes
+  /* verilator lint_off UNUSEDSIGNAL */
+  wcancel_t       mu_bdone_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic           bar_wr_unused;
+  logic           dvm_valid_unused;
+  logic           dvm_cpl_unused;
+  // Barriers and DVM are ACE only, so these stay low
+  /* verilator lint_off UNUSEDSIGNAL */
+  dvm_req_t       dvm_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Read channel
   zci_port_rd #(
@@ -183,6 +196,13 @@ module zci_lite_port
       .o_rdone            (o_rdone),
       .o_rack_valid       (rack_valid_unused),
       .o_rack             (rack_unused),
+      .o_bar_ready        (bar_rd_unused),
+      .i_bar_done         (1'b0),
+      .o_dvm_valid        (dvm_valid_unused),
+      .o_dvm              (dvm_unused),
+      .i_dvm_ready        (1'b0),
+      .i_dvm_done         (1'b0),
+      .o_dvm_cpl          (dvm_cpl_unused),
       .o_flt_valid        (rd_flt_valid),
       .o_flt              (rd_flt)
   );
@@ -249,7 +269,11 @@ module zci_lite_port
       .o_wpend          (wpend),
       .o_wcancel_valid  (wcancel_valid_unused),
       .o_wcancel        (wcancel_unused),
+      .o_mu_bdone_valid (mu_bdone_valid_unused),
+      .o_mu_bdone       (mu_bdone_unused),
       .o_drained        (wr_drained),
+      .o_bar_ready      (bar_wr_unused),
+      .i_bar_done       (1'b0),
       .o_flt_valid      (wr_flt_valid),
       .o_flt            (wr_flt)
   );
@@ -279,7 +303,11 @@ module zci_lite_port
                    !i_init_done |=> !o_arready && !o_awready && !o_wready);
   a_no_ack_events :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !rack_valid_unused && !wack_valid_unused && !wcancel_valid_unused);
+                   !rack_valid_unused && !wack_valid_unused && !wcancel_valid_unused &&
+                   !mu_bdone_valid_unused);
+  a_no_barrier_dvm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !bar_rd_unused && !bar_wr_unused && !dvm_valid_unused && !dvm_cpl_unused);
   a_flt_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_flt_valid |-> o_flt.port == port_t'(PORT));

@@ -11,7 +11,7 @@ module zci_port_check
     input  logic                   i_enable,
     input  logic [  ARSNOOP_W-1:0] i_snoop,
     input  logic [   DOMAIN_W-1:0] i_domain,
-    // Memory and synchronization barriers are answered alike until barriers are carried
+    // Memory and synchronization barriers are handled alike, so AxBAR[1] is not read
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic [      BAR_W-1:0] i_bar,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -117,9 +117,9 @@ module zci_port_check
                                  TXN_READ_SHARED, TXN_CLEAN_UNIQUE, TXN_WRITE_NO_SNOOP,
                                  TXN_WRITE_UNIQUE};
   assign allowed = !LITE || o_txn inside {TXN_READ_NO_SNOOP, TXN_READ_ONCE, TXN_CLEAN_SHARED,
-                                          TXN_CLEAN_INVALID, TXN_MAKE_INVALID, TXN_READ_BARRIER,
+                                          TXN_CLEAN_INVALID, TXN_MAKE_INVALID,
                                           TXN_WRITE_NO_SNOOP, TXN_WRITE_UNIQUE,
-                                          TXN_WRITE_LINE_UNIQUE, TXN_WRITE_BARRIER};
+                                          TXN_WRITE_LINE_UNIQUE};
 
   // Measure the burst against the line
   assign total_bytes = BYTES_W'({1'b0, i_len} + 9'd1) << i_size;
@@ -178,7 +178,7 @@ module zci_port_check
       o_syn  = SYN_LINE_CROSS;
     end else if (WRITE && !LITE && !no_burst_check && over_four_lines) begin
       o_syn = SYN_WRITE_TOO_LONG;
-    end else if (!txn_supported(o_txn) || i_lock) begin
+    end else if (!txn_supported(o_txn) || (i_lock && crosses)) begin
       o_syn = SYN_NOT_SUPPORTED;
     end else begin
       o_local = 1'b0;
@@ -197,7 +197,7 @@ module zci_port_check
   always_comb begin
     if (!o_local) begin
       a_carried_supported : assert (txn_supported(o_txn));
-      a_carried_unlocked : assert (!i_lock);
+      a_carried_lock_one_line : assert (!i_lock || !crosses);
     end
     if (o_local) begin
       a_local_has_code : assert (o_syn != SYN_NONE);

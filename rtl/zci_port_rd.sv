@@ -66,6 +66,17 @@ module zci_port_rd
     output trk_ref_t o_rack,
     output logic     o_drained,
 
+    // An ACE-Lite port takes no barriers or DVM messages
+    /* verilator lint_off UNUSEDSIGNAL */
+    output logic     o_bar_ready,
+    input  logic     i_bar_done,
+    output logic     o_dvm_valid,
+    output dvm_req_t o_dvm,
+    input  logic     i_dvm_ready,
+    input  logic     i_dvm_done,
+    output logic     o_dvm_cpl,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     output logic [2:0] o_flt_valid,
     output flt_t [2:0] o_flt
 );
@@ -78,6 +89,8 @@ module zci_port_rd
   localparam int LEFT_W = LEN_W + 1;
   localparam int SPAN_W = LINE_OFS_W + 1;
   localparam int PIECE_W = 7;
+  localparam int NORMAL_SLOTS = LITE ? SLOTS : SLOTS - DVM_CPL_SLOTS;
+  localparam int NCNT_W = $clog2(SLOTS + 1);
 
   // Beat on its way from the pick to the R channel
   typedef struct packed {
@@ -163,6 +176,7 @@ module zci_port_rd
   logic  [RRESP_BITS-1:0]            cresp_r          [SLOTS];
   logic  [LINE_BEATS-1:0]            present_r        [SLOTS];
   logic  [     SLOTS-1:0]            local_r;
+  logic  [     SLOTS-1:0]            excl_r;
   logic  [     SLOTS-1:0]            final_r;
   logic  [     SLOTS-1:0]            keep_r;
   logic  [     SLOTS-1:0]            has_data_r;
@@ -177,6 +191,9 @@ module zci_port_rd
   // New slot, from the AR or from the read split
   logic                              al_valid;
   logic                              al_local;
+  logic                              al_held;
+  logic                              al_bar;
+  logic                              al_excl;
   addr_t                             al_addr;
   logic  [   ID_BITS-1:0]            al_id;
   txn_e                              al_txn;
@@ -190,12 +207,22 @@ module zci_port_rd
   // Slot table
   logic                              arready_r;
   logic                              ar_hs;
+  logic                              ar_port_txn;
+  logic                              al_normal;
+  logic                              free_normal;
+  logic                              normal_room;
+  logic                              normal_room_nxt;
+  logic                              offer_cpl;
+  logic  [    NCNT_W-1:0]            normal_cnt_r;
+  logic  [    NCNT_W-1:0]            normal_cnt_nxt;
   logic                              free_valid;
   logic  [        SW-1:0]            free_slot;
   logic                              free_next;
   logic  [     SLOTS-1:0]            alloc_match;
   logic  [     SLOTS-1:0]            query_match;
   logic  [     SLOTS-1:0]            done_set;
+  logic  [     SLOTS-1:0]            cpl_set;
+  logic  [     SLOTS-1:0]            held_done_set;
   // The read side keeps same-ID order itself, so the table's pick is unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic                              pick_unused;
@@ -226,7 +253,7 @@ module zci_port_rd
       .i_rst_n       (i_rst_n),
       .i_alloc       (al_valid),
       .i_alloc_id    (al_id),
-      .i_alloc_done  (al_local),
+      .i_alloc_done  (al_local && !al_held),
       .o_free_valid  (free_valid),
       .o_free_slot   (free_slot),
       .o_free_next   (free_next),
@@ -302,7 +329,7 @@ module zci_port_rd
   )) : sp_left_r;
   assign sp_last = sp_beats == sp_left_r;
   assign sp_next_line = next_line(sp_line_r, sp_wrap_r, sp_wrap_lines_r);
-  assign sp_alloc = sp_busy_r && free_valid;
+  assign sp_alloc = sp_busy_r && free_valid && normal_room && !ar_hs;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -314,7 +341,7 @@ module zci_port_rd
   end
 
   always_ff @(posedge i_clk) begin
-    if (ar_hs) begin
+    if (ar_hs && ar_multi) begin
       sp_id_r         <= i_arid;
       sp_txn_r        <= chk_txn;
       sp_qos_r        <= i_arqos;
@@ -330,11 +357,17 @@ module zci_port_rd
     end
   end
 
+  // Answer barriers, DVM messages and DVM Complete in the port
+  assign ar_port_txn = chk_txn inside {TXN_READ_BARRIER, TXN_DVM_MESSAGE, TXN_DVM_COMPLETE};
+
   // Take the new slot from the AR, else the next piece
   always_comb begin
     al_valid = ar_hs || sp_alloc;
     if (ar_hs) begin
-      al_local = chk_local || i_quar;
+      al_local = chk_local || i_quar || ar_port_txn;
+      al_held  = !chk_local && !i_quar && chk_txn inside {TXN_READ_BARRIER, TXN_DVM_MESSAGE};
+      al_bar   = !chk_local && !i_quar && chk_txn == TXN_READ_BARRIER;
+      al_excl  = i_arlock;
       al_addr  = i_araddr;
       al_id    = i_arid;
       al_txn   = chk_txn;
@@ -346,6 +379,9 @@ module zci_port_rd
       al_final = !ar_multi;
     end else begin
       al_local = 1'b0;
+      al_held  = 1'b0;
+      al_bar   = 1'b0;
+      al_excl  = 1'b0;
       al_addr  = {sp_line_r, LINE_OFS_W'(0)};
       al_id    = sp_id_r;
       al_txn   = sp_txn_r;
@@ -369,6 +405,7 @@ module zci_port_rd
       size_r[free_slot]  <= al_size;
       wrap_r[free_slot]  <= al_wrap;
       local_r[free_slot] <= al_local;
+      excl_r[free_slot]  <= al_excl;
       final_r[free_slot] <= al_final;
       keep_r[free_slot]  <= ar_hs && i_quar;
     end
@@ -382,10 +419,11 @@ module zci_port_rd
   end
 
   always_comb begin
-    done_set = '0;
+    cpl_set = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
-      if (i_cpl_valid[s] && !i_cpl[s].is_write) done_set[i_cpl[s].slot[SW-1:0]] = 1'b1;
+      if (i_cpl_valid[s] && !i_cpl[s].is_write) cpl_set[i_cpl[s].slot[SW-1:0]] = 1'b1;
     end
+    done_set = cpl_set | held_done_set;
     for (int i = 0; i < SLOTS; i++) slice_vec[i] = addr_r[i][SLICE_BIT];
   end
 
@@ -416,6 +454,9 @@ module zci_port_rd
   logic              new_block;
   logic              new_fabric;
   logic              bypass;
+  logic              head_bar;
+  logic              head_send;
+  logic              bar_pop;
   logic              req_valid_r;
   req_t              req_r;
 
@@ -441,15 +482,19 @@ module zci_port_rd
       al_txn
   ) && |(alloc_match & sent_r & ~delivered_r & (slice_vec ^{SLOTS{al_addr[SLICE_BIT]}}));
 
+  // A barrier keeps its place in the order but never reaches the output
+  // register, and at the head it holds every later read
   assign out_free = !req_valid_r || i_req_ready;
   assign new_fabric = al_valid && !al_local;
-  assign pf_pop = pf_valid && !head_block && out_free;
+  assign head_bar = txn_r[head_slot] == TXN_READ_BARRIER;
+  assign head_send = pf_valid && !head_bar && !head_block && out_free;
+  assign pf_pop = head_send || bar_pop;
   assign bypass = new_fabric && !pf_valid && !new_block && out_free;
-  assign pf_push = new_fabric && !bypass;
+  assign pf_push = (new_fabric && !bypass) || al_bar;
 
   always_comb begin
     sent_set = '0;
-    if (pf_pop) sent_set[head_slot] = 1'b1;
+    if (head_send) sent_set[head_slot] = 1'b1;
     if (bypass) sent_set[free_slot] = 1'b1;
   end
 
@@ -457,19 +502,20 @@ module zci_port_rd
     if (!i_rst_n) begin
       req_valid_r <= 1'b0;
     end else begin
-      if (pf_pop || bypass) req_valid_r <= 1'b1;
+      if (head_send || bypass) req_valid_r <= 1'b1;
       else if (i_req_ready) req_valid_r <= 1'b0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (pf_pop) begin
+    if (head_send) begin
       req_r.txn  <= txn_r[head_slot];
       req_r.addr <= addr_r[head_slot];
       req_r.slot <= slot_t'(head_slot);
       req_r.id   <= id_t'(id_r[head_slot]);
       req_r.qos  <= qos_r[head_slot];
       req_r.prot <= prot_r[head_slot];
+      req_r.excl <= excl_r[head_slot];
     end else if (bypass) begin
       req_r.txn  <= al_txn;
       req_r.addr <= al_addr;
@@ -477,9 +523,9 @@ module zci_port_rd
       req_r.id   <= id_t'(al_id);
       req_r.qos  <= al_qos;
       req_r.prot <= al_prot;
+      req_r.excl <= al_excl;
     end
     req_r.port      <= port_t'(PORT);
-    req_r.excl      <= 1'b0;
     req_r.full_line <= 1'b0;
     req_r.wbuf_line <= '0;
   end
@@ -501,13 +547,34 @@ module zci_port_rd
     end
   end
 
-  // Ready for a new AR when a slot and room for its fault event will be free
-  // and no split is running. An AR that starts a split closes AR at once.
+  // Count open normal slots
+  // A DVM Complete may take any free slot, every other read only one of
+  // NORMAL_SLOTS. The AR on offer is known only when no handshake happens in
+  // this cycle, so the cycle after a handshake admits normal ARs only.
+  assign al_normal = al_valid && !(ar_hs && !LITE && chk_txn == TXN_DVM_COMPLETE);
+  assign free_normal = free_go && !(!LITE && txn_r[free_sel] == TXN_DVM_COMPLETE);
+  assign normal_cnt_nxt = normal_cnt_r + NCNT_W'(al_normal) - NCNT_W'(free_normal);
+  assign normal_room = normal_cnt_r < NCNT_W'(NORMAL_SLOTS);
+  assign normal_room_nxt = normal_cnt_nxt < NCNT_W'(NORMAL_SLOTS);
+  assign offer_cpl = !LITE && i_arvalid && !ar_hs && chk_txn == TXN_DVM_COMPLETE;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) normal_cnt_r <= '0;
+    else normal_cnt_r <= normal_cnt_nxt;
+  end
+
+  // Ready for a new AR when a slot and room for its fault event will be free.
+  // While a split runs, only a DVM Complete of another ID is taken, in a cycle
+  // the split gives up, so that the pieces of one ID stay back to back.
+  logic split_run_nxt;
+
+  assign split_run_nxt = (ar_hs && ar_multi) || (sp_busy_r && !(sp_alloc && sp_last));
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) arready_r <= 1'b0;
     else begin
-      arready_r <= i_init_done && free_next && i_flt_room && !(ar_hs && ar_multi) &&
-          !(sp_busy_r && !(sp_alloc && sp_last));
+      arready_r <= i_init_done && free_next && i_flt_room &&
+          (split_run_nxt ? offer_cpl && i_arid != sp_id_r : normal_room_nxt || offer_cpl);
     end
   end
 
@@ -577,7 +644,7 @@ module zci_port_rd
       end
       if (al_valid) begin
         wait_r[free_slot]  <= |tail_match;
-        cdone_r[free_slot] <= al_local;
+        cdone_r[free_slot] <= al_local && !al_held;
       end
     end
   end
@@ -585,6 +652,51 @@ module zci_port_rd
   always_ff @(posedge i_clk) begin
     if (al_valid) prev_r[free_slot] <= tail_slot;
   end
+
+  // Barriers and DVM messages
+  if (!LITE) begin : g_dvm
+    logic [   SW-1:0] dvm_head_slot;
+    logic [SLOTS-1:0] dvm_done_set;
+    logic             fabric_idle;
+
+    assign fabric_idle = !req_valid_r && !(|(busy & sent_r & ~cdone_r & ~local_r));
+
+    zci_port_dvm #(
+        .SLOTS(SLOTS),
+        .DEPTH(NORMAL_SLOTS)
+    ) u_dvm (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_quar       (i_quar),
+        .i_bar_push   (al_bar),
+        .i_bar_head   (pf_valid && head_bar),
+        .i_fabric_idle(fabric_idle),
+        .o_bar_ready  (o_bar_ready),
+        .i_bar_done   (i_bar_done),
+        .o_bar_pop    (bar_pop),
+        .i_push       (al_held && !al_bar),
+        .i_push_slot  (free_slot),
+        .o_head_slot  (dvm_head_slot),
+        .i_head_addr  (addr_r[dvm_head_slot]),
+        .i_head_prot  (prot_r[dvm_head_slot]),
+        .o_dvm_valid  (o_dvm_valid),
+        .o_dvm        (o_dvm),
+        .i_dvm_ready  (i_dvm_ready),
+        .i_dvm_done   (i_dvm_done),
+        .o_done_set   (dvm_done_set)
+    );
+
+    assign held_done_set = dvm_done_set | (bar_pop ? SLOTS'(1) << head_slot : '0);
+  end else begin : g_no_dvm
+    assign o_bar_ready = 1'b0;
+    assign bar_pop = 1'b0;
+    assign o_dvm_valid = 1'b0;
+    assign o_dvm = '0;
+    assign held_done_set = '0;
+  end
+
+  // Report a DVM Complete in the cycle its AR is taken
+  assign o_dvm_cpl = !LITE && ar_hs && !chk_local && !i_quar && chk_txn == TXN_DVM_COMPLETE;
 
   // Offer a slot in its completion cycle, with the first beat checked straight
   // against the line buffer, so the miss path gains no cycle
@@ -973,12 +1085,17 @@ module zci_port_rd
   a_ar_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_hs |-> free_valid);
   a_one_alloc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ar_hs && sp_busy_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ar_hs && sp_alloc));
+  a_split_cpl_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ar_hs && sp_busy_r |-> chk_txn == TXN_DVM_COMPLETE && i_arid != sp_id_r);
+  a_normal_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) normal_cnt_r <= NCNT_W'(NORMAL_SLOTS));
   a_lbr_data_timing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_lbr_data_valid == (p1_valid_r && p1_r.fetch));
   a_cpl_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (done_set & ~(busy & sent_r)) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cpl_set & ~(busy & sent_r)) == '0);
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_cpl_check
     a_cpl_slice :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

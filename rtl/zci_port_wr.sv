@@ -73,7 +73,15 @@ module zci_port_wr
 
     output logic     o_wcancel_valid,
     output wcancel_t o_wcancel,
+    output logic     o_mu_bdone_valid,
+    output wcancel_t o_mu_bdone,
     output logic     o_drained,
+
+    output logic o_bar_ready,
+    // An ACE-Lite port takes no barriers
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic i_bar_done = 1'b0,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic [3:0] o_flt_valid,
     output flt_t [3:0] o_flt
@@ -129,6 +137,7 @@ module zci_port_wr
   logic [RESP_W-1:0] in_resp;
   logic              in_event;
   logic              in_mu;
+  logic              in_bar;
   logic              in_revisit;
   logic [PROM_W-1:0] in_lines;
   logic [LIDX_W-1:0] in_lidx0;
@@ -141,6 +150,7 @@ module zci_port_wr
   assign in_resp = i_quar ? RESP_SLVERR : chk_resp;
   assign in_event = chk_local && !i_quar;
   assign in_mu = !LITE && txn_is_mem_update(chk_txn) && !in_local;
+  assign in_bar = !LITE && chk_txn == TXN_WRITE_BARRIER && !in_local;
   assign in_revisit = i_awburst == BURST_WRAP && chk_pieces > PIECE_W'(1) &&
                       i_awaddr[LINE_OFS_W-1:0] != '0;
   assign in_lines = in_local || chk_no_wdata ? '0 :
@@ -176,6 +186,12 @@ module zci_port_wr
   logic  [ LIDX_W-1:0]            lidx0_r          [SLOTS];
   logic  [  SLOTS-1:0]            local_r;
   logic  [  SLOTS-1:0]            mu_r;
+  logic  [  SLOTS-1:0]            bar_r;
+  logic  [  SLOTS-1:0]            bar_wait;
+  logic  [  SLOTS-1:0]            bar_hold;
+  logic                           bar_pend_nxt;
+  logic                           bar_block;
+  logic  [  SLOTS-1:0]            excl_r;
   logic  [  SLOTS-1:0]            nodata_r;
   logic  [  SLOTS-1:0]            multi_r;
   logic  [  SLOTS-1:0]            qnew_r;
@@ -327,7 +343,7 @@ module zci_port_wr
   // Take an AW only when its slot and buffer room are certain. After a
   // handshake the next AW is unknown, so room for the largest one is needed;
   // otherwise the AW being offered is held by AXI and its own room decides.
-  assign awready_nxt = i_init_done && free_next && i_flt_room &&
+  assign awready_nxt = i_init_done && free_next && i_flt_room && !bar_block &&
                        (room_worst || (i_awvalid && !aw_hs && room_offered));
   // Request presentation
   logic                nf_push;
@@ -364,7 +380,7 @@ module zci_port_wr
   logic                n_final;
   addr_t               go_addr;
 
-  assign nf_push = alloc && !in_local && !in_mu;
+  assign nf_push = alloc && !in_local && !in_mu && !in_bar;
 
   zci_fifo #(
       .WIDTH(SW),
@@ -434,7 +450,7 @@ module zci_port_wr
   // A memory-update write never passes an older write to its own line
   assign m_skip = mf_valid && cancel_r[mf_head];
   assign mu_go = mf_valid && !cancel_r[mf_head] && wfull_r[mf_head] && |m_cand &&
-                 !(|(older[mf_head] & busy & ~mu_r & ~local_r & ~sent_r & line_eq));
+                 !(|(older[mf_head] & busy & ~mu_r & ~local_r & ~bar_r & ~sent_r & line_eq));
 
   // Other writes keep their place behind older memory-update writes, and a
   // line-holding write waits while an older same-ID write is open in the other slice
@@ -451,7 +467,8 @@ module zci_port_wr
   assign n_skip = nf_valid && (LITE ? head_sent_r == pieces_r[nf_head] : cancel_r[nf_head]);
   assign normal_go = nf_valid && !n_skip && (LITE || wfull_r[nf_head]) &&
                      (nodata_r[nf_head] ? head_sent_r == '0 : |n_cand) &&
-                     !(mf_valid && older[nf_head][mf_head]) && !dr1_block;
+                     !(mf_valid && older[nf_head][mf_head]) && !dr1_block &&
+                     !(bar_hold[nf_head] && txn_r[nf_head] != TXN_EVICT);
   assign n_final = head_sent_r + PIECE_W'(1) == pieces_r[nf_head];
 
   // Offer the best queue head again every cycle until the arbiter takes it.
@@ -492,11 +509,11 @@ module zci_port_wr
       req_r.prot      <= prot_r[go_slot];
       req_r.full_line <= !nodata_r[go_slot] && line_full[go_line];
       req_r.wbuf_line <= go_line;
+      req_r.excl      <= excl_r[go_slot];
       offer_line_r    <= go_line;
       offer_nodata_r  <= nodata_r[go_slot];
     end
     req_r.port <= port_t'(PORT);
-    req_r.excl <= 1'b0;
   end
 
   assign o_req_valid = req_valid_r;
@@ -532,13 +549,15 @@ module zci_port_wr
       lidx0_r[free_slot]  <= in_lidx0;
       local_r[free_slot]  <= in_local;
       mu_r[free_slot]     <= in_mu;
+      bar_r[free_slot]    <= in_bar;
+      excl_r[free_slot]   <= i_awlock;
       nodata_r[free_slot] <= chk_no_wdata;
       multi_r[free_slot]  <= !in_local && chk_pieces > PIECE_W'(1);
     end
     for (int i = 0; i < SLOTS; i++) begin
       if (alloc && free_slot == SW'(i)) begin
         cresp_r[i]  <= RESP_OKAY;
-        left_r[i]   <= in_local ? '0 : chk_pieces;
+        left_r[i]   <= in_local || in_bar ? '0 : chk_pieces;
         pieces_r[i] <= chk_pieces;
       end else begin
         cresp_r[i] <= cpl_worst[i];
@@ -578,7 +597,7 @@ module zci_port_wr
       if (b_pop) delivered_r[b_slot] <= 1'b1;
       if (alloc) begin
         wfull_r[free_slot]     <= chk_no_wdata;
-        queued_r[free_slot]    <= !in_local;
+        queued_r[free_slot]    <= !in_local && !in_bar;
         cancel_r[free_slot]    <= 1'b0;
         sent_r[free_slot]      <= 1'b0;
         sent_any_r[free_slot]  <= 1'b0;
@@ -591,9 +610,45 @@ module zci_port_wr
   // A write is done when its data is in, its pieces are sent and all have completed
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      done_set[i] = busy[i] && wfull_r[i] && !queued_r[i] && left_r[i] == '0;
+      done_set[i] = busy[i] && wfull_r[i] && !queued_r[i] && left_r[i] == '0 && !bar_wait[i];
     end
   end
+
+  // Barrier AW half
+  if (!LITE) begin : g_bar
+    logic [SLOTS-1:0] bar_complete;
+
+    // A write counts as complete once its fabric completions are in, or when
+    // the port answered it. A cancelled write never needs the fabric.
+    assign bar_complete = done_set | local_r | cancel_r;
+
+    zci_port_wr_bar #(
+        .SLOTS(SLOTS)
+    ) u_bar (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_quar     (i_quar),
+        .i_take     (alloc && in_bar),
+        .i_take_slot(free_slot),
+        .i_busy     (busy),
+        .i_older    (older),
+        .i_complete (bar_complete),
+        .o_pend_nxt (bar_pend_nxt),
+        .o_wait     (bar_wait),
+        .o_hold     (bar_hold),
+        .o_bar_ready(o_bar_ready),
+        .i_bar_done (i_bar_done)
+    );
+  end else begin : g_no_bar
+    assign bar_pend_nxt = 1'b0;
+    assign bar_wait = '0;
+    assign bar_hold = '0;
+    assign o_bar_ready = 1'b0;
+  end
+
+  // Take no barrier while one is pending. The AW after a handshake is not
+  // known yet, so it could be a barrier as well.
+  assign bar_block = bar_pend_nxt && (aw_hs || !i_awvalid || in_bar);
 
   // B queue
   logic [BENTRY_W-1:0] bq_in;
@@ -634,13 +689,18 @@ module zci_port_wr
   assign o_bvalid = bq_valid && !b_drop;
   assign b_pop = bq_valid && (i_bready || b_drop);
 
-  // Tell the tracker that the B went out
+  // Tell the tracker that the B went out. Memory-update writes and Evict get
+  // no pulse, because their tracker retired at memory B and may be reused.
   logic     bdone_valid_r;
   trk_ref_t bdone_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) bdone_valid_r <= 1'b0;
-    else bdone_valid_r <= b_pop && !local_r[b_slot] && !multi_r[b_slot] && !cancel_r[b_slot];
+    else
+      bdone_valid_r <= b_pop && !local_r[b_slot] && !multi_r[b_slot] && !cancel_r[b_slot] &&
+                       !bar_r[b_slot] && !txn_retires_at_b(
+          txn_r[b_slot]
+      );
   end
 
   always_ff @(posedge i_clk) begin
@@ -738,6 +798,27 @@ module zci_port_wr
   assign o_wcancel_valid = wcancel_valid_r;
   assign o_wcancel = wcancel_r;
 
+  // Tell the trackers that a memory-update write has left the write-pending
+  // window. Its tracker retired at memory B, so a later snoop that still sees
+  // a write-pending CR needs this to know the data is already in memory.
+  logic     mu_bdone_valid_r;
+  wcancel_t mu_bdone_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) mu_bdone_valid_r <= 1'b0;
+    else mu_bdone_valid_r <= b_pop && mu_r[b_slot] && !cancel_r[b_slot];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_pop) begin
+      mu_bdone_r.port <= port_t'(PORT);
+      mu_bdone_r.line <= addr_r[b_slot][ADDR_W-1:LINE_OFS_W];
+    end
+  end
+
+  assign o_mu_bdone_valid = mu_bdone_valid_r;
+  assign o_mu_bdone = mu_bdone_r;
+
   // WACK order and slot release
   logic              ack_fire;
   logic     [SW-1:0] ack_slot;
@@ -768,7 +849,7 @@ module zci_port_wr
       wack_valid_r <= 1'b0;
     end else begin
       wack_valid_r <= !LITE && free_valid_in && !local_r[ack_slot] && !cancel_r[ack_slot] &&
-          (txn_holds_line(txn_r[ack_slot]) || mu_r[ack_slot] || txn_r[ack_slot] == TXN_EVICT);
+          txn_holds_line(txn_r[ack_slot]);
     end
   end
 
@@ -787,7 +868,9 @@ module zci_port_wr
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) drained_r <= 1'b0;
-    else drained_r <= !(|busy) && !pdone_any && !bdone_valid_r && !wack_valid_r && !wcancel_valid_r;
+    else
+      drained_r <= !(|busy) && !pdone_any && !bdone_valid_r && !wack_valid_r &&
+                   !wcancel_valid_r && !mu_bdone_valid_r;
   end
 
   assign o_drained = drained_r;
@@ -847,6 +930,23 @@ module zci_port_wr
   a_cancel_not_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    cancel && !head_drain && !LITE |-> !sent_any_r[head_slot]);
+  a_barrier_not_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_req_valid |-> o_req.txn != TXN_WRITE_BARRIER && !bar_r[req_r.slot[SW-1:0]]);
+  a_lite_no_barrier :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   alloc && LITE |-> !(chk_txn == TXN_WRITE_BARRIER && !in_local));
+  a_excl_one_line :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_req_valid && o_req.excl |-> !multi_r[req_r.slot[SW-1:0]]);
+  a_held_not_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_req_valid && !offer_mu_r |-> !bar_hold[req_r.slot[SW-1:0]] ||
+                   txn_r[req_r.slot[SW-1:0]] == TXN_EVICT);
+  a_no_pulse_retired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_pop && txn_retires_at_b(
+      txn_r[b_slot]
+  ) |=> !bdone_valid_r);
 `endif
 
 `ifndef SYNTHESIS

@@ -5,19 +5,28 @@ from collections import deque
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import FallingEdge
+from cocotb.triggers import FallingEdge, ReadOnly
 
 # Decoded transaction types
 RNS, RO, RC, RNSD, RS, RU, CU, MU, CS, CI, MI, DVMC, DVMM, RBAR = range(14)
 WNS, WU, WLU, WC, WB, EV, WE, WBAR = 16, 17, 18, 19, 20, 21, 22, 23
 
-SUPPORTED = {RNS, RO, RC, RNSD, RS, RU, CU, MU, CS, CI, MI, WNS, WU, WLU, WB, WC, WE, EV}
+SUPPORTED = {RNS, RO, RC, RNSD, RS, RU, CU, MU, CS, CI, MI, DVMC, DVMM, RBAR,
+             WNS, WU, WLU, WB, WC, WE, EV, WBAR}
+# Reads that an ACE port answers itself, in presentation order or at once
+PORT_ANSWERED = {RBAR, DVMM, DVMC}
 HOLDS_LINE = {RC, RNSD, RS, RU, CU, MU, CS, CI, MI, WU, WLU}
 MEM_UPDATE = {WB, WC, WE}
+# Their trackers retire at memory B, so the port sends no done pulse and no WACK pulse
+RETIRES_AT_B = {WB, WC, WE, EV}
+# Writes that pass a pending barrier on AW
+PASS_BARRIER = {WB, WC, WE, EV}
+# A dropped B of a write that retired at memory B shows only as a missing B
+DROP_GRACE = 16
 DATALESS = {CU, MU, CS, CI, MI, DVMC, DVMM, RBAR}
 LINE_SIZED = {RC, RNSD, RS, RU, CU, MU, CS, CI, MI, WLU, WB, WC, WE, EV}
 LOCK_OK = {RNS, RO, RC, RS, CU, WNS, WU}
-LITE_ALLOWED = {RNS, RO, CS, CI, MI, RBAR, WNS, WU, WLU, WBAR}
+LITE_ALLOWED = {RNS, RO, CS, CI, MI, WNS, WU, WLU}
 
 # Snoop encodings by domain class
 READ_SNOOP = {0b0000: RO, 0b0001: RS, 0b0010: RC, 0b0011: RNSD, 0b0111: RU, 0b1011: CU,
@@ -86,6 +95,7 @@ CR = Packed(("resp", 5), ("wpend", 1))
 CD = Packed(("data", 128), ("last", 1))
 FLT = Packed(("code", 5), ("port", 3), ("id", 8), ("addr", 40), ("chan", 3))
 WCANCEL = Packed(("port", 3), ("line", 34))
+DVM = Packed(("addr", 40), ("addr2", 40), ("two_part", 1), ("prot", 3))
 
 
 def decode(write, snoop, domain, bar):
@@ -144,7 +154,7 @@ def expect_outcome(write, lite, enable, snoop, domain, bar, lock, addr, length, 
         return txn, False, DECERR, SYN_LINE_CROSS
     if write and not lite and burst_checked and burst != WRAP and aligned + total > 256:
         return txn, False, SLVERR, SYN_WRITE_TOO_LONG
-    if txn not in SUPPORTED or lock:
+    if txn not in SUPPORTED or (lock and crosses):
         return txn, False, SLVERR, SYN_NOT_SUPPORTED
     return txn, True, OKAY, 0
 
@@ -302,6 +312,27 @@ class PortEnv:
         self.seen_flt = []
         self.ar_req_log = []
         self.aw_req_log = []
+        # Barriers: halves taken and not yet released, and the central unit
+        self.bar_aw_open = deque()
+        self.bar_ar_open = deque()
+        self.bar_armed = True
+        self.bar_pulse = False
+        self.bar_hold = False
+        self.bar_log = []
+        self.has_bar = ace and hasattr(dut, "i_bar_done")
+        self.has_mu_bdone = ace and hasattr(dut, "o_mu_bdone_valid")
+        self.mu_bdone_log = []
+        # DVM messages taken and not yet sent, the open request, and DVM Complete pulses
+        self.has_dvm = ace and hasattr(dut, "i_dvm_done")
+        self.dvm_taken = deque()
+        self.dvm_open = None
+        self.dvm_due = 0
+        self.dvm_delay = (1, 30)
+        self.p_dvm_ready = 0.6
+        self.dvm_log = []
+        self.dvm_cpl_expect = []
+        self.dvm_cpl_seen = []
+        self.quar_start = None
         self.r_last_log = []
         self.b_log = []
         # Snoops
@@ -316,6 +347,8 @@ class PortEnv:
 
     async def start(self, init_delay=20):
         cocotb.start_soon(clock_task(self.dut))
+        if self.has_dvm:
+            cocotb.start_soon(self.dvm_cpl_monitor())
         self.drive_idle()
         await self.reset(init_delay)
 
@@ -344,6 +377,11 @@ class PortEnv:
                          "i_cddata", "i_cdlast", "i_snp_valid", "i_snp", "i_cd_ready",
                          "i_ack_timeout"):
                 getattr(dut, name).value = 0
+            if self.has_bar:
+                dut.i_bar_done.value = 0
+            if self.has_dvm:
+                dut.i_dvm_ready.value = 0
+                dut.i_dvm_done.value = 0
 
     async def reset(self, init_delay):
         dut = self.dut
@@ -405,9 +443,21 @@ class PortEnv:
             False, not self.ace, self.enable, snoop, domain, bar, lock, addr, length, size, burst)
         if self.quar:
             carried, resp, syn = False, SLVERR, 0
+        answered = carried and kind in PORT_ANSWERED
+        if answered:
+            carried = False
         rec = Txn(False, id=rid, addr=addr, len=length, size=size, burst=burst, lock=lock,
                   qos=qos, prot=prot, snoop=snoop, domain=domain, bar=bar, txn=kind,
                   carried=carried, resp=resp, syn=syn)
+        rec.port_answered = answered
+        rec.bar_released = False
+        rec.dvm_done = False
+        # An INCR ReadNoSnoop over several lines enters the fabric as one piece per line
+        rec.rparts = None
+        lines = line_pieces(addr, length, size, burst)
+        if carried and burst == INCR and len(lines) > 1:
+            rec.rparts = [Part(line, addr if n == 0 else line << 6, 0)
+                          for n, line in enumerate(lines)]
         rec.cpl_delay = cpl_delay
         rec.has_data = 0 if kind in DATALESS else has_data
         if cpl_resp is None:
@@ -485,6 +535,7 @@ class PortEnv:
                 break
 
     def finish(self):
+        self.check_dvm_cpl()
         for name, q in (("rdone", self.expect_rdone), ("bdone", self.expect_bdone),
                         ("rack", self.expect_rack), ("wack", self.expect_wack),
                         ("cr", self.expect_cr)):
@@ -493,6 +544,8 @@ class PortEnv:
         missing = list(self.expect_flt)
         if missing:
             self.error(f"missing fault events: {missing[:4]}")
+        if self.has_mu_bdone:
+            self.check_mu_bdone()
         assert not self.errors, "\n".join(self.errors[:20])
 
     # One clock cycle
@@ -517,6 +570,10 @@ class PortEnv:
         self.fabric_mover()
         self.fabric_cpl()
         self.fabric_lbr()
+        if self.has_bar:
+            self.bar_unit()
+        if self.has_dvm:
+            self.dvm_unit()
         dut.i_enable.value = self.enable
         dut.i_resp_timeout.value = self.resp_timeout
         dut.i_wdata_timeout.value = self.wdata_timeout
@@ -561,6 +618,9 @@ class PortEnv:
                 if got in self.piece_trk:
                     self.piece_trk.remove(got)
                     self.trk_free[got[0]].append(got[1])
+        if self.has_mu_bdone and int(dut.o_mu_bdone_valid.value):
+            wc = WCANCEL.unpack(int(dut.o_mu_bdone.value))
+            self.mu_bdone_log.append((wc["port"], wc["line"], self.cycle))
         if self.ace and int(dut.o_wcancel_valid.value):
             wc = WCANCEL.unpack(int(dut.o_wcancel.value))
             self.wcancel_log.append((wc["port"], wc["line"], self.cycle))
@@ -578,6 +638,9 @@ class PortEnv:
                         self.error(f"unexpected {name} {got}, expected {list(q)[:2]}")
                     else:
                         q.popleft()
+        if self.resp_drop:
+            self.drop_silent()
+            self.drop_port_answered()
         if int(dut.o_flt_valid.value):
             flt = FLT.unpack(int(dut.o_flt.value))
             key = (flt["code"], flt["port"], flt["id"], flt["addr"], flt["chan"])
@@ -614,6 +677,7 @@ class PortEnv:
         if ready:
             self.ar_cur = None
             rec.accept_cycle = self.cycle
+            self.read_taken(rec)
             self.rd_by_id.setdefault(rec.id, deque()).append(rec)
             if rec.carried:
                 self.rd_unpresented.append(rec)
@@ -650,8 +714,15 @@ class PortEnv:
             rec.aw_done = True
             if not rec.beats:
                 rec.w_done = True
+            rec.after_bar = self.bar_aw_open[-1] if self.bar_aw_open else None
+            if rec.carried and rec.txn == WBAR:
+                if self.bar_aw_open:
+                    self.error(f"barrier AW ID {rec.id} taken while another is pending")
+                rec.earlier = [w for q in self.wr_by_id.values() for w in q]
+                rec.bar_released = False
+                self.bar_aw_open.append(rec)
             self.wr_by_id.setdefault(rec.id, deque()).append(rec)
-            if rec.carried:
+            if rec.carried and rec.txn != WBAR:
                 self.wr_unpresented.append(rec)
             elif rec.syn:
                 self.expect_flt.append((rec.syn, self.port, rec.id, rec.addr, CHAN_AW))
@@ -698,7 +769,18 @@ class PortEnv:
         rec = queue[0]
         nbeats = 1 if rec.txn in DATALESS else rec.len + 1
         n = rec.beats_seen
-        if rec.carried:
+        piece = None
+        if rec.carried and rec.rparts:
+            addrs = transfer_addresses(rec.addr, rec.len, rec.size, rec.burst)
+            piece = next(p for p in rec.rparts if p.line == addrs[n] >> 6)
+            if not piece.cpl_sent:
+                self.error(f"R beat of ID {rid} before the completion of its piece")
+            exp_resp = rec.cpl_resp if self.ace else rec.cpl_resp & 3
+            exp_data = self.line_data[(piece.slice, piece.trk)][(addrs[n] >> 4) & 3]
+            if n == nbeats - 1 or addrs[n + 1] >> 6 != piece.line:
+                self.expect_rdone.append((piece.slice, piece.trk))
+                self.trk_free[piece.slice].append(piece.trk)
+        elif rec.carried:
             if not rec.cpl_sent:
                 self.error(f"R beat of ID {rid} before its completion")
             exp_resp = rec.cpl_resp if self.ace else rec.cpl_resp & 3
@@ -711,6 +793,8 @@ class PortEnv:
         else:
             exp_resp = rec.resp
             exp_data = 0
+            if n == 0:
+                self.check_port_answer(rec)
         if data != exp_data:
             self.error(f"R data of ID {rid} beat {n} is {data:#x}, expected {exp_data:#x}")
         if rresp != exp_resp:
@@ -726,7 +810,7 @@ class PortEnv:
             rec.last_cycle = self.cycle
             self.r_last_log.append(rec)
             self.rd_done.append(rec)
-            if rec.carried:
+            if rec.carried and not rec.rparts:
                 self.expect_rdone.append((rec.slice, rec.trk))
                 if not self.ace or rec.txn not in HOLDS_LINE:
                     self.trk_free[rec.slice].append(rec.trk)
@@ -753,7 +837,10 @@ class PortEnv:
             exp = max([SLVERR] + [part.resp for part in rec.parts if part.presented])
         if rec.carried and any(p.presented and not p.cpl_sent for p in rec.parts):
             self.error(f"B of ID {bid} before its completion")
-        if rec.carried and not rec.cpl_sent and not rec.cancel_expected:
+        if rec.txn == WBAR and rec.carried:
+            if not rec.bar_released:
+                self.error(f"B of barrier ID {bid} before its pair completed")
+        elif rec.carried and not rec.cpl_sent and not rec.cancel_expected:
             self.error(f"B of ID {bid} before all its pieces completed")
         if bresp != exp:
             self.error(f"BRESP of ID {bid} is {bresp}, expected {exp}")
@@ -763,18 +850,51 @@ class PortEnv:
         self.wr_done.append(rec)
         self.write_delivered(rec)
 
+    def check_mu_bdone(self):
+        """One pulse per memory-update write that entered the fabric, the cycle after its B."""
+        expect = sorted((self.port, rec.addr >> 6) for rec in self.wr_done
+                        if rec.carried and rec.presented and rec.txn in MEM_UPDATE
+                        and not rec.cancel_expected)
+        seen = sorted((port, line) for port, line, _ in self.mu_bdone_log)
+        if seen != expect:
+            self.error(f"memory-update B pulses {seen[:4]}, expected {expect[:4]}")
+        cycles = {(self.port, line, cycle) for _, line, cycle in self.mu_bdone_log}
+        for rec in self.wr_done:
+            if rec.carried and rec.presented and rec.txn in MEM_UPDATE and rec in self.b_log \
+                    and not rec.cancel_expected \
+                    and (self.port, rec.addr >> 6, rec.last_cycle + 1) not in cycles:
+                self.error(f"no memory-update B pulse the cycle after the B of {rec.addr:#x}")
+
+    def drop_silent(self):
+        """Count a write as dropped when it gets no B and its port sends no done pulse for it."""
+        for queue in self.wr_by_id.values():
+            while queue:
+                rec = queue[0]
+                if rec.txn == WBAR and rec.carried:
+                    since = getattr(rec, "release_cycle", None)
+                else:
+                    silent = rec.carried and rec.presented and rec.txn in RETIRES_AT_B
+                    since = rec.cpl_cycle if silent and rec.cpl_sent else None
+                if since is None or self.cycle - since <= DROP_GRACE:
+                    break
+                queue.popleft()
+                rec.delivered = True
+                rec.last_cycle = self.cycle
+                self.dropped.append(rec)
+                self.wr_done.append(rec)
+                self.write_delivered(rec)
+
     def write_delivered(self, rec):
         """Expect the done pulse and the acknowledge of a write whose B went out or was dropped."""
         entered = rec.carried and rec.presented
-        if entered and len(rec.parts) == 1:
+        if entered and len(rec.parts) == 1 and not (self.ace and rec.txn in RETIRES_AT_B):
             self.expect_bdone.append((rec.slice, rec.trk))
-            if not self.ace or not (rec.txn in MEM_UPDATE or rec.txn in HOLDS_LINE
-                                    or rec.txn == EV):
+            if not self.ace or rec.txn not in HOLDS_LINE:
                 self.trk_free[rec.slice].append(rec.trk)
         if not self.ace:
             return
         if self.ack_lost or self.resp_drop:
-            if entered and (rec.txn in MEM_UPDATE or rec.txn in HOLDS_LINE or rec.txn == EV):
+            if entered and rec.txn in HOLDS_LINE:
                 self.expect_wack.append((rec.slice, rec.trk))
                 self.trk_free[rec.slice].append(rec.trk)
         else:
@@ -813,8 +933,7 @@ class PortEnv:
         if self.wack_queue and self.wack_queue[0][0] <= self.cycle and not self.hold_wack:
             _, rec = self.wack_queue.popleft()
             dut.i_wack.value = 1
-            if rec.carried and rec.presented and (rec.txn in MEM_UPDATE or rec.txn in HOLDS_LINE
-                                                  or rec.txn == EV):
+            if rec.carried and rec.presented and rec.txn in HOLDS_LINE:
                 self.expect_wack.append((rec.slice, rec.trk))
                 self.trk_free[rec.slice].append(rec.trk)
 
@@ -846,7 +965,9 @@ class PortEnv:
         if self.ace and req["txn"] in HOLDS_LINE:
             slice_ = (req["addr"] >> 6) & 1
             for rec in self.rd_by_id.get(req["id"], []):
-                if rec.presented and not rec.delivered and rec.slice != slice_:
+                # A split read frees each earlier piece once its beats are read out
+                last = rec.rparts[-1] if getattr(rec, "rparts", None) else rec
+                if last.presented and not rec.delivered and last.slice != slice_:
                     self.error(f"read ID {req['id']} presented to slice {slice_} while an "
                                f"older one is open in the other slice")
                     break
@@ -855,13 +976,36 @@ class PortEnv:
         if not self.rd_unpresented:
             self.error(f"unexpected read request {req}")
             return
-        rec = self.rd_unpresented.pop(0)
-        if (req["id"], req["addr"], req["txn"]) != (rec.id, rec.addr, rec.txn):
+        rec = self.rd_unpresented[0]
+        part = None
+        exp_addr = rec.addr
+        if rec.rparts:
+            part = next(p for p in rec.rparts if not p.presented)
+            exp_addr = part.addr
+        if part is None or part is rec.rparts[-1]:
+            self.rd_unpresented.pop(0)
+        if (req["id"], req["addr"], req["txn"]) != (rec.id, exp_addr, rec.txn):
             self.error(f"read request {req} out of order, expected ID {rec.id} "
-                       f"addr {rec.addr:#x} type {rec.txn}")
+                       f"addr {exp_addr:#x} type {rec.txn}")
             return
-        if (req["port"], req["qos"], req["prot"], req["excl"]) != (self.port, rec.qos, rec.prot, 0):
+        if (req["port"], req["qos"], req["prot"], req["excl"]) != (self.port, rec.qos, rec.prot,
+                                                                   rec.lock):
             self.error(f"read request fields wrong: {req}")
+        if rec.after_bar is not None and not rec.after_bar.bar_released:
+            self.error(f"read ID {rec.id} at {rec.addr:#x} presented while the barrier before "
+                       f"it is pending")
+        if part is not None:
+            part.presented = True
+            part.slot = req["slot"]
+            part.trk = self.take_trk(part)
+            self.line_data[(part.slice, part.trk)] = [self.rng.getrandbits(128)
+                                                      for _ in range(4)]
+            if not rec.presented:
+                rec.present_cycle = self.cycle
+                self.ar_req_log.append(rec)
+            rec.presented = True
+            self.schedule_cpl(rec, part)
+            return
         rec.presented = True
         rec.present_cycle = self.cycle
         rec.slot = req["slot"]
@@ -916,8 +1060,13 @@ class PortEnv:
         if req["full_line"] != int(full):
             self.error(f"full_line {req['full_line']} for write ID {rec.id} piece "
                        f"{part.addr:#x}, expected {int(full)}")
-        if (req["port"], req["qos"], req["prot"], req["excl"]) != (self.port, rec.qos, rec.prot, 0):
+        if (req["port"], req["qos"], req["prot"], req["excl"]) != (self.port, rec.qos, rec.prot,
+                                                                   rec.lock):
             self.error(f"write request fields wrong: {req}")
+        held = rec.after_bar
+        if held is not None and not held.bar_released and rec.txn not in PASS_BARRIER:
+            self.error(f"write {rec.txn} ID {rec.id} presented while the barrier before it is "
+                       f"pending")
         if not rec.presented:
             rec.present_cycle = self.cycle
             rec.slot = req["slot"]
@@ -983,9 +1132,14 @@ class PortEnv:
             item = min(due, key=lambda it: it[0])
             self.cpl_sched[s].remove(item)
             _, rec, part = item
+            slot = rec.slot if part is None or rec.write else part.slot
             if part is None:
                 trk, resp = rec.trk, rec.cpl_resp
                 rec.cpl_sent = True
+            elif not rec.write:
+                trk, resp = part.trk, rec.cpl_resp
+                part.cpl_sent = True
+                rec.cpl_sent = all(p.cpl_sent for p in rec.rparts)
             else:
                 trk, resp = part.trk, part.resp
                 part.cpl_sent = True
@@ -994,7 +1148,9 @@ class PortEnv:
                     self.expect_bdone.append((part.slice, trk))
                     self.piece_trk.add((part.slice, trk))
             rec.cpl_cycle = self.cycle
-            cpl = CPL.pack(port=self.port, slot=rec.slot, trk=trk, is_write=int(rec.write),
+            if rec.write and rec.txn in RETIRES_AT_B and self.ace:
+                self.trk_free[s].append(trk)
+            cpl = CPL.pack(port=self.port, slot=slot, trk=trk, is_write=int(rec.write),
                            has_data=0 if rec.write else rec.has_data, resp=resp)
             valid |= 1 << s
             word |= cpl << (CPL.width * s)
@@ -1020,6 +1176,114 @@ class PortEnv:
                 self.line_data[key] = [0] * 4
             self.lbr_pending = (ref["slice"], ref["trk"], ref["beat"])
 
+    # Read side of barriers, DVM messages and DVM Complete
+
+    def read_taken(self, rec):
+        """Note the barrier a read is taken behind, and queue barrier and DVM halves."""
+        rec.after_bar = self.bar_ar_open[-1] if self.has_bar and self.bar_ar_open else None
+        if not rec.port_answered:
+            return
+        if rec.txn == RBAR:
+            rec.earlier = [r for q in self.rd_by_id.values() for r in q]
+            self.bar_ar_open.append(rec)
+        elif rec.txn == DVMM:
+            self.dvm_taken.append(rec)
+        else:
+            self.dvm_cpl_expect.append(self.cycle)
+
+    def check_port_answer(self, rec):
+        """A barrier or DVM message answers only after its pair or its message completed."""
+        if not rec.port_answered or self.quar:
+            return
+        if rec.txn == RBAR and not rec.bar_released:
+            self.error(f"R of barrier ID {rec.id} before its pair completed")
+        if rec.txn == DVMM and not rec.dvm_done:
+            self.error(f"R of DVM message ID {rec.id} before its message completed")
+
+    def check_bar_rd_ready(self):
+        """Every read taken before the pending barrier has its completion or was answered."""
+        if not self.bar_ar_open:
+            self.error("o_bar_rd_ready high with no barrier pending on AR")
+            return
+        for rec in self.bar_ar_open[0].earlier:
+            if rec.carried and not rec.cpl_sent:
+                self.error(f"o_bar_rd_ready high before read {rec.txn} ID {rec.id} "
+                           f"at {rec.addr:#x} completed")
+
+    def dvm_unit(self):
+        """Central DVM unit: takes one message at a time and completes it after a delay."""
+        dut = self.dut
+        dut.i_dvm_done.value = 0
+        if self.quar:
+            self.dvm_open = None
+            self.dvm_taken.clear()
+        if self.dvm_open is not None and self.cycle >= self.dvm_due:
+            dut.i_dvm_done.value = 1
+            for rec in self.dvm_open:
+                rec.dvm_done = True
+            self.dvm_open = None
+        ready = int(self.rng.random() < self.p_dvm_ready)
+        dut.i_dvm_ready.value = ready
+        if not (ready and int(dut.o_dvm_valid.value)) or self.quar:
+            return
+        got = DVM.unpack(int(dut.o_dvm.value))
+        if self.dvm_open is not None:
+            self.error("DVM request taken while another is open")
+        if not self.dvm_taken:
+            self.error(f"unexpected DVM request {got}")
+            return
+        first = self.dvm_taken.popleft()
+        recs = [first]
+        if first.addr & 1:
+            if not self.dvm_taken:
+                self.error("two-part DVM message sent before its second part was taken")
+                return
+            recs.append(self.dvm_taken.popleft())
+        exp = dict(addr=first.addr, addr2=recs[1].addr if len(recs) == 2 else 0,
+                   two_part=int(len(recs) == 2), prot=first.prot)
+        if got != exp:
+            self.error(f"DVM request {got}, expected {exp}")
+        # A message keeps the place of its first part, so a barrier taken between
+        # the two parts does not hold it
+        if first.after_bar is not None and not first.after_bar.bar_released:
+            self.error(f"DVM message ID {first.id} sent while the barrier before it is pending")
+        for rec in recs:
+            rec.dvm_cycle = self.cycle
+        self.dvm_log.append((self.cycle, recs))
+        self.dvm_open = recs
+        self.dvm_due = self.cycle + self.rng.randint(*self.dvm_delay)
+
+    async def dvm_cpl_monitor(self):
+        """Record the cycles in which o_dvm_cpl pulses, seen after the inputs of the cycle."""
+        while True:
+            await FallingEdge(self.dut.i_clk)
+            await ReadOnly()
+            if int(self.dut.o_dvm_cpl.value):
+                self.dvm_cpl_seen.append(self.cycle)
+
+    def drop_port_answered(self):
+        """Barriers and DVM messages open at a quarantine complete with their R dropped."""
+        if not self.quar:
+            self.quar_start = None
+            return
+        if self.quar_start is None:
+            self.quar_start = self.cycle
+        if self.cycle - self.quar_start < 3:
+            return
+        for queue in self.rd_by_id.values():
+            while queue and queue[0].port_answered and not queue[0].delivered:
+                rec = queue.popleft()
+                rec.delivered = True
+                rec.last_cycle = self.cycle
+                self.dropped.append(rec)
+                self.rd_done.append(rec)
+
+    def check_dvm_cpl(self):
+        """o_dvm_cpl pulsed exactly in the cycles a carried DVM Complete was taken."""
+        if self.has_dvm and self.dvm_cpl_seen != self.dvm_cpl_expect:
+            self.error(f"o_dvm_cpl in cycles {self.dvm_cpl_seen[:8]}, expected "
+                       f"{self.dvm_cpl_expect[:8]}")
+
     # Snoop engine and master snoop side
 
     def pending_mu(self, line):
@@ -1033,6 +1297,52 @@ class PortEnv:
                         and not rec.cancelled:
                     return 1
         return 0
+
+    def bar_unit(self):
+        """Central barrier unit: a registered done pulse once both halves of a port are ready."""
+        dut = self.dut
+        rd = int(dut.o_bar_rd_ready.value)
+        if rd:
+            self.check_bar_rd_ready()
+        wr = int(dut.o_bar_wr_ready.value)
+        if wr:
+            self.check_bar_wr_ready()
+        dut.i_bar_done.value = int(self.bar_pulse)
+        if self.bar_pulse:
+            if not self.bar_ar_open or not self.bar_aw_open:
+                self.error("barrier done pulse with a half missing in the model")
+            for queue in (self.bar_ar_open, self.bar_aw_open):
+                if queue:
+                    rec = queue.popleft()
+                    rec.bar_released = True
+                    rec.release_cycle = self.cycle
+            self.bar_log.append(self.cycle)
+        self.bar_pulse = False
+        # A quarantined port completes its pending halves itself
+        if self.quar:
+            for queue in (self.bar_ar_open, self.bar_aw_open):
+                while queue:
+                    rec = queue.popleft()
+                    rec.bar_released = True
+                    rec.release_cycle = self.cycle
+        if not rd and not wr:
+            self.bar_armed = True
+        elif rd and wr and self.bar_armed and not self.bar_hold:
+            self.bar_pulse = True
+            self.bar_armed = False
+
+    def check_bar_wr_ready(self):
+        """Every write taken before the pending barrier has its completion or was answered."""
+        if not self.bar_aw_open:
+            self.error("o_bar_wr_ready high with no barrier pending on AW")
+            return
+        bar = self.bar_aw_open[0]
+        for rec in bar.earlier:
+            if not rec.carried or rec.cancel_expected or rec.txn == WBAR:
+                continue
+            if not all(part.cpl_sent for part in rec.parts):
+                self.error(f"o_bar_wr_ready high before write {rec.txn} ID {rec.id} "
+                           f"at {rec.addr:#x} completed")
 
     def snoop_side(self):
         dut = self.dut

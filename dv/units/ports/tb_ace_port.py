@@ -2,8 +2,9 @@
 
 import cocotb
 
-from port_env import (CHAN_B, CHAN_R, CHAN_W, CI, CS, CU, DECERR, DVMM, EV, FIXED, INCR, MI, MU,
-                      OKAY, RC, RNS, RNSD, RO, RS, RU, SLVERR, SYN_B_ACCEPT_TIMEOUT,
+from port_env import (CHAN_AW, CHAN_B, CHAN_R, CHAN_W, CI, CS, CU, DECERR, DVMC, DVMM, EV, EXOKAY,
+                      FIXED, INCR, MI, MU, OKAY, RC, RNS, RNSD, RO, RS, RU, SLVERR,
+                      SYN_B_ACCEPT_TIMEOUT, SYN_NOT_SUPPORTED,
                       SYN_R_ACCEPT_TIMEOUT, SYN_RACK_TIMEOUT, SYN_WACK_TIMEOUT,
                       SYN_WDATA_TIMEOUT, WB, WC, WE, WLU, WNS, WRAP, WU, PortEnv)
 
@@ -123,11 +124,13 @@ async def test_read_checker(dut):
         dict(txn=RNS, size=5, length=0),            # size above the bus
         dict(txn=RNS, burst=WRAP, length=2),        # WRAP length 3
         dict(txn=RNS, burst=3),                     # reserved burst
-        dict(txn=RS, lock=1),                       # exclusive not built
-        dict(txn=CU, lock=1),                       # exclusive CleanUnique not built
-        dict(txn=DVMM, length=0),
-        dict(snoop=0, domain=0b01, bar=1, length=0),  # barrier
+        dict(txn=RNS, lock=1, addr=base + 0x20, length=3),  # exclusive over two lines
+        dict(txn=RO, lock=1, addr=base + 0x30, length=1),  # ReadOnce crossing, before check 12
+        dict(txn=MU, lock=1),                       # lock on MakeUnique
+        dict(snoop=0b1111, domain=0b00, length=0),  # DVM message, non-shareable
+        dict(snoop=0b1110, domain=0b11, length=0),  # DVM Complete, system domain
         dict(snoop=0, domain=0b11, bar=1, length=0),  # barrier in the system domain
+        dict(txn=DVMC, lock=1, length=0),           # lock on DVM Complete
     ]
     recs = []
     for i, kw in enumerate(cases):
@@ -164,9 +167,9 @@ async def test_write_checker(dut):
         dict(txn=WLU, length=0),                    # WriteLineUnique of one beat
         dict(txn=WNS, length=63),                   # sixteen lines
         dict(txn=WNS, addr=base + 0x10, length=15), # five lines
-        dict(txn=WU, lock=1, length=0),             # exclusive WriteUnique not built
-        dict(txn=WNS, lock=1, length=0),            # exclusive not built
-        dict(snoop=0, domain=0b10, bar=1, length=0),  # barrier, no W data
+        dict(txn=WNS, lock=1, addr=base + 0x20, length=3),  # exclusive over two lines
+        dict(snoop=0, domain=0b11, bar=1, length=0),  # barrier in the system domain
+        dict(snoop=1, domain=0b10, bar=1, length=0),  # barrier with a snoop code
     ]
     recs = []
     for i, kw in enumerate(cases):
@@ -477,7 +480,7 @@ async def test_latency(dut):
 
 @cocotb.test()
 async def test_new_types(dut):
-    """CleanUnique, MakeUnique, cache maintenance, WriteUnique and WriteLineUnique enter the fabric."""
+    """CleanUnique, MakeUnique, cache maintenance, WriteUnique, WriteLineUnique and exclusives enter the fabric."""
     env = await make_env(dut, seed=18)
     reads = [env.read(txn, addr=addr_in(i % 2, 190 + i), rid=i)
              for i, txn in enumerate([CU, MU, CS, CI, MI])]
@@ -485,17 +488,14 @@ async def test_new_types(dut):
               env.write(WU, addr=addr_in(1, 197, 0x04), wid=1, length=0, size=2),
               env.write(WLU, addr=addr_in(0, 198), wid=2),
               env.write(WLU, addr=addr_in(1, 199, 0x20), wid=2, burst=WRAP)]
-    local = [env.read(CU, addr=addr_in(0, 200), rid=6, lock=1),
-             env.write(WU, addr=addr_in(1, 201), wid=3, lock=1, length=0)]
+    reads.append(env.read(CU, addr=addr_in(0, 200), rid=6, lock=1))
+    writes.append(env.write(WU, addr=addr_in(1, 201), wid=3, lock=1, length=0))
     await env.run()
     for rec in reads + writes:
         if not rec.presented:
             env.error(f"type {rec.txn} ID {rec.id} did not enter the fabric")
-    for rec in local:
-        if rec.presented or rec.resp != SLVERR:
-            env.error(f"exclusive type {rec.txn} was not answered locally with SLVERR")
-    dut._log.info("new types: %d reads and %d writes carried, %d exclusives answered locally",
-                  len(reads), len(writes), len(local))
+    dut._log.info("new types: %d reads and %d writes carried, one of each exclusive",
+                  len(reads), len(writes))
     env.finish()
 
 
@@ -642,4 +642,155 @@ async def test_quarantine(dut):
         env.error(f"o_drained {open_drained} with work open and {quar_drained} after it drained")
     dut._log.info("quarantine: %d responses dropped, cancel pulses %s, drained %d then %d",
                   len(env.dropped), env.wcancel_log, open_drained, quar_drained)
+    env.finish()
+
+
+def read_barrier(env, rid, sync=False):
+    """AR half of a barrier; its address, length and burst are ignored."""
+    return env.read(snoop=0, domain=0b01, bar=3 if sync else 1, length=0, rid=rid,
+                    addr=addr_in(1, 300))
+
+
+def write_barrier(env, wid, sync=False):
+    return env.write(snoop=0, domain=0b10, bar=3 if sync else 1, length=0, wid=wid,
+                     addr=addr_in(0, 301))
+
+
+@cocotb.test()
+async def test_write_exclusive(dut):
+    """Exclusive writes carry AWLOCK to the fabric and return its EXOKAY or OKAY in their B."""
+    env = await make_env(dut, seed=24)
+    env.p_w_gap = 0.0
+    passed = env.write(WNS, addr=addr_in(0, 310, 0x10), wid=1, lock=1, length=1, cpl_resp=EXOKAY)
+    failed = env.write(WU, addr=addr_in(1, 311), wid=1, lock=1, cpl_resp=OKAY)
+    wrapped = env.write(WU, addr=addr_in(0, 312, 0x20), wid=2, lock=1, burst=WRAP,
+                        cpl_resp=EXOKAY)
+    plain = env.write(WNS, addr=addr_in(1, 313), wid=2)
+    too_long = env.write(WNS, addr=addr_in(0, 314, 0x30), wid=3, lock=1, length=1)
+    await env.run()
+    for rec in (passed, failed, wrapped, plain):
+        if not rec.presented:
+            env.error(f"write ID {rec.id} at {rec.addr:#x} did not enter the fabric")
+    if too_long.presented or not too_long.delivered:
+        env.error("an exclusive write over two lines was not answered by the port")
+    if (SYN_NOT_SUPPORTED, 0, 3, too_long.addr, CHAN_AW) not in env.seen_flt:
+        env.error("no NOT_SUPPORTED event for the exclusive write over two lines")
+    dut._log.info("exclusive writes: %d carried with excl set, one over two lines answered "
+                  "locally", sum(1 for r in (passed, failed, wrapped) if r.presented))
+    env.finish()
+
+
+@cocotb.test()
+async def test_retire_at_b(dut):
+    """Memory-update writes and Evict send no done or WACK pulse and keep same-ID B order."""
+    env = await make_env(dut, seed=25)
+    env.p_w_gap = 0.0
+    # Two trackers per slice, so a retired index is reused while its B is still held
+    env.trk_free = [[3, 4], [3, 4]]
+    env.aw_req_filter = lambda req: bool(env.trk_free[(req["addr"] >> 6) & 1])
+    slow = env.write(WNS, addr=addr_in(0, 320), wid=1, cpl_delay=120)
+    updates = [env.write(txn, addr=addr_in(i % 2, 321 + i), wid=1, cpl_delay=2)
+               for i, txn in enumerate([WB, WC, WE, EV])]
+    others = [env.write(WNS, addr=addr_in(i % 2, 330 + i), wid=2, cpl_delay=2) for i in range(4)]
+    await env.run()
+    for rec in updates:
+        if not rec.cpl_cycle < slow.cpl_cycle:
+            env.error(f"write {rec.txn} did not complete while the slow write was open")
+        if not rec.last_cycle > slow.last_cycle:
+            env.error(f"B of write {rec.txn} passed the older same-ID write")
+    reused = [r for r in others
+              if any((r.slice, r.trk) == (u.slice, u.trk) and r.present_cycle < u.last_cycle
+                     for u in updates)]
+    if not reused:
+        env.error("no tracker of a retired memory-update write was reused before its B")
+    dut._log.info("retire at B: slow B at %d, memory-update B at %s, %d trackers reused early",
+                  slow.last_cycle, [r.last_cycle for r in updates], len(reused))
+    env.finish()
+
+
+@cocotb.test()
+async def test_write_barrier(dut):
+    """A barrier AW half waits for every earlier write and holds later ones, except updates."""
+    env = await make_env(dut, seed=26)
+    env.p_w_gap = 0.0
+    slow = env.write(WNS, addr=addr_in(0, 340), wid=1, cpl_delay=60)
+    slow_wb = env.write(WB, addr=addr_in(1, 341), wid=2, cpl_delay=70)
+    local = env.write(snoop=0b110, domain=0b01, addr=addr_in(0, 342), wid=3)
+    rbar = read_barrier(env, rid=4)
+    wbar = write_barrier(env, wid=1, sync=True)
+    evict = env.write(EV, addr=addr_in(0, 343), wid=5)
+    wb = env.write(WB, addr=addr_in(1, 344), wid=6)
+    held = env.write(WNS, addr=addr_in(0, 345), wid=7)
+    same_id = env.write(WNS, addr=addr_in(1, 346), wid=1, cpl_delay=1)
+    await env.run()
+    release = getattr(wbar, "release_cycle", None)
+    if release is None or len(env.bar_log) != 1:
+        env.error(f"barrier pair released {len(env.bar_log)} times, expected once")
+    else:
+        if not release > max(slow.cpl_cycle, slow_wb.cpl_cycle):
+            env.error("barrier released before the earlier writes completed")
+        for rec in (evict, wb):
+            if not rec.present_cycle < release:
+                env.error(f"write {rec.txn} did not pass the pending barrier")
+        if not held.present_cycle > release:
+            env.error("a later WriteNoSnoop entered the fabric before the barrier completed")
+        if not slow.last_cycle < wbar.last_cycle < same_id.last_cycle:
+            env.error("barrier B out of same-ID order")
+    if local.carried or not rbar.delivered:
+        env.error("local write or read barrier half did not finish")
+
+    # A second barrier AW waits while the first is pending
+    env.bar_hold = True
+    first = [read_barrier(env, rid=8), write_barrier(env, wid=8)]
+    second = [read_barrier(env, rid=9), write_barrier(env, wid=9)]
+    await env.run(80, until_idle=False)
+    if not getattr(first[1], "aw_done", False) or getattr(second[1], "aw_done", False):
+        env.error("second barrier AW was taken while the first was pending")
+    if not int(dut.o_bar_wr_ready.value):
+        env.error("o_bar_wr_ready low for a barrier with nothing before it")
+    env.bar_hold = False
+    await env.run()
+    if not second[1].accept_cycle > first[1].release_cycle:
+        env.error("second barrier AW taken before the first was released")
+    if len(env.bar_log) != 3:
+        env.error(f"{len(env.bar_log)} barrier pairs released, expected 3")
+    dut._log.info("write barrier: released at %s, held write presented at %d, WriteBack at %d",
+                  env.bar_log, held.present_cycle, wb.present_cycle)
+    env.finish()
+
+
+@cocotb.test()
+async def test_barrier_quarantine(dut):
+    """A quarantine completes a pending barrier AW half, so held writes drain and the port idles."""
+    env = await make_env(dut, seed=27)
+    env.p_w_gap = 0.0
+    env.bar_hold = True
+    wbar = write_barrier(env, wid=1)
+    held = env.write(WNS, addr=addr_in(0, 350), wid=2)
+    await env.run(60, until_idle=False)
+    if not getattr(wbar, "aw_done", False) or held.presented:
+        env.error("barrier not pending or later write not held")
+    if not int(dut.o_bar_wr_ready.value):
+        env.error("o_bar_wr_ready low for a barrier with nothing before it")
+    env.quar = 1
+    env.resp_drop = True
+    await env.run(150, until_idle=False)
+    if int(dut.o_bar_wr_ready.value):
+        env.error("o_bar_wr_ready still high in quarantine")
+    if not held.presented:
+        env.error("held write with complete data did not enter the fabric after the quarantine")
+    if wbar not in env.dropped:
+        env.error("B of the barrier taken before the quarantine was not dropped")
+    drained = int(dut.o_drained.value)
+    if not drained:
+        env.error("port not drained after the quarantine")
+    env.quar = 0
+    env.resp_drop = False
+    await env.step()
+    after = env.write(WNS, addr=addr_in(1, 351), wid=1, length=0)
+    await env.run()
+    if not after.presented or not after.delivered:
+        env.error("write after the release did not finish")
+    dut._log.info("barrier quarantine: held write presented at %d, drained %d", held.present_cycle,
+                  drained)
     env.finish()

@@ -2,7 +2,7 @@
 
 import cocotb
 
-from port_env import (CHAN_W, CI, CS, CU, DECERR, EV, FIXED, INCR, MI, MU, OKAY, RC, RNS, RO, RS,
+from port_env import (CHAN_W, CI, CS, CU, DECERR, DVMC, DVMM, EV, EXOKAY, FIXED, INCR, MI, MU, OKAY, RC, RNS, RO, RS,
                       RU, SLVERR, SYN_WDATA_TIMEOUT, WB, WLU, WNS, WRAP, WU, PortEnv)
 
 
@@ -72,16 +72,19 @@ async def test_many_outstanding(dut):
 
 @cocotb.test()
 async def test_checker(dut):
-    """Types an ACE-Lite master may not send get DECERR; unsupported ones get SLVERR."""
+    """Types an ACE-Lite master may not send get DECERR; exclusives over two lines get SLVERR."""
     env = await make_env(dut, seed=24)
     base = addr_in(0, 50)
     reads = [dict(txn=RS), dict(txn=RU), dict(txn=RC), dict(txn=CU), dict(txn=MU),
              dict(txn=RO, size=2, length=1), dict(txn=RO, addr=base + 0x30, length=1),
              dict(txn=RNS, addr=0x2FF0, length=1), dict(txn=RNS, burst=FIXED, length=1),
-             dict(txn=RNS, lock=1, length=0), dict(snoop=0b0100, domain=0b10),
-             dict(snoop=0, domain=0b11, bar=1, length=0)]
+             dict(txn=RNS, lock=1, addr=base + 0x30, length=1), dict(snoop=0b0100, domain=0b10),
+             dict(snoop=0, domain=0b11, bar=1, length=0), dict(snoop=0, domain=0b01, bar=1, length=0),
+             dict(txn=DVMM, length=0), dict(txn=DVMC, length=0)]
     writes = [dict(txn=WB), dict(txn=EV), dict(txn=WU, addr=base + 0x20, length=3),
-              dict(txn=WNS, addr=0x2F00, length=255), dict(txn=WU, lock=1, length=0),
+              dict(txn=WNS, addr=0x2F00, length=255),
+              dict(txn=WNS, lock=1, addr=base + 0x30, length=1),
+              dict(snoop=0, domain=0b10, bar=1, length=0),
               dict(txn=WNS, burst=FIXED, length=1), dict(snoop=0b111, domain=0b01),
               dict(snoop=0, domain=0b00, bar=1, length=0)]
     recs = []
@@ -210,6 +213,8 @@ async def test_new_types(dut):
     env = await make_env(dut, seed=29)
     recs = [env.read(txn, addr=addr_in(i % 2, 90 + i), rid=0x20 + i)
             for i, txn in enumerate([CS, CI, MI])]
+    recs += [env.read(RNS, addr=addr_in(1, 93, 0x10), rid=0x24, length=1, lock=1),
+             env.read(RO, addr=addr_in(0, 93, 0x20), rid=0x25, length=0, size=3, lock=1)]
     recs += [env.write(WU, addr=addr_in(0, 94, 0x08), wid=0x31, length=0, size=3),
              env.write(WU, addr=addr_in(1, 95), wid=0x31, length=3),
              env.write(WLU, addr=addr_in(0, 96, 0x30), wid=0x32, burst=WRAP)]
@@ -320,4 +325,23 @@ async def test_quarantine(dut):
     if not after.delivered or busy_drained or not quar_drained:
         env.error(f"release failed or o_drained wrong ({busy_drained}, {quar_drained})")
     dut._log.info("quarantine: drained %d with work open, %d after", busy_drained, quar_drained)
+    env.finish()
+
+
+@cocotb.test()
+async def test_write_exclusive(dut):
+    """Exclusive writes from an ACE-Lite port carry AWLOCK and return the fabric's B response."""
+    env = await make_env(dut, seed=33)
+    env.p_w_gap = 0.0
+    recs = [env.write(WNS, addr=addr_in(0, 120, 0x20), wid=0x41, lock=1, length=1,
+                      cpl_resp=EXOKAY),
+            env.write(WU, addr=addr_in(1, 121), wid=0x41, lock=1, cpl_resp=OKAY),
+            env.write(WNS, addr=addr_in(0, 122, 0x08), wid=0x42, lock=1, length=0, size=3,
+                      cpl_resp=EXOKAY)]
+    await env.run()
+    for rec in recs:
+        if not rec.presented or not rec.delivered:
+            env.error(f"exclusive write ID {rec.id:#x} at {rec.addr:#x} was not carried")
+    dut._log.info("exclusive writes: %d carried with excl set, B responses %s", len(recs),
+                  [r.cpl_resp for r in recs])
     env.finish()

@@ -6,8 +6,8 @@ sys.path.insert(0, str(HERE.parents[1] / "common"))
 import zci_runner  # noqa: E402
 
 SUBMODULES = ["zci_ram_1r1w", "zci_fifo", "zci_rr_pick", "zci_port_check", "zci_slot_table", "zci_wbuf",
-              "zci_port_flt", "zci_port_wait", "zci_port_ack", "zci_port_rd",
-              "zci_port_wdata", "zci_port_wr"]
+              "zci_port_flt", "zci_port_wait", "zci_port_ack", "zci_port_dvm", "zci_port_rd",
+              "zci_port_wdata", "zci_port_wr_bar", "zci_port_wr"]
 
 
 def sources(*tops):
@@ -19,6 +19,13 @@ def test_ace_port():
     tests, failures = zci_runner.run("zci_ace_port", sources("zci_ace_snoop", "zci_ace_port"),
                                      "unit_ace_port", "tb_ace_port", test_dir=HERE)
     print(f"zci_ace_port: {tests} tests, {failures} failures")
+    assert failures == 0
+
+
+def test_ace_port_rd():
+    tests, failures = zci_runner.run("zci_ace_port", sources("zci_ace_snoop", "zci_ace_port"),
+                                     "unit_ace_port", "tb_ace_port_rd", test_dir=HERE)
+    print(f"zci_ace_port read side: {tests} tests, {failures} failures")
     assert failures == 0
 
 

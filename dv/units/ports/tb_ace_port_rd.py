@@ -1,0 +1,390 @@
+"""ACE port read side: barriers, DVM messages, DVM Complete and exclusives."""
+
+import cocotb
+
+from port_env import (CU, DECERR, DVMC, DVMM, INCR, RC, RNS, RO, RS, SLVERR, SYN_NOT_SUPPORTED,
+                      WB, WNS, WRAP, PortEnv)
+
+DVM_SYNC = 0b100 << 12
+
+
+def addr_in(slice_, line, offset=0):
+    """Address of a line in the given slice."""
+    return (line << 7) | (slice_ << 6) | offset
+
+
+async def make_env(dut, seed):
+    env = PortEnv(dut, ace=True, seed=seed)
+    await env.start(20)
+    return env
+
+
+def read_barrier(env, rid, sync=0, domain=0b01):
+    return env.read(snoop=0, domain=domain, bar=1 | (sync << 1), rid=rid, length=0,
+                    addr=addr_in(0, 1))
+
+
+def write_barrier(env, wid, sync=0):
+    return env.write(snoop=0, domain=0b10, bar=1 | (sync << 1), wid=wid, length=0,
+                     addr=addr_in(1, 1))
+
+
+def dvm(env, rid, addr, prot=0):
+    return env.read(DVMM, addr=addr, rid=rid, length=0, prot=prot)
+
+
+@cocotb.test()
+async def test_barrier_holds_reads(dut):
+    """A barrier waits for every earlier read, holds later reads and lets DVM Complete pass."""
+    env = await make_env(dut, seed=101)
+    earlier = [env.read(RS, addr=addr_in(0, 10), rid=1, cpl_delay=80),
+               env.read(RNS, addr=addr_in(1, 11), rid=2, length=0, cpl_delay=60),
+               env.read(RNS, addr=addr_in(0, 12), rid=7, length=0, cpl_delay=2)]
+    bar = read_barrier(env, rid=3, sync=1)
+    wbar = write_barrier(env, wid=3)
+    later = [env.read(RS, addr=addr_in(1, 13), rid=4, cpl_delay=1),
+             env.read(RS, addr=addr_in(0, 14), rid=1, cpl_delay=1),
+             env.read(RNS, addr=addr_in(1, 15), rid=3, length=1, cpl_delay=1)]
+    cpl = env.read(DVMC, rid=5, length=0)
+    await env.run()
+    if len(env.bar_log) != 1:
+        env.error(f"{len(env.bar_log)} barrier done pulses, expected 1")
+    release = getattr(bar, "release_cycle", None)
+    if release is None:
+        env.error("the barrier was never released")
+        env.finish()
+    for rec in earlier:
+        if not rec.cpl_cycle < release:
+            env.error(f"barrier released at {release} before read ID {rec.id} completed at "
+                      f"{rec.cpl_cycle}")
+    for rec in later:
+        if not rec.present_cycle > release:
+            env.error(f"read ID {rec.id} presented at {rec.present_cycle}, before the barrier "
+                      f"release at {release}")
+    if not (bar.first_cycle > release and wbar.last_cycle > release):
+        env.error("a barrier response was given before its pair completed")
+    if not cpl.last_cycle < release:
+        env.error("DVM Complete did not pass the pending barrier")
+    if not later[2].first_cycle > bar.last_cycle:
+        env.error("same-ID read answered before the barrier")
+    dut._log.info("barrier: earlier reads completed by %d, released at %d, later reads "
+                  "presented from %d, DVM Complete answered at %d",
+                  max(r.cpl_cycle for r in earlier), release,
+                  min(r.present_cycle for r in later), cpl.last_cycle)
+    env.finish()
+
+
+@cocotb.test()
+async def test_barrier_queue(dut):
+    """Barrier halves on AR queue in order and pair with the AW halves one by one."""
+    env = await make_env(dut, seed=102)
+    env.p_ar_gap = 0.0
+    bars = []
+    groups = []
+    for n in range(3):
+        groups.append([env.read(RNS, addr=addr_in(n % 2, 20 + 4 * n + i), rid=i, length=0,
+                                cpl_delay=10 + 15 * i) for i in range(3)])
+        bars.append(read_barrier(env, rid=8 + n, sync=n % 2))
+        write_barrier(env, wid=8 + n, sync=(n + 1) % 2)
+        env.write(WNS, addr=addr_in(n % 2, 40 + n), wid=n, length=0)
+    tail = env.read(RS, addr=addr_in(1, 50), rid=0, cpl_delay=1)
+    await env.run()
+    releases = [getattr(b, "release_cycle", None) for b in bars]
+    if None in releases or releases != sorted(releases) or len(env.bar_log) != 3:
+        env.error(f"barrier releases {releases}, done pulses {env.bar_log}")
+    for n, group in enumerate(groups):
+        if releases[n] is not None and any(r.cpl_cycle >= releases[n] for r in group):
+            env.error(f"barrier {n} released before a read taken before it completed")
+    if releases[-1] is not None and not tail.present_cycle > releases[-1]:
+        env.error("read after the last barrier presented before its release")
+    dut._log.info("barrier queue: releases in cycles %s", releases)
+    env.finish()
+
+
+@cocotb.test()
+async def test_dvm_messages(dut):
+    """DVM messages go out one at a time, two parts in one request, and reads do not wait for them."""
+    env = await make_env(dut, seed=103)
+    env.p_ar_gap = 0.0
+    env.dvm_delay = (20, 40)
+    single = dvm(env, rid=1, addr=0x12_3456_7000, prot=2)
+    first = dvm(env, rid=1, addr=0x00_0000_4001 | DVM_SYNC, prot=5)
+    reads = [env.read(RS, addr=addr_in(0, 30), rid=2, cpl_delay=3),
+             env.read(RNS, addr=addr_in(1, 31), rid=3, length=0, cpl_delay=3)]
+    await env.run(150, until_idle=False)
+    for rec in reads:
+        if not rec.delivered:
+            env.error(f"read ID {rec.id} waited behind a DVM first part")
+    if len(env.dvm_log) != 1:
+        env.error(f"{len(env.dvm_log)} DVM requests before the second part came, expected 1")
+    second = dvm(env, rid=4, addr=0x00_0000_8000, prot=1)
+    sync = dvm(env, rid=1, addr=DVM_SYNC)
+    two = [dvm(env, rid=5, addr=0x00_0001_0001), dvm(env, rid=5, addr=0x00_0002_0001)]
+    await env.run()
+    sent = [[r.id for r in recs] for _, recs in env.dvm_log]
+    if sent != [[1], [1, 4], [1], [5, 5]]:
+        env.error(f"DVM requests carried IDs {sent}, expected [[1], [1, 4], [1], [5, 5]]")
+    for rec in (single, first, second, sync) + tuple(two):
+        if not rec.delivered or rec.resp != 0:
+            env.error(f"DVM message ID {rec.id} at {rec.addr:#x} not answered OKAY")
+    if not first.last_cycle > single.last_cycle or not sync.last_cycle > first.last_cycle:
+        env.error("DVM messages of one ID answered out of order")
+    dut._log.info("DVM: requests %s, single answered at %d, two-part answered at %d and %d",
+                  sent, single.last_cycle, first.last_cycle, second.last_cycle)
+    env.finish()
+
+
+@cocotb.test()
+async def test_barrier_between_dvm_parts(dut):
+    """A barrier between the two parts of a DVM message does not hold the second part."""
+    env = await make_env(dut, seed=110)
+    env.p_ar_gap = 0.0
+    first = dvm(env, rid=5, addr=0x00_0003_0001)
+    env.read(RS, addr=addr_in(0, 35), rid=5, cpl_delay=2)
+    env.read(RS, addr=addr_in(1, 36), rid=5, cpl_delay=2)
+    bar = read_barrier(env, rid=6)
+    write_barrier(env, wid=6)
+    second = dvm(env, rid=5, addr=0x00_0004_0000)
+    after = dvm(env, rid=7, addr=0x00_0005_0000)
+    await env.run(limit=3000)
+    sent = [[r.addr for r in recs] for _, recs in env.dvm_log]
+    if sent != [[first.addr, second.addr], [after.addr]]:
+        env.error(f"DVM requests {sent}")
+    release = getattr(bar, "release_cycle", None)
+    if release is None or not first.dvm_cycle < release < after.dvm_cycle:
+        env.error(f"barrier released at {release}, DVM requests at "
+                  f"{[c for c, _ in env.dvm_log]}")
+    dut._log.info("barrier between DVM parts: message sent at %d, barrier released at %s, "
+                  "next message at %d", first.dvm_cycle, release, after.dvm_cycle)
+    env.finish()
+
+
+@cocotb.test()
+async def test_barriers_pass_waiting_dvm(dut):
+    """A DVM message waiting for the open one is not held by the many barriers taken after it."""
+    env = await make_env(dut, seed=111)
+    env.p_ar_gap = 0.0
+    env.p_dvm_ready = 1.0
+    env.dvm_delay = (600, 600)
+    first = dvm(env, rid=1, addr=0x1000)
+    waiting = dvm(env, rid=2, addr=0x2000)
+    bars = []
+    for n in range(50):
+        bars.append(read_barrier(env, rid=3 + n % 4))
+        write_barrier(env, wid=n % 4)
+    await env.run(100, until_idle=False)
+    env.dvm_delay = (1, 5)
+    await env.run(limit=5000)
+    released = [getattr(b, "release_cycle", None) for b in bars]
+    if None in released or not released[-1] < first.dvm_cycle + 600:
+        env.error(f"barriers not all released while the first message was open: {released[-3:]}")
+    if not waiting.dvm_cycle <= first.dvm_cycle + 600 + 3:
+        env.error(f"waiting message sent at {waiting.dvm_cycle}, first one done at "
+                  f"{first.dvm_cycle + 600}")
+    dut._log.info("50 barriers released by %s while a message was open, waiting message sent "
+                  "%d cycles after the open one finished", released[-1],
+                  waiting.dvm_cycle - first.dvm_cycle - 600)
+    env.finish()
+
+
+@cocotb.test()
+async def test_dvm_complete_slots(dut):
+    """DVM Complete takes the three kept slots when the sixteen normal slots are open."""
+    env = await make_env(dut, seed=104)
+    env.p_ar_gap = 0.0
+    env.ar_req_filter = lambda req: False
+    normal = [env.read(RNS, addr=addr_in(i % 2, 60 + i), rid=i % 8, length=0)
+              for i in range(16)]
+    cpls = [env.read(DVMC, rid=20, length=0), env.read(DVMC, rid=0, length=0),
+            env.read(DVMC, rid=21, length=0)]
+    late = env.read(RNS, addr=addr_in(0, 80), rid=22, length=0)
+    await env.run(150, until_idle=False)
+    if not all(hasattr(r, "accept_cycle") for r in normal + cpls):
+        env.error("sixteen normal reads and three DVM Complete were not all taken")
+    if hasattr(late, "accept_cycle"):
+        env.error("a seventeenth normal read was taken")
+    if not (cpls[0].delivered and cpls[2].delivered) or cpls[1].delivered:
+        env.error("DVM Complete not answered in its own same-ID order")
+    release = env.cycle
+    env.ar_req_filter = None
+    await env.run()
+    if not late.accept_cycle > release:
+        env.error("the held normal read was taken before a normal slot freed")
+    if not cpls[1].last_cycle > normal[0].last_cycle:
+        env.error("DVM Complete passed an older read of its ID")
+    dut._log.info("DVM Complete: answered at %s while reads were held, o_dvm_cpl in cycles %s",
+                  [cpls[0].last_cycle, cpls[2].last_cycle], env.dvm_cpl_seen)
+    env.finish()
+
+
+@cocotb.test()
+async def test_dvm_complete_during_split(dut):
+    """A DVM Complete of another ID is taken while a ReadNoSnoop split waits for normal slots."""
+    env = await make_env(dut, seed=109)
+    env.p_ar_gap = 0.0
+    env.ar_req_filter = lambda req: False
+    for i in range(14):
+        env.read(RNS, addr=addr_in(i % 2, 120 + i), rid=i % 4, length=0)
+    split = env.read(RNS, addr=addr_in(0, 140, 0x20), rid=30, length=13)
+    other = env.read(DVMC, rid=31, length=0)
+    same = env.read(DVMC, rid=30, length=0)
+    await env.run(150, until_idle=False)
+    if not hasattr(split, "accept_cycle") or not other.delivered:
+        env.error("DVM Complete of another ID was not answered while the split waited")
+    if hasattr(same, "accept_cycle"):
+        env.error("DVM Complete of the split's ID was taken in the middle of the split")
+    env.ar_req_filter = None
+    await env.run()
+    if not same.first_cycle > split.last_cycle:
+        env.error("DVM Complete answered before the split read of its ID")
+    dut._log.info("split: DVM Complete of another ID answered at %d, split done at %d, "
+                  "same-ID DVM Complete taken at %d", other.last_cycle, split.last_cycle,
+                  same.accept_cycle)
+    env.finish()
+
+
+@cocotb.test()
+async def test_exclusive_reads(dut):
+    """Exclusive reads within one line enter the fabric with excl set; wider ones get SLVERR."""
+    env = await make_env(dut, seed=105)
+    carried = [env.read(RNS, addr=addr_in(0, 90, 0x10), rid=1, length=1, lock=1, cpl_resp=1),
+               env.read(RO, addr=addr_in(1, 91, 0x20), rid=2, length=1, lock=1, cpl_resp=1),
+               env.read(RNS, addr=addr_in(0, 92, 0x30), rid=3, length=3, lock=1, burst=WRAP),
+               env.read(RS, addr=addr_in(1, 93), rid=4, lock=1, cpl_resp=1),
+               env.read(RC, addr=addr_in(0, 94), rid=5, lock=1, cpl_resp=0b1001),
+               env.read(CU, addr=addr_in(1, 95), rid=6, lock=1, cpl_resp=0),
+               env.read(RNS, addr=addr_in(0, 96), rid=1, length=3, lock=0)]
+    wide = [env.read(RNS, addr=addr_in(1, 97, 0x30), rid=7, length=1, lock=1),
+            env.read(RNS, addr=addr_in(0, 98, 0x20), rid=7, length=7, size=3, lock=1,
+                     burst=INCR)]
+    await env.run()
+    for rec in carried:
+        if not rec.presented:
+            env.error(f"exclusive type {rec.txn} ID {rec.id} did not enter the fabric")
+    for rec in wide:
+        if rec.presented or (rec.resp, rec.syn) != (SLVERR, SYN_NOT_SUPPORTED):
+            env.error(f"exclusive read over two lines at {rec.addr:#x} not answered SLVERR")
+    dut._log.info("exclusive reads: %d carried, %d answered NOT_SUPPORTED", len(carried),
+                  len(wide))
+    env.finish()
+
+
+@cocotb.test()
+async def test_quarantine_barrier_dvm(dut):
+    """A quarantine completes pending barriers and DVM messages, and the port drains."""
+    env = await make_env(dut, seed=106)
+    env.p_ar_gap = 0.0
+    env.dvm_delay = (2000, 2000)
+    opened = dvm(env, rid=3, addr=0x5000)
+    parked = dvm(env, rid=4, addr=0x6001)
+    slow = env.read(RS, addr=addr_in(0, 100), rid=1, cpl_delay=30)
+    bar = read_barrier(env, rid=2)
+    behind_dvm = dvm(env, rid=5, addr=0x7000)
+    behind = env.read(RNS, addr=addr_in(1, 101), rid=6, length=0, cpl_delay=5)
+    await env.run(100, until_idle=False)
+    if env.dvm_open != [opened] or parked.delivered or behind.presented or bar.delivered:
+        env.error("barrier and DVM messages not pending before the quarantine")
+    if int(dut.o_bar_rd_ready.value) != 1:
+        env.error("o_bar_rd_ready low with the barrier at the head and earlier reads complete")
+
+    env.quar = 1
+    env.resp_drop = True
+    await env.step()
+    new = [read_barrier(env, rid=8), env.read(DVMC, rid=9, length=0), dvm(env, rid=10, addr=0)]
+    await env.run(300)
+    for rec in (opened, parked, bar, behind_dvm):
+        if rec not in env.dropped:
+            env.error(f"{rec.txn} ID {rec.id} did not complete with its response dropped")
+    for rec in new:
+        if not rec.delivered or rec.resp != SLVERR or rec in env.dropped:
+            env.error(f"{rec.txn} ID {rec.id} taken in quarantine not answered SLVERR")
+    if not int(dut.o_drained.value):
+        env.error("the port did not drain")
+    if int(dut.o_dvm_valid.value) or int(dut.o_bar_rd_ready.value):
+        env.error("DVM request or barrier level left high in quarantine")
+
+    env.quar = 0
+    env.resp_drop = False
+    env.dvm_delay = (1, 10)
+    await env.step()
+    bar2 = read_barrier(env, rid=2)
+    write_barrier(env, wid=2)
+    msg = dvm(env, rid=3, addr=0x9000)
+    await env.run()
+    if not (bar2.delivered and msg.delivered) or bar2 in env.dropped or msg in env.dropped:
+        env.error("barrier and DVM message after the release did not complete")
+    dut._log.info("quarantine: %d responses dropped, drained, barrier and DVM work after release",
+                  len(env.dropped))
+    env.finish()
+
+
+@cocotb.test()
+async def test_random_barrier_dvm(dut):
+    """Random reads, writes, barrier pairs, DVM messages and DVM Complete with backpressure."""
+    env = await make_env(dut, seed=107)
+    rng = env.rng
+    env.p_rready = 0.7
+    env.p_ar_req_ready = 0.6
+    env.p_lbr_ready = 0.7
+    env.dvm_delay = (1, 25)
+    open_first = False
+    first_id = None
+    counts = dict(bar=0, dvm=0, cpl=0)
+    for n in range(300):
+        choice = rng.random()
+        # A master sends no read with the ID of a waiting first part before its second part
+        rid = rng.choice([i for i in range(6) if not (open_first and i == first_id)])
+        if choice < 0.45:
+            txn = rng.choice([RS, RNS, RO, RC, RNS])
+            length = 3 if txn in (RS, RC) else rng.randrange(4)
+            offset = 0
+            if txn == RNS and rng.random() < 0.5:
+                length = rng.randrange(4, 12)
+                offset = rng.randrange(0, 64, 16)
+            env.read(txn, addr=addr_in(rng.randrange(2), rng.randrange(16), offset), rid=rid,
+                     length=length)
+        elif choice < 0.6:
+            env.write(rng.choice([WB, WNS]), addr=addr_in(rng.randrange(2), 20 + rng.randrange(8)),
+                      wid=rng.randrange(4))
+        elif choice < 0.7:
+            read_barrier(env, rid=rid, sync=rng.randrange(2))
+            write_barrier(env, wid=rng.randrange(4), sync=rng.randrange(2))
+            counts["bar"] += 1
+        elif choice < 0.88:
+            two = rng.random() < 0.4 and not open_first
+            addr = (rng.randrange(1 << 20) << 12) | rng.choice([0, DVM_SYNC]) | int(two)
+            dvm(env, rid=rid, addr=addr, prot=rng.randrange(8))
+            open_first = two
+            first_id = rid
+            counts["dvm"] += 1
+        else:
+            env.read(DVMC, rid=rid, length=0)
+            counts["cpl"] += 1
+    if open_first:
+        dvm(env, rid=0, addr=0x1000)
+    await env.run(limit=80000)
+    dut._log.info("random: %d reads, %d writes, %d barrier pairs (%d pulses), %d DVM requests, "
+                  "%d DVM Complete", len(env.rd_done), len(env.wr_done), counts["bar"],
+                  len(env.bar_log), len(env.dvm_log), counts["cpl"])
+    if len(env.bar_log) != counts["bar"]:
+        env.error(f"{len(env.bar_log)} barrier pulses for {counts['bar']} pairs")
+    env.finish()
+
+
+@cocotb.test()
+async def test_barrier_dvm_checks(dut):
+    """Illegal barrier and DVM encodings are answered DECERR and never held."""
+    env = await make_env(dut, seed=108)
+    recs = [read_barrier(env, rid=1, domain=0b11),
+            env.read(snoop=0b1111, domain=0b00, rid=2, length=0),
+            env.read(snoop=0b1110, domain=0b11, rid=3, length=0),
+            env.read(snoop=0b0001, domain=0b01, bar=1, rid=4, length=0)]
+    after = env.read(RS, addr=addr_in(0, 110), rid=1)
+    await env.run()
+    for rec in recs:
+        if rec.resp != DECERR or rec.carried or rec.port_answered:
+            env.error(f"encoding {rec.snoop:04b}/{rec.domain:02b}/{rec.bar} not DECERR")
+    if not after.presented or env.dvm_log or env.bar_log:
+        env.error("an illegal barrier or DVM encoding was held or forwarded")
+    dut._log.info("barrier and DVM checks: %d DECERR answers", len(recs))
+    env.finish()
