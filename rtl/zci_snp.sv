@@ -30,6 +30,13 @@ module zci_snp
     output lbuf_wr_t [NUM_SLICES-1:0] o_lbw,
     input  logic     [NUM_SLICES-1:0] i_lbw_ready,
 
+    // DVM snoops from the barrier and DVM unit
+    input  logic      i_dvm_valid,
+    input  dvm_snp_t  i_dvm,
+    output logic      o_dvm_ready,
+    output logic      o_dvm_done,
+    output ace_mask_t o_dvm_lost,
+
     // Quarantine, timeout and fault events
     input  logic     [NUM_ACE-1:0] i_quar,
     input  timeout_t               i_snoop_timeout,
@@ -123,10 +130,13 @@ module zci_snp
 
   // Per-port events
   logic       [   NUM_ACE-1:0]                 launch;
+  logic       [   NUM_ACE-1:0]                 launch_snoop;
+  logic       [   NUM_ACE-1:0]                 launch_dvm;
   logic       [   NUM_ACE-1:0]                 launch_table;
   entry_t     [   NUM_ACE-1:0]                 launch_entry;
   slice_t     [   NUM_ACE-1:0]                 launch_slice;
   logic       [   NUM_ACE-1:0]                 ac_handshake;
+  logic       [   NUM_ACE-1:0]                 cd_take;
   logic       [   NUM_ACE-1:0]                 cr_now;
   logic       [   NUM_ACE-1:0]                 cr_any;
   logic       [   NUM_ACE-1:0]                 xfer_now;
@@ -171,6 +181,25 @@ module zci_snp
   logic                                        flt_valid_nxt;
   flt_t                                        flt_r;
   flt_t                                        flt_nxt;
+
+  // Open DVM snoop
+  logic                                        dvm_open_r;
+  logic                                        dvm_open_nxt;
+  dvm_snp_t                                    dvm_r;
+  logic                                        dvm_accept;
+  logic                                        dvm_finish;
+  logic       [   NUM_ACE-1:0]                 dvm_at_r;
+  logic       [   NUM_ACE-1:0]                 dvm_at_nxt;
+  logic       [   NUM_ACE-1:0]                 dvm_need_r;
+  logic       [   NUM_ACE-1:0]                 dvm_need_nxt;
+  logic       [   NUM_ACE-1:0]                 dvm_second_r;
+  logic       [   NUM_ACE-1:0]                 dvm_second_nxt;
+  ace_mask_t                                   dvm_settled_r;
+  ace_mask_t                                   dvm_settled_nxt;
+  ace_mask_t                                   dvm_lost_r;
+  ace_mask_t                                   dvm_lost_nxt;
+  logic                                        dvm_done_r;
+  ace_mask_t                                   dvm_done_lost_r;
 
   logic                                        timeout_on;
 
@@ -249,8 +278,17 @@ module zci_snp
         end
       end
 
-      launch[p] = idle && found;
-      if (!launch[p]) begin
+      // A DVM part goes first, so the second part follows the first with no snoop between
+      launch_dvm[p] = idle && dvm_need_r[p];
+      launch_snoop[p] = idle && found && !dvm_need_r[p];
+      launch[p] = launch_dvm[p] || launch_snoop[p];
+      if (launch_dvm[p]) begin
+        ac_nxt[p] = '{
+            addr: dvm_second_r[p] ? dvm_r.addr2 : dvm_r.addr,
+            snoop: dvm_r.snoop,
+            prot: dvm_r.prot
+        };
+      end else if (!launch_snoop[p]) begin
         ac_nxt[p] = ac_r[p];
       end
     end
@@ -307,7 +345,10 @@ module zci_snp
           (wait_r[p] && !expired[p] && rx_cnt_r[p] != BEATS &&
            fifo_cnt_r[p] != FIFO_FULL && !(cr_seen_r[p] && !xfer_r[p]));
       ac_handshake[p] = o_ac_valid[p] && i_ac_ready[p];
-      fifo_push[p] = wait_r[p] && !gone[p] && i_cd_valid[p] && o_cd_ready[p];
+
+      // CD beats of a DVM snoop are counted for the timeout and dropped
+      cd_take[p] = wait_r[p] && !gone[p] && i_cd_valid[p] && o_cd_ready[p];
+      fifo_push[p] = cd_take[p] && !dvm_at_r[p];
       fifo_pop[p] = lbw_pop[p];
 
       // Drop the open snoop of a gone port. A beat already offered to the line
@@ -318,24 +359,26 @@ module zci_snp
       cr_now[p] = wait_r[p] && !gone[p] && !cr_seen_r[p] && i_cr_valid[p];
       cr_any[p] = cr_seen_r[p] || cr_now[p];
       xfer_now[p] = cr_seen_r[p] ? xfer_r[p] : i_cr[p].resp[CR_DATA_TRANSFER];
-      rx_cnt_now[p] = rx_cnt_r[p] + cnt_t'(fifo_push[p]);
+      rx_cnt_now[p] = rx_cnt_r[p] + cnt_t'(cd_take[p]);
       wr_cnt_now[p] = wr_cnt_r[p] + cnt_t'(fifo_pop[p]);
       master_done[p] = cr_any[p] && (!xfer_now[p] || rx_cnt_now[p] == BEATS);
 
       port_timeout[p] = expired[p] && !gone[p] && !master_done[p] &&
           fifo_cnt_r[p] == FIFO_CNT_W'(fifo_pop[p]);
       port_done[p] = wait_r[p] && !gone[p] && !port_timeout[p] && cr_any[p] &&
-          (xfer_now[p] ? wr_cnt_now[p] == BEATS : wr_cnt_now[p] == rx_cnt_now[p]);
+          (dvm_at_r[p] ? master_done[p] :
+           xfer_now[p] ? wr_cnt_now[p] == BEATS : wr_cnt_now[p] == rx_cnt_now[p]);
 
       // Next port state
       ac_valid_nxt[p] = ((ac_valid_r[p] && !ac_handshake[p]) || launch[p]) && !quar_drop[p];
       wait_nxt[p] = (wait_r[p] && !port_done[p] && !port_timeout[p] && !quar_drop[p]) ||
           ac_handshake[p];
       dead_nxt[p] = (dead_r[p] || port_timeout[p] || i_quar[p]) && !release_now[p];
-      slot_nxt[p] = launch[p] ? launch_entry[p] : slot_r[p];
-      slice_nxt[p] = launch[p] ? launch_slice[p] : slice_r[p];
+      dvm_at_nxt[p] = launch[p] ? launch_dvm[p] : dvm_at_r[p];
+      slot_nxt[p] = launch_snoop[p] ? launch_entry[p] : slot_r[p];
+      slice_nxt[p] = launch_snoop[p] ? launch_slice[p] : slice_r[p];
       trk_nxt[p] = trk_r[p];
-      if (launch[p]) begin
+      if (launch_snoop[p]) begin
         trk_nxt[p] = launch_table[p] ? result_r[launch_entry[p]].trk : i_req[launch_slice[p]].trk;
       end
 
@@ -353,9 +396,10 @@ module zci_snp
       end
 
       // Queue fault events
-      flt_err_nxt[p] = (flt_err_r[p] && !flt_take_err[p]) || (cr_now[p] && i_cr[p].resp[CR_ERROR]);
+      flt_err_nxt[p] = (flt_err_r[p] && !flt_take_err[p]) ||
+          (cr_now[p] && i_cr[p].resp[CR_ERROR] && !dvm_at_r[p]);
       flt_tmo_nxt[p] = (flt_tmo_r[p] && !flt_take_tmo[p]) || port_timeout[p];
-      flt_cd_nxt[p]  = port_timeout[p] ? cr_any[p] : flt_cd_r[p];
+      flt_cd_nxt[p] = port_timeout[p] ? cr_any[p] : flt_cd_r[p];
     end
   end
 
@@ -390,10 +434,10 @@ module zci_snp
       end
 
       for (int p = 0; p < NUM_ACE; p++) begin
-        if (launch[p] && launch_entry[p] == entry_t'(e)) begin
+        if (launch_snoop[p] && launch_entry[p] == entry_t'(e)) begin
           sent_nxt[e][p] = 1'b1;
         end
-        if (slot_r[p] == entry_t'(e)) begin
+        if (slot_r[p] == entry_t'(e) && !dvm_at_r[p]) begin
           if (cr_now[p]) begin
             result_nxt[e].kept[p]       = i_cr[p].resp[CR_IS_SHARED];
             result_nxt[e].was_unique[p] = i_cr[p].resp[CR_WAS_UNIQUE];
@@ -438,6 +482,44 @@ module zci_snp
     end
   end
 
+  // Send each part of the open DVM snoop to every target, and settle a target
+  // when it has answered every part, timed out or left the snoops
+  assign o_dvm_ready = !dvm_open_r;
+  assign dvm_accept  = i_dvm_valid && !dvm_open_r;
+
+  always_comb begin
+    dvm_need_nxt    = dvm_need_r & ~launch_dvm;
+    dvm_second_nxt  = dvm_second_r;
+    dvm_settled_nxt = dvm_settled_r;
+    dvm_lost_nxt    = dvm_lost_r;
+
+    if (dvm_accept) begin
+      dvm_need_nxt    = i_dvm.targets;
+      dvm_second_nxt  = '0;
+      dvm_settled_nxt = '0;
+      dvm_lost_nxt    = '0;
+    end else if (dvm_open_r) begin
+      for (int p = 0; p < NUM_ACE; p++) begin
+        if (port_done[p] && dvm_at_r[p]) begin
+          if (dvm_r.two_part && !dvm_second_r[p]) begin
+            dvm_need_nxt[p]   = 1'b1;
+            dvm_second_nxt[p] = 1'b1;
+          end else begin
+            dvm_settled_nxt[p] = 1'b1;
+          end
+        end
+        if ((dvm_at_r[p] && (port_timeout[p] || quar_drop[p])) || (dvm_need_r[p] && skip[p])) begin
+          dvm_need_nxt[p]    = 1'b0;
+          dvm_settled_nxt[p] = 1'b1;
+          dvm_lost_nxt[p]    = 1'b1;
+        end
+      end
+    end
+
+    dvm_finish   = dvm_open_r && dvm_settled_nxt == dvm_r.targets;
+    dvm_open_nxt = (dvm_open_r && !dvm_finish) || dvm_accept;
+  end
+
   // Age matrix; a row holds the entries older than its own
   always_comb begin
     older_nxt = older_r;
@@ -471,7 +553,7 @@ module zci_snp
         flt_valid_nxt = 1'b1;
         flt_rr_nxt    = p + ace_t'(1);
         flt_nxt.port  = port_t'(p);
-        flt_nxt.id    = id_t'({slice_r[p], trk_r[p]});
+        flt_nxt.id    = dvm_at_r[p] ? '0 : id_t'({slice_r[p], trk_r[p]});
         flt_nxt.addr  = ac_r[p].addr;
         if (flt_err_r[p]) begin
           flt_nxt.code = SYN_CR_ERROR;
@@ -525,6 +607,7 @@ module zci_snp
       rx_cnt_r   <= '0;
       wr_cnt_r   <= '0;
       elapsed_r  <= '0;
+      dvm_at_r   <= '0;
     end else begin
       ac_valid_r <= ac_valid_nxt;
       wait_r     <= wait_nxt;
@@ -538,7 +621,34 @@ module zci_snp
       rx_cnt_r   <= rx_cnt_nxt;
       wr_cnt_r   <= wr_cnt_nxt;
       elapsed_r  <= elapsed_nxt;
+      dvm_at_r   <= dvm_at_nxt;
     end
+  end
+
+  // DVM registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dvm_open_r    <= 1'b0;
+      dvm_need_r    <= '0;
+      dvm_second_r  <= '0;
+      dvm_settled_r <= '0;
+      dvm_lost_r    <= '0;
+      dvm_done_r    <= 1'b0;
+    end else begin
+      dvm_open_r    <= dvm_open_nxt;
+      dvm_need_r    <= dvm_need_nxt;
+      dvm_second_r  <= dvm_second_nxt;
+      dvm_settled_r <= dvm_settled_nxt;
+      dvm_lost_r    <= dvm_lost_nxt;
+      dvm_done_r    <= dvm_finish;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dvm_accept) begin
+      dvm_r <= i_dvm;
+    end
+    dvm_done_lost_r <= dvm_lost_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -624,6 +734,8 @@ module zci_snp
   assign o_rsp       = rsp_r;
   assign o_flt_valid = flt_valid_r;
   assign o_flt       = flt_r;
+  assign o_dvm_done  = dvm_done_r;
+  assign o_dvm_lost  = dvm_done_lost_r;
 
 `ifndef SYNTHESIS
   for (genvar p = 0; p < NUM_ACE; p++) begin : g_port_checks
@@ -656,8 +768,29 @@ module zci_snp
         wr_cnt_r[p] <= rx_cnt_r[p] && rx_cnt_r[p] <= BEATS);
     a_slot_valid :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        ac_valid_r[p] || wait_r[p] |-> valid_r[slot_r[p]] && sent_r[slot_r[p]][p]);
+        (ac_valid_r[p] || wait_r[p]) && !dvm_at_r[p] |-> valid_r[slot_r[p]] && sent_r[slot_r[p]][p]);
+    a_dvm_launch_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) launch_dvm[p] |-> dvm_open_r);
+    a_dvm_part_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dvm_at_r[p] && (ac_valid_r[p] || wait_r[p]) |-> dvm_open_r && !fifo_push[p]);
+    a_dvm_second :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) dvm_second_r[p] |-> dvm_r.two_part);
   end
+
+  a_dvm_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_dvm_valid && !o_dvm_ready |=> i_dvm_valid && $stable(
+      i_dvm
+  ));
+  a_dvm_done_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dvm_done |-> !dvm_open_r);
+  a_dvm_done_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dvm_done |=> !o_dvm_done);
+  a_dvm_masks :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      dvm_open_r |-> ((dvm_need_r | dvm_settled_r | dvm_lost_r) & ~dvm_r.targets) == '0 &&
+      (dvm_lost_r & ~dvm_settled_r) == '0);
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_checks
     a_lbw_stable :

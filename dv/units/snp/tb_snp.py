@@ -332,6 +332,8 @@ class SnpBench:
         dut.i_lbw_ready.value = 0
         dut.i_snoop_timeout.value = self.timeout
         dut.i_quar.value = 0
+        dut.i_dvm_valid.value = 0
+        dut.i_dvm.value = 0
 
     async def step(self, wait=True):
         dut = self.dut
@@ -384,6 +386,7 @@ class SnpBench:
         dut.i_cd.value = pack_array(CD.width, cds)
         lbw_ready = [int(random.random() < self.lbw_ready_rate) for _ in range(NUM_SLICES)]
         dut.i_lbw_ready.value = pack_array(1, lbw_ready)
+        self.drive_extra()
 
         await ReadOnly()
         req_ready = int(dut.o_req_ready.value)
@@ -436,6 +439,13 @@ class SnpBench:
                 port.on_ac(cycle, AC.unpack(field(ac_word, AC.width, p)))
             cd_hs = bool(cd_valid[p] and bit(cd_ready, p))
             port.after(cd_hs)
+        self.sample_extra()
+
+    def drive_extra(self):
+        """Drive further inputs of the cycle; a derived bench adds its own."""
+
+    def sample_extra(self):
+        """Check further outputs of the cycle in the read-only phase."""
 
     def on_lbw(self, s, w):
         self.lbw_cycles.append(self.cycle)
