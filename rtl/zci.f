@@ -2,6 +2,7 @@ rtl/zci_pkg.sv
 rtl/zci_trk_pkg.sv
 rtl/zci_ace_port.sv
 rtl/zci_arb.sv
+rtl/zci_bar_dvm.sv
 rtl/zci_lbuf.sv
 rtl/zci_lite_port.sv
 rtl/zci_mem_if.sv
@@ -17,13 +18,16 @@ rtl/zci_trk.sv
 rtl/zci_ace_snoop.sv
 rtl/zci_arb_mover.sv
 rtl/zci_arb_qos.sv
+rtl/zci_excl.sv
 rtl/zci_fifo.sv
 rtl/zci_port_ack.sv
 rtl/zci_port_check.sv
+rtl/zci_port_dvm.sv
 rtl/zci_port_flt.sv
 rtl/zci_port_rd.sv
 rtl/zci_port_wait.sv
 rtl/zci_port_wdata.sv
+rtl/zci_port_wr_bar.sv
 rtl/zci_port_wr.sv
 rtl/zci_rr_pick.sv
 rtl/zci_sf_ecc_dec.sv

@@ -185,9 +185,10 @@ module zci_top
   output logic                                    o_irq
 );
 
-  // Fault sources: ports, snoop engine, trackers, filters
-  localparam int FLT_SRCS = NUM_PORTS + 1 + 2 * NUM_SLICES;
+  // Fault sources: ports, snoop engine, trackers, filters, barrier and DVM unit
+  localparam int FLT_SRCS = NUM_PORTS + 1 + 2 * NUM_SLICES + 1;
   localparam int FLT_SF = NUM_PORTS + 1 + NUM_SLICES;
+  localparam int FLT_DVM = NUM_PORTS + 1 + 2 * NUM_SLICES;
 
   // Port requests
   logic [NUM_PORTS-1:0]                 ar_req_valid;
@@ -326,7 +327,28 @@ module zci_top
   logic [NUM_ACE-1:0]                   wcancel_valid;
   wcancel_t [NUM_ACE-1:0]               wcancel;
 
+  // Barriers and DVM
+  logic [NUM_ACE-1:0]                   bar_rd_ready;
+  logic [NUM_ACE-1:0]                   bar_wr_ready;
+  logic [NUM_ACE-1:0]                   bar_done;
+  logic [NUM_ACE-1:0]                   dvm_valid;
+  dvm_req_t [NUM_ACE-1:0]               dvm;
+  logic [NUM_ACE-1:0]                   dvm_ready;
+  logic [NUM_ACE-1:0]                   dvm_done;
+  logic [NUM_ACE-1:0]                   dvm_cpl;
+  logic [NUM_ACE-1:0]                   mu_bdone_valid;
+  wcancel_t [NUM_ACE-1:0]               mu_bdone;
+  logic                                 dvm_snp_valid;
+  dvm_snp_t                             dvm_snp;
+  logic                                 dvm_snp_ready;
+  logic                                 dvm_snp_done;
+  ace_mask_t                            dvm_snp_lost;
+  logic [NUM_SLICES-1:0][NUM_ACE-1:0]   slice_port_wait;
+  logic [NUM_ACE-1:0]                   port_wait;
+  timeout_t                             dvm_timeout;
+
   assign init_done = &sf_init_done;
+  assign port_wait = slice_port_wait[0] | slice_port_wait[1];
 
   // ACE ports
   for (genvar p = 0; p < NUM_ACE; p++) begin : g_ace
@@ -440,6 +462,16 @@ module zci_top
       .o_drained          (port_drained[p]),
       .o_wcancel_valid    (wcancel_valid[p]),
       .o_wcancel          (wcancel[p]),
+      .o_bar_rd_ready     (bar_rd_ready[p]),
+      .o_bar_wr_ready     (bar_wr_ready[p]),
+      .i_bar_done         (bar_done[p]),
+      .o_dvm_valid        (dvm_valid[p]),
+      .o_dvm              (dvm[p]),
+      .i_dvm_ready        (dvm_ready[p]),
+      .i_dvm_done         (dvm_done[p]),
+      .o_dvm_cpl          (dvm_cpl[p]),
+      .o_mu_bdone_valid   (mu_bdone_valid[p]),
+      .o_mu_bdone         (mu_bdone[p]),
       .o_flt_valid        (flt_valid[p]),
       .o_flt              (flt[p])
     );
@@ -621,6 +653,9 @@ module zci_top
       .i_wcancel          (wcancel),
       .o_lbuf_clear_valid (lb_clear_valid[s]),
       .o_lbuf_clear_trk   (lb_clear_trk[s]),
+      .o_port_wait        (slice_port_wait[s]),
+      .i_mu_bdone_valid   (mu_bdone_valid),
+      .i_mu_bdone         (mu_bdone),
       .o_flt_valid        (flt_valid[NUM_PORTS+1+s]),
       .o_flt              (flt[NUM_PORTS+1+s])
     );
@@ -755,8 +790,38 @@ module zci_top
     .i_lbw_ready          (lb_snp_wr_ready),
     .i_quar               (quar[NUM_ACE-1:0]),
     .i_snoop_timeout      (snoop_timeout),
+    .i_dvm_valid          (dvm_snp_valid),
+    .i_dvm                (dvm_snp),
+    .o_dvm_ready          (dvm_snp_ready),
+    .o_dvm_done           (dvm_snp_done),
+    .o_dvm_lost           (dvm_snp_lost),
     .o_flt_valid          (flt_valid[NUM_PORTS]),
     .o_flt                (flt[NUM_PORTS])
+  );
+
+  // Barrier and DVM unit
+  zci_bar_dvm u_bar_dvm (
+    .i_clk                (i_clk),
+    .i_rst_n              (i_rst_n),
+    .i_bar_rd_ready       (bar_rd_ready),
+    .i_bar_wr_ready       (bar_wr_ready),
+    .o_bar_done           (bar_done),
+    .i_dvm_valid          (dvm_valid),
+    .i_dvm                (dvm),
+    .o_dvm_ready          (dvm_ready),
+    .o_dvm_done           (dvm_done),
+    .i_dvm_cpl            (dvm_cpl),
+    .o_snp_valid          (dvm_snp_valid),
+    .o_snp                (dvm_snp),
+    .i_snp_ready          (dvm_snp_ready),
+    .i_snp_done           (dvm_snp_done),
+    .i_snp_lost           (dvm_snp_lost),
+    .i_quar               (quar[NUM_ACE-1:0]),
+    .i_port_wait          (port_wait),
+    .i_dvm_timeout        (dvm_timeout),
+    .i_snoop_timeout      (snoop_timeout),
+    .o_flt_valid          (flt_valid[FLT_DVM]),
+    .o_flt                (flt[FLT_DVM])
   );
 
   // Response return
@@ -805,6 +870,7 @@ module zci_top
     .o_resp_timeout       (resp_timeout),
     .o_quota              (quota),
     .o_wdata_timeout      (wdata_timeout),
+    .o_dvm_timeout        (dvm_timeout),
     .o_rd_interleave_off  (rd_interleave_off),
     .o_qos_weight         (qos_weight),
     .o_qos_age            (qos_age),
