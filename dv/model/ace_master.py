@@ -7,7 +7,7 @@ import logging
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event, Lock, RisingEdge
+from cocotb.triggers import ClockCycles, Event, First, Lock, RisingEdge
 from cocotb.utils import get_sim_time
 from cocotbext.axi.stream import define_stream
 
@@ -148,6 +148,26 @@ class SnoopRecord:
     write_pending: bool = False
 
 
+# DVM message fields of ARADDR and ACADDR
+DVM_TWO_PART = 1 << 0
+DVM_TYPE_SHIFT = 12
+DVM_TYPE_SYNC = 0b100
+DVM_SYNC_ADDR = DVM_TYPE_SYNC << DVM_TYPE_SHIFT
+
+
+def dvm_is_sync(addr):
+    return (addr >> DVM_TYPE_SHIFT) & 0b111 == DVM_TYPE_SYNC
+
+
+@dataclasses.dataclass
+class DvmSnoopRecord:
+    addr: int
+    snoop: Snoop
+    t_ac: int
+    second_part: bool = False
+    t_cr: int | None = None
+
+
 class AceMaster:
     """Signal-level ACE master: issues reads and writes, keeps a cache, answers snoops."""
 
@@ -219,6 +239,20 @@ class AceMaster:
         self.update_accepted = {}
         self.reads_done = 0
         self.writes_done = 0
+
+        # DVM: a target answers every DVM snoop and sends one DVM Complete per Sync, after
+        # dvm_complete_delay cycles, or never while dvm_complete_hang is set
+        self.dvm_snoops = []
+        self.dvm_cr_delay = 0
+        self.dvm_complete_delay = 0
+        self.dvm_complete_hang = False
+        self.dvm_complete_id = 0
+        self.dvm_completes = []
+        self.dvm_owed = 0
+        self.dvm_part_due = False
+        self.dvm_syncs_open = 0
+        self.dvm_complete_seen = []
+        self.dvm_event = Event()
 
         self._tasks = [cocotb.start_soon(coro) for coro in (
             self._r_loop(), self._b_loop(), self._ac_loop(), self._ack_loop(), self._aw_loop())]
@@ -486,6 +520,84 @@ class AceMaster:
         """Issue a memory-update write of a held line without taking its line lock."""
         return await self._write_line(addr, txn, awid)
 
+    async def barrier(self, sync=False, arid=None, awid=None, domain=0b01):
+        """Issue both halves of a memory or synchronization barrier and return (read, write) once both answered."""
+        bar = 0b11 if sync else 0b01
+        read = cocotb.start_soon(self.read(0, Txn.READ_BARRIER, arid=arid, length=0, encoding=(bar, 0, domain)))
+        write = cocotb.start_soon(self.write(0, Txn.WRITE_BARRIER, awid=awid, length=0, wbeats=0,
+                                             encoding=(bar, 0, domain)))
+        return await read, await write
+
+    # Exclusive sequences
+    async def exclusive_store(self, addr, data, txn=Txn.READ_SHARED, attempts=8):
+        """Load the line exclusive, then store with an exclusive CleanUnique, reading again after OKAY.
+
+        A line already held unique is stored without a transaction, as a CPU does. data may be a
+        callable that gets the line as held at the store and returns the bytes to store, for a
+        read-modify-write. Returns the (type, RRESP) of every transaction issued, ending in
+        (None, None) when the store was made without a CleanUnique. It gives up after attempts
+        failed CleanUniques or fills, and then the last step is not a pass.
+        """
+        steps = []
+        async with self.line(addr):
+            for _ in range(attempts):
+                if not self.cache.holds(addr):
+                    await self._make_room(addr)
+                    op = await self._exclusive_fill(addr, txn)
+                    steps.append((txn, op.rresp))
+                if self.cache.state(addr) in UNIQUE:
+                    payload = data(self.cache.data(addr)) if callable(data) else data
+                    if self.ref:
+                        self.ref.store(self.port, addr, payload, self.now())
+                    else:
+                        self.cache.store(addr, payload)
+                    steps.append((None, None))
+                    return steps
+                if self.cache.holds(addr):
+                    op, won = await self._exclusive_upgrade(addr, data)
+                    steps.append((Txn.CLEAN_UNIQUE, op.rresp))
+                    if won:
+                        return steps
+            # Give up quietly, because the fabric does not promise progress to an exclusive under contention
+            self.log.warning(f"M{self.port}: exclusive store to 0x{addr:x} gave up after {attempts} attempts")
+            return steps
+
+    async def exclusive_load(self, addr, txn=Txn.READ_SHARED):
+        """Exclusive ReadShared or ReadClean of a line not held; returns the read, or None when held."""
+        async with self.line(addr):
+            if self.cache.holds(addr):
+                return None
+            await self._make_room(addr)
+            return await self._exclusive_fill(addr, txn)
+
+    async def _exclusive_fill(self, addr, txn):
+        def complete(op):
+            resps = [resp for _, resp in op.beats]
+            if self.ref:
+                self.ref.exclusive_fill(self.port, op.addr, txn, resps, op.line_data(), self.now())
+            elif any(resp & 3 != 1 for resp in resps):
+                self.error(f"exclusive {txn.value} 0x{op.addr:x} got RRESP {[hex(r) for r in resps]}")
+            else:
+                self.cache.fill(op.addr, txn, op.rresp & ~3, op.line_data())
+        return await self.read(line_of(addr), txn, lock=1, on_complete=complete)
+
+    async def _exclusive_upgrade(self, addr, data):
+        """Exclusive CleanUnique, with the store made before RACK when it passes."""
+        result = {"won": False}
+
+        def complete(op):
+            held = self.cache.data(addr)
+            payload = data(held) if callable(data) and held is not None else data
+            if self.ref:
+                result["won"] = self.ref.exclusive_upgrade(self.port, addr, op.rresp, payload, self.now())
+            elif op.rresp & 3 == 1 and self.cache.upgrade(op.addr, Txn.CLEAN_UNIQUE, op.rresp & ~3) != State.I:
+                self.cache.store(addr, payload)
+                result["won"] = True
+        op = await self.read(line_of(addr), Txn.CLEAN_UNIQUE, lock=1, on_complete=complete)
+        self.upgrades.append(UpgradeRecord(Txn.CLEAN_UNIQUE, line_of(addr), result["won"], op.t_issue, op.t_last,
+                                           op.rresp))
+        return op, result["won"]
+
     # Response channels
     async def _r_loop(self):
         while True:
@@ -577,6 +689,9 @@ class AceMaster:
                 continue
             addr = int(ac.acaddr)
             code = int(ac.acsnoop)
+            if code in (Snoop.DVM_MESSAGE, Snoop.DVM_COMPLETE):
+                self._dvm_snoop(addr, Snoop(code))
+                continue
             if self.snoop_busy:
                 self.error(f"AC for 0x{addr:x} while a snoop is still open")
             if addr % LINE_BYTES:
@@ -636,6 +751,106 @@ class AceMaster:
         self.snoop_busy = False
         self.answer_task = None
 
+    # DVM
+    def _dvm_snoop(self, addr, snoop):
+        """Record a DVM snoop and answer it with CRRESP 0 unless snoops are ignored."""
+        now = self.now()
+        if self.snoop_busy:
+            self.error(f"DVM snoop 0x{addr:x} while a snoop is still open")
+        record = DvmSnoopRecord(addr, snoop, now, second_part=snoop == Snoop.DVM_MESSAGE and self.dvm_part_due)
+        self.dvm_snoops.append(record)
+        if snoop == Snoop.DVM_MESSAGE:
+            self.dvm_part_due = not record.second_part and bool(addr & DVM_TWO_PART)
+        else:
+            if addr != 0:
+                self.error(f"AC DVM Complete with ACADDR 0x{addr:x}")
+            if self.dvm_syncs_open <= 0:
+                self.error("AC DVM Complete with no DVM Sync open")
+            self.dvm_syncs_open -= 1
+            self.dvm_complete_seen.append(now)
+        self.dvm_event.set()
+        if not self.respond_to_snoops:
+            return
+        self.snoop_busy = True
+        self.snoop_line = None
+        self.answer_task = cocotb.start_soon(self._dvm_answer(record))
+
+    async def _dvm_answer(self, record):
+        epoch = self.epoch
+        delay = self._delay(self.dvm_cr_delay)
+        if delay:
+            await ClockCycles(self.clock, delay)
+        if epoch != self.epoch:
+            return
+        await self.cr.send(AceCrTransaction(crresp=0))
+        await self.cr.wait()
+        record.t_cr = self.now()
+        self.snoop_busy = False
+        self.answer_task = None
+        self.dvm_event.set()
+        if record.snoop == Snoop.DVM_MESSAGE and not record.second_part and dvm_is_sync(record.addr):
+            self.dvm_owed += 1
+            if not self.dvm_complete_hang:
+                cocotb.start_soon(self._dvm_complete_later(epoch))
+
+    async def _dvm_complete_later(self, epoch):
+        delay = self._delay(self.dvm_complete_delay)
+        if delay:
+            await ClockCycles(self.clock, delay)
+        if epoch == self.epoch and not self.dvm_complete_hang:
+            await self.dvm_complete()
+
+    async def _dvm_read(self, addr, txn, arid, check=True):
+        """One-beat DVM AR outside the normal read slots, which the port keeps apart for DVM Complete."""
+        def complete(op):
+            if check and op.resp != 0:
+                self.error(f"{txn.value} 0x{addr:x} ID {arid} got RRESP 0x{op.rresp:x}")
+        bar, snoop, domain = READ_ENCODING[txn]
+        op = ReadOp(txn, addr, arid, 0, 4, BURST_INCR, 1, self.now(), Event(), complete)
+        async with self.issue_lock:
+            self.read_queues[arid].append(op)
+            await self.ar.send(AceArTransaction(
+                arid=arid, araddr=addr, arlen=0, arsize=4, arburst=BURST_INCR, arlock=0, arcache=0b0010,
+                arprot=0, arqos=0, arsnoop=snoop, ardomain=domain, arbar=bar))
+        await op.done.wait()
+        return op
+
+    async def dvm_complete(self, arid=None):
+        """Send one DVM Complete AR and wait for its R."""
+        arid = self.dvm_complete_id if arid is None else arid
+        self.dvm_owed -= 1
+        self.dvm_completes.append(self.now())
+        return await self._dvm_read(0, Txn.DVM_COMPLETE, arid)
+
+    async def dvm_message(self, addr, addr2=None, arid=0, check=True):
+        """Send a DVM message, in two parts when addr2 is given; return the R op of each part.
+
+        check False accepts an error response, as a quarantined port gives.
+        """
+        if addr2 is None:
+            parts = [addr & ~DVM_TWO_PART]
+        else:
+            parts = [addr | DVM_TWO_PART, addr2]
+        if dvm_is_sync(parts[0]):
+            self.dvm_syncs_open += 1
+        tasks = [cocotb.start_soon(self._dvm_read(part, Txn.DVM_MESSAGE, arid, check)) for part in parts]
+        return [await task for task in tasks]
+
+    async def dvm_sync(self, arid=0, addr=DVM_SYNC_ADDR, check=True):
+        """Send a DVM Sync and wait for its R; the AC DVM Complete comes later (wait_dvm_complete)."""
+        ops = await self.dvm_message(addr, arid=arid, check=check)
+        return ops[0]
+
+    async def wait_dvm_complete(self, count, limit):
+        """Wait until count AC DVM Completes have arrived in all; return the cycle of the last or None."""
+        start = self.now()
+        while len(self.dvm_complete_seen) < count:
+            if self.now() - start > limit:
+                return None
+            self.dvm_event.clear()
+            await First(self.dvm_event.wait(), ClockCycles(self.clock, 16))
+        return self.dvm_complete_seen[count - 1]
+
     # Reset
     def flush(self):
         """Drop every open transaction and empty the cache, as a reset of the master does."""
@@ -659,6 +874,9 @@ class AceMaster:
         self.epoch += 1
         self.flush_cycle = self.now()
         self.snoop_busy = False
+        self.dvm_owed = 0
+        self.dvm_part_due = False
+        self.dvm_syncs_open = 0
         self.slot_event.set()
         self.rack.value = 0
         self.wack.value = 0

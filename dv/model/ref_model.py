@@ -6,9 +6,20 @@ import random
 
 from ace_cache import DIRTY, UNIQUE, ProtocolError, State
 from ace_defs import (
-    CR_DATA_TRANSFER, CR_ERROR, INVALIDATING_SNOOPS, LINE_BYTES, RESP_OKAY, RRESP_IS_SHARED,
-    RRESP_PASS_DIRTY, Snoop, Txn, line_of,
+    CR_DATA_TRANSFER, CR_ERROR, INVALIDATING_SNOOPS, LINE_BYTES, RESP_EXOKAY, RESP_OKAY, RRESP_IS_SHARED,
+    RRESP_PASS_DIRTY, Snoop, Txn, line_of, slice_of,
 )
+
+MONITORS_PER_PORT = 4
+
+# Requests that clear every exclusive monitor of their line at serialization
+MONITOR_CLEARING_READS = {
+    Txn.READ_CLEAN, Txn.READ_NOT_SHARED_DIRTY, Txn.READ_SHARED, Txn.READ_UNIQUE, Txn.CLEAN_UNIQUE,
+    Txn.MAKE_UNIQUE, Txn.MAKE_INVALID,
+}
+MONITOR_CLEARING_WRITES = {
+    Txn.WRITE_NO_SNOOP, Txn.WRITE_UNIQUE, Txn.WRITE_LINE_UNIQUE, Txn.WRITE_BACK, Txn.WRITE_CLEAN,
+}
 
 
 @dataclasses.dataclass
@@ -46,6 +57,51 @@ def merge(value, data, strb):
     return bytes(result)
 
 
+class ExclusiveMonitors:
+    """Exclusive monitors of every port in both slices, each a port, ID and line."""
+
+    def __init__(self, per_port=MONITORS_PER_PORT):
+        self.per_port = per_port
+        self.reset()
+
+    def reset(self):
+        self.entries = {}
+        self.pointer = {}
+
+    def _table(self, port, addr):
+        key = (port, slice_of(addr))
+        if key not in self.entries:
+            self.entries[key] = [None] * self.per_port
+            self.pointer[key] = 0
+        return key, self.entries[key]
+
+    def holds(self, port, ident, addr):
+        _, table = self._table(port, addr)
+        return (ident, line_of(addr)) in table
+
+    def set(self, port, ident, addr):
+        """Reuse the same ID and line, else take a free monitor, else replace the port's monitors in turn."""
+        key, table = self._table(port, addr)
+        monitor = (ident, line_of(addr))
+        if monitor in table:
+            return
+        if None in table:
+            table[table.index(None)] = monitor
+            return
+        table[self.pointer[key]] = monitor
+        self.pointer[key] = (self.pointer[key] + 1) % self.per_port
+
+    def clear(self, addr):
+        for table in self.entries.values():
+            for index, monitor in enumerate(table):
+                if monitor and monitor[1] == line_of(addr):
+                    table[index] = None
+
+    def of_line(self, addr):
+        return sorted((port, monitor[0]) for (port, _), table in self.entries.items()
+                      for monitor in table if monitor and monitor[1] == line_of(addr))
+
+
 def random_line(seed, addr):
     """Initial memory contents of a line, the same for memory and model."""
     return random.Random(f"{seed}:{line_of(addr):x}").randbytes(LINE_BYTES)
@@ -68,6 +124,7 @@ class RefModel:
         self.dropped = set()
         self.read_memory = None
         self.before_reset = {}
+        self.monitors = ExclusiveMonitors()
 
     # Bookkeeping
     def error(self, text):
@@ -100,6 +157,7 @@ class RefModel:
         self.write_pending_answers.clear()
         self.pending.clear()
         self.dropped.clear()
+        self.monitors.reset()
         for cache in self.caches.values():
             cache.reset()
 
@@ -147,6 +205,8 @@ class RefModel:
             self.error(f"M{port} {txn.value} 0x{key:x} returned stale data at {time}, "
                        f"{self.describe(key, data)}")
         state = self.caches[port].fill(key, txn, rresp, data)
+        if txn in MONITOR_CLEARING_READS:
+            self.monitors.clear(key)
         entry = self.entry(key)
         if txn == Txn.READ_UNIQUE:
             entry.presence = {port}
@@ -194,6 +254,8 @@ class RefModel:
         key = line_of(addr)
         if bresp != RESP_OKAY:
             self.error(f"M{port} {txn.value} 0x{key:x} got BRESP {bresp}")
+        elif txn in MONITOR_CLEARING_WRITES:
+            self.monitors.clear(key)
         if txn in (Txn.WRITE_BACK, Txn.WRITE_EVICT, Txn.EVICT):
             self.entry(key).presence.discard(port)
         self.caches[port].end_write(key)
@@ -234,6 +296,7 @@ class RefModel:
         except ProtocolError as exc:
             self.error(f"M{port} {exc}")
             return False
+        self.monitors.clear(key)
         entry = self.entry(key)
         entry.presence = {port}
         entry.owner_unique = True
@@ -258,6 +321,8 @@ class RefModel:
         if rresp & 3 != RESP_OKAY:
             self.error(f"{where} got RRESP 0x{rresp:x}")
             return
+        if txn in MONITOR_CLEARING_READS:
+            self.monitors.clear(key)
         others = [p for p, cache in self.caches.items() if p != port and cache.holds(key)]
         if rresp & RRESP_PASS_DIRTY:
             self.error(f"{where} returned PassDirty")
@@ -310,6 +375,7 @@ class RefModel:
             if write in self.pending.get(key, []):
                 self.pending[key].remove(write)
             return
+        self.monitors.clear(key)
 
         # Drop a write that a later grant overwrote, which happens when a MakeUnique is serialized after it
         # and answered before its B. Every holder was invalidated by the write, so a copy at the B was
@@ -372,6 +438,7 @@ class RefModel:
     def lite_write(self, addr, data, strb, start, end):
         """Record a non-coherent line write seen between start and its B at end."""
         key = line_of(addr)
+        self.monitors.clear(key)
         value = bytearray(self.value(key))
         for index in range(LINE_BYTES):
             if strb >> index & 1:
@@ -393,6 +460,86 @@ class RefModel:
             if not superseded and version.value[offset:offset + len(data)] == data:
                 return True
         return any(value[offset:offset + len(data)] == data for _, value in self._orders(key))
+
+    # Exclusive accesses
+    def exclusive_read(self, port, ident, addr, txn, resps):
+        """Exclusive ReadNoSnoop or ReadOnce: sets the monitor of its port, ID and line, every beat EXOKAY."""
+        self.checks += 1
+        self.monitors.set(port, ident, addr)
+        if any(resp & 3 != RESP_EXOKAY for resp in resps) or not resps:
+            self.error(f"port {port} exclusive {txn.value} 0x{addr:x} ID 0x{ident:x} got RRESP "
+                       f"{[resp & 3 for resp in resps]}, expected EXOKAY on every beat")
+
+    def exclusive_write(self, port, ident, addr, txn, data, bresp, start, end):
+        """B of an exclusive WriteNoSnoop or WriteUnique inside one line; True when it was performed.
+
+        The write passes only when the monitor of its port, ID and line is set. A write that got OKAY
+        is taken as not performed, so the golden value and every monitor stay as they are.
+        """
+        self.checks += 1
+        key = line_of(addr)
+        self.value(key)
+        where = f"port {port} exclusive {txn.value} 0x{addr:x} ID 0x{ident:x}"
+        passes = self.monitors.holds(port, ident, key)
+        expected = RESP_EXOKAY if passes else RESP_OKAY
+        if bresp != expected:
+            self.error(f"{where} got BRESP {bresp}, expected {expected} with the monitor "
+                       f"{'set' if passes else 'clear'}")
+        if bresp != RESP_EXOKAY:
+            return False
+
+        # Apply a performed write and clear the line's monitors, its own included
+        self.monitors.clear(key)
+        offset = addr - key
+        strb = ((1 << len(data)) - 1) << offset
+        self.golden[key] = merge(self.golden[key], bytes(offset) + bytes(data).ljust(LINE_BYTES - offset, b"\0"),
+                                 strb)
+        self.versions[key].append(Version(start, end, self.golden[key]))
+        full = strb == (1 << LINE_BYTES) - 1
+        if txn == Txn.WRITE_UNIQUE:
+            others = [p for p, cache in self.caches.items() if p != port and cache.holds(key)]
+            if others:
+                self.error(f"{where} left copies in {others}")
+            entry = self.entry(key)
+            entry.presence &= {port}
+            entry.owner_unique = False
+            if full:
+                entry.poison = False
+        elif full:
+            self.entry(key).poison = False
+        return True
+
+    def exclusive_fill(self, port, addr, txn, rresps, data, time):
+        """Exclusive ReadShared or ReadClean: a normal fill whose beats all return EXOKAY."""
+        if any(resp & 3 != RESP_EXOKAY for resp in rresps) or not rresps:
+            self.error(f"M{port} exclusive {txn.value} 0x{line_of(addr):x} got RRESP "
+                       f"{[resp & 3 for resp in rresps]}, expected EXOKAY on every beat")
+            return
+        self.fill(port, addr, txn, rresps[-1] & ~3, data, time)
+
+    def exclusive_upgrade(self, port, addr, rresp, data, time):
+        """Exclusive CleanUnique response; True when it passed and the store was made.
+
+        It must pass exactly when the requester still holds its shared copy, because a copy is only
+        lost to a snoop that completes before the response. A failing one changes no filter entry.
+        """
+        self.checks += 1
+        key = line_of(addr)
+        self.value(key)
+        held = self.caches[port].state(key) in (State.SC, State.SD)
+        where = f"M{port} exclusive CleanUnique 0x{key:x}"
+        if rresp & 3 == RESP_EXOKAY:
+            if not held:
+                self.error(f"{where} got EXOKAY after its copy was invalidated")
+                return False
+            return self.upgrade(port, addr, Txn.CLEAN_UNIQUE, rresp & ~3, data, time)
+        if rresp & 3 != RESP_OKAY:
+            self.error(f"{where} got RRESP 0x{rresp:x}")
+        elif held:
+            self.error(f"{where} got OKAY although the requester still holds the line")
+        elif rresp & (RRESP_IS_SHARED | RRESP_PASS_DIRTY):
+            self.error(f"{where} failed with RRESP[3:2] = {rresp >> 2 & 3:02b}")
+        return False
 
     # Quiescent checks
     def check_filter(self, addr, actual):

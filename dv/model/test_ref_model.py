@@ -1,5 +1,6 @@
 """Reference model and cache model against a transaction-level fabric"""
 
+import dataclasses
 import random
 import sys
 from pathlib import Path
@@ -13,7 +14,7 @@ from ace_defs import (  # noqa: E402
     CR_DATA_TRANSFER, CR_ERROR, CR_IS_SHARED, CR_PASS_DIRTY, CR_WAS_UNIQUE, RRESP_IS_SHARED,
     RRESP_PASS_DIRTY, Snoop, Txn, decode_read, line_address, secded, set_of, slice_of, tag_of,
 )
-from ref_model import FilterEntry, RefModel, random_line  # noqa: E402
+from ref_model import ExclusiveMonitors, FilterEntry, RefModel, random_line  # noqa: E402
 
 SHARING = {Txn.READ_SHARED: Snoop.READ_SHARED, Txn.READ_CLEAN: Snoop.READ_CLEAN,
            Txn.READ_NOT_SHARED_DIRTY: Snoop.READ_NOT_SHARED_DIRTY}
@@ -382,3 +383,200 @@ def test_secded():
     # Check that data, check bits and overall parity have even weight
     for word in (0x1234567, 0xFFFFFFF, 0xA5A5A5A):
         assert (bin(word).count("1") + bin(secded(word)).count("1")) % 2 == 0
+
+
+# Exclusive monitors
+def slice_lines(slice_index, count, set_index=0x20):
+    return [line_address(slice_index, set_index, 0x300 + number) for number in range(count)]
+
+
+def test_monitor_set_reuse_and_check():
+    monitors = ExclusiveMonitors()
+    addr = slice_lines(0, 1)[0]
+    monitors.set(4, 0x81, addr + 16)
+    assert monitors.holds(4, 0x81, addr) and monitors.holds(4, 0x81, addr + 63)
+    assert not monitors.holds(4, 0x82, addr) and not monitors.holds(5, 0x81, addr)
+    assert not monitors.holds(4, 0x81, addr + 64)
+
+    # A repeated set takes no second monitor
+    lines = slice_lines(0, 4)
+    for _ in range(3):
+        monitors.set(4, 0x81, lines[0])
+    for line in lines[1:]:
+        monitors.set(4, 0x81, line)
+    assert all(monitors.holds(4, 0x81, line) for line in lines)
+
+
+def test_monitor_replacement_oldest_first_per_slice():
+    monitors = ExclusiveMonitors()
+    lines = slice_lines(0, 9)
+    for index, line in enumerate(lines[:5]):
+        monitors.set(6, index, line)
+    assert not monitors.holds(6, 0, lines[0])
+    assert all(monitors.holds(6, index, lines[index]) for index in range(1, 5))
+    for index in range(5, 9):
+        monitors.set(6, index, lines[index])
+    assert [index for index in range(9) if monitors.holds(6, index, lines[index])] == [5, 6, 7, 8]
+
+    # The other slice has four monitors of its own
+    other = slice_lines(1, 4)
+    for index, line in enumerate(other):
+        monitors.set(6, 0x10 + index, line)
+    assert all(monitors.holds(6, 0x10 + index, line) for index, line in enumerate(other))
+    assert all(monitors.holds(6, index, lines[index]) for index in range(5, 9))
+
+
+def test_monitor_free_before_replace_and_ports_isolated():
+    monitors = ExclusiveMonitors()
+    lines = slice_lines(1, 7)
+    for index in range(4):
+        monitors.set(4, index, lines[index])
+        monitors.set(5, index, lines[index])
+
+    # A clear frees a monitor of every port, and the next set takes it
+    monitors.clear(lines[1])
+    assert monitors.of_line(lines[1]) == []
+    monitors.set(4, 9, lines[4])
+    assert all(monitors.holds(4, index, lines[index]) for index in (0, 2, 3))
+
+    # Churn of port 4 leaves port 5 alone
+    for number in range(10):
+        monitors.set(4, 0x40 + number, lines[5 + number % 2])
+    assert all(monitors.holds(5, index, lines[index]) for index in (0, 2, 3))
+
+
+def lite_pair_ref(seed=6):
+    ref = RefModel(seed=seed)
+    caches = [AceCache(p) for p in range(4)]
+    for cache in caches:
+        ref.add_cache(cache)
+    return ref, caches
+
+
+def test_exclusive_write_needs_its_monitor():
+    ref, _ = lite_pair_ref()
+    addr = slice_lines(0, 1)[0]
+    old = ref.value(addr)
+    ref.exclusive_read(4, 0x81, addr, Txn.READ_NO_SNOOP, [1, 1, 1, 1])
+
+    # Another ID and another port fail and change nothing
+    assert not ref.exclusive_write(4, 0x82, addr, Txn.WRITE_NO_SNOOP, b"\x11" * 64, 0, 1, 2)
+    assert not ref.exclusive_write(5, 0x81, addr, Txn.WRITE_NO_SNOOP, b"\x11" * 64, 0, 3, 4)
+    assert ref.value(addr) == old and ref.monitors.holds(4, 0x81, addr) and ref.errors == []
+
+    # The pair passes, writes its bytes and clears the monitor
+    assert ref.exclusive_write(4, 0x81, addr + 8, Txn.WRITE_NO_SNOOP, b"\x22" * 4, 1, 5, 6)
+    assert ref.value(addr) == old[:8] + b"\x22" * 4 + old[12:]
+    assert not ref.monitors.holds(4, 0x81, addr) and ref.errors == []
+
+    # A second write of the pair fails
+    assert not ref.exclusive_write(4, 0x81, addr, Txn.WRITE_NO_SNOOP, b"\x33" * 64, 0, 7, 8)
+    assert ref.errors == []
+
+
+def test_failing_exclusive_write_changes_nothing():
+    ref, _ = lite_pair_ref()
+    addr = slice_lines(1, 1)[0]
+    old = ref.value(addr)
+    versions = list(ref.versions[addr])
+    assert not ref.exclusive_write(7, 3, addr, Txn.WRITE_UNIQUE, b"\x44" * 64, 0, 1, 2)
+    assert ref.value(addr) == old and ref.versions[addr] == versions and addr not in ref.filter
+    assert ref.errors == []
+
+
+def test_exclusive_response_mismatch_is_caught():
+    ref, _ = lite_pair_ref()
+    addr = slice_lines(0, 1)[0]
+    old = ref.value(addr)
+
+    # EXOKAY without a monitor, which then counts as performed
+    assert ref.exclusive_write(4, 1, addr, Txn.WRITE_NO_SNOOP, b"\x55" * 64, 1, 1, 2)
+    assert any("expected 0" in e for e in ref.errors) and ref.value(addr) != old
+
+    # OKAY with the monitor set
+    ref.errors.clear()
+    ref.exclusive_read(4, 1, addr, Txn.READ_ONCE, [1, 1, 1, 1])
+    assert not ref.exclusive_write(4, 1, addr, Txn.WRITE_NO_SNOOP, b"\x66" * 64, 0, 3, 4)
+    assert any("expected 1" in e for e in ref.errors)
+
+    # A read beat without EXOKAY
+    ref.errors.clear()
+    ref.exclusive_read(4, 2, addr, Txn.READ_NO_SNOOP, [1, 0, 1, 1])
+    assert any("EXOKAY on every beat" in e for e in ref.errors)
+
+
+@pytest.mark.parametrize("txn", [Txn.READ_SHARED, Txn.READ_CLEAN, Txn.READ_UNIQUE])
+def test_coherent_reads_clear_monitors(txn):
+    ref, _ = lite_pair_ref()
+    addr = slice_lines(0, 1)[0]
+    ref.exclusive_read(4, 1, addr, Txn.READ_NO_SNOOP, [1])
+    ref.exclusive_read(5, 2, addr, Txn.READ_ONCE, [1])
+    ref.fill(0, addr, txn, 0, ref.value(addr), 3)
+    assert ref.monitors.of_line(addr) == [] and ref.errors == []
+
+
+def test_stores_and_writes_clear_monitors():
+    ref, caches = lite_pair_ref()
+    addr, other = slice_lines(0, 2)
+    ref.exclusive_read(4, 1, addr, Txn.READ_NO_SNOOP, [1])
+    ref.exclusive_read(4, 1, other, Txn.READ_NO_SNOOP, [1])
+
+    # A WriteEvict and a failing exclusive write keep the monitors
+    ref.fill(2, other, Txn.READ_SHARED, 0, ref.value(other), 1)
+    ref.exclusive_read(4, 1, other, Txn.READ_NO_SNOOP, [1])
+    caches[2].begin_write(other, Txn.WRITE_EVICT)
+    ref.write_done(2, other, Txn.WRITE_EVICT, 0)
+    assert not ref.exclusive_write(4, 2, other, Txn.WRITE_NO_SNOOP, b"\x01" * 64, 0, 2, 3)
+    assert ref.monitors.holds(4, 1, other)
+
+    # A performed WriteNoSnoop and a WriteBack clear them
+    ref.lite_write(addr, b"\x02" * 64, (1 << 64) - 1, 4, 5)
+    assert not ref.monitors.holds(4, 1, addr)
+    ref.fill(1, addr, Txn.READ_UNIQUE, 0, ref.value(addr), 6)
+    ref.store(1, addr, b"\x03" * 8, 7)
+    ref.exclusive_read(4, 1, addr, Txn.READ_NO_SNOOP, [1])
+    caches[1].begin_write(addr, Txn.WRITE_BACK)
+    ref.write_done(1, addr, Txn.WRITE_BACK, 0)
+    assert not ref.monitors.holds(4, 1, addr) and ref.errors == []
+
+    # Reset clears every monitor
+    ref.reset()
+    assert not ref.monitors.holds(4, 1, other)
+
+
+def test_exclusive_clean_unique_race_and_retry():
+    ref, caches = shared_pair()
+    addr = 0x600
+    old = ref.value(addr)
+
+    # Winner M0 passes and invalidates M1, whose CleanUnique then fails and leaves the entry
+    ref.snoop(1, addr, Snoop.CLEAN_INVALID, caches[1].snoop(addr, Snoop.CLEAN_INVALID))
+    assert ref.exclusive_upgrade(0, addr, 1, b"\xAA" * 16, 3)
+    entry = dataclasses.replace(ref.filter[addr], presence=set(ref.filter[addr].presence))
+    assert not ref.exclusive_upgrade(1, addr + 8, 0, b"\xBB" * 16, 4)
+    assert ref.filter[addr] == entry == FilterEntry({0}, True, False)
+    assert ref.errors == []
+
+    # M1 reads again exclusive and passes; the line holds both stores in that order
+    answer = caches[0].snoop(addr, Snoop.READ_SHARED)
+    ref.snoop(0, addr, Snoop.READ_SHARED, answer)
+    ref.exclusive_fill(1, addr, Txn.READ_SHARED, [1 | RRESP_IS_SHARED] * 4, ref.value(addr), 5)
+    ref.snoop(0, addr, Snoop.CLEAN_INVALID, caches[0].snoop(addr, Snoop.CLEAN_INVALID))
+    assert ref.exclusive_upgrade(1, addr + 8, 1, b"\xBB" * 16, 6)
+    assert ref.value(addr) == b"\xAA" * 8 + b"\xBB" * 16 + old[24:]
+    assert ref.errors == []
+
+
+def test_exclusive_clean_unique_mismatch_is_caught():
+    ref, caches = shared_pair()
+    addr = 0x600
+
+    # OKAY while the copy is still held
+    assert not ref.exclusive_upgrade(0, addr, 0, b"\x01", 3)
+    assert any("still holds" in e for e in ref.errors)
+
+    # EXOKAY after the copy was lost
+    ref.errors.clear()
+    ref.snoop(1, addr, Snoop.CLEAN_INVALID, caches[1].snoop(addr, Snoop.CLEAN_INVALID))
+    assert not ref.exclusive_upgrade(1, addr, 1, b"\x01", 4)
+    assert any("invalidated" in e for e in ref.errors)

@@ -6,7 +6,7 @@ from pathlib import Path
 
 import cocotb
 import pyuvm
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge, with_timeout
+from cocotb.triggers import ClockCycles, Lock, ReadOnly, RisingEdge, with_timeout
 from pyuvm import uvm_test
 
 DV = Path(__file__).resolve().parents[1]
@@ -15,7 +15,7 @@ sys.path.insert(0, str(DV / "tb"))
 
 from ace_cache import SnoopPolicy, State  # noqa: E402
 from ace_defs import (  # noqa: E402
-    CARRIED, CHAN_AR, CHAN_AW, LINE_BYTES, READ_ENCODING, RESP_DECERR, RESP_OKAY, RESP_SLVERR,
+    CARRIED, CHAN_AR, CHAN_AW, LINE_BYTES, READ_ENCODING, RESP_DECERR, RESP_EXOKAY, RESP_OKAY, RESP_SLVERR,
     SYN_BAD_SIZE_LEN, SYN_FIXED_BURST, SYN_ILLEGAL_ENCODING, SYN_LINE_CROSS, SYN_NOT_SUPPORTED,
     SYN_TYPE_NOT_ALLOWED, Txn, line_address,
 )
@@ -338,14 +338,79 @@ class RandomTraffic:
         self.stop = False
         self.counts = {}
 
+        # Shares of barriers, DVM messages and exclusive pairs mixed into the traffic, none by default
+        self.barriers = 0.0
+        self.dvm = 0.0
+        self.exclusives = 0.0
+        self.dvm_locks = {}
+
     def count(self, what):
         self.counts[what] = self.counts.get(what, 0) + 1
+
+    async def mixed(self, master, rng):
+        """Issue a barrier, a DVM message or an exclusive store when the mix asks for one; True when it did."""
+        if not (self.barriers or self.dvm or self.exclusives):
+            return False
+        draw = rng.random()
+        if draw < self.barriers:
+            sync = rng.random() < 0.5
+            read, write = await master.barrier(sync=sync)
+            if not read.flushed and not write.flushed:
+                self.test.expect(read.rresp == 0 and write.bresp == RESP_OKAY,
+                                 f"M{master.port} barrier RRESP 0x{read.rresp:x}, BRESP {write.bresp}")
+            self.count("synchronization barrier" if sync else "memory barrier")
+        elif draw < self.barriers + self.dvm:
+            await self.dvm_message(master, rng)
+        elif draw < self.barriers + self.dvm + self.exclusives:
+            addr = rng.choice(self.coherent)
+            offset = rng.randrange(LINE_BYTES)
+            await master.exclusive_store(addr + offset, rng.randbytes(rng.randint(1, LINE_BYTES - offset)),
+                                         rng.choice([Txn.READ_SHARED, Txn.READ_CLEAN]))
+            self.count("exclusive store")
+        else:
+            return False
+        return True
+
+    async def dvm_message(self, master, rng):
+        """One DVM message, Sync or two-part message; the master model checks the responses."""
+
+        # Keep the DVM messages of one master apart, so that the two parts of a message stay adjacent
+        async with self.dvm_locks.setdefault(master.port, Lock()):
+            kind = rng.random()
+            if kind < 0.2:
+                await master.dvm_sync(arid=rng.randrange(16))
+                self.count("DVM Sync")
+                return
+            addr = rng.randrange(1 << 20) << 20 | rng.choice([0b000, 0b001, 0b010, 0b011, 0b110]) << 12 | \
+                rng.randrange(1 << 8) << 4
+            addr2 = rng.randrange(1 << 20) << 20 | rng.randrange(1 << 8) << 4 if kind < 0.5 else None
+            await master.dvm_message(addr, addr2, arid=rng.randrange(16))
+            self.count("DVM message" if addr2 is None else "two-part DVM message")
+
+    async def lite_mixed(self, lite, rng):
+        """Issue an exclusive pair from an ACE-Lite port when the mix asks for one; True when it did."""
+        if not (self.exclusives and rng.random() < self.exclusives):
+            return False
+        from tb_top_excl import lite_exclusive_pair
+        offset = rng.choice([0, 16, 32, 48])
+        data = rng.randbytes(rng.choice([16, LINE_BYTES - offset]))
+        ident = 0x80 + rng.randrange(0x80)
+        if rng.random() < 0.5:
+            resp = await lite_exclusive_pair(self.env, lite, rng.choice(self.coherent) + offset, ident, data,
+                                             Txn.READ_ONCE, Txn.WRITE_UNIQUE, strict=False)
+        else:
+            resp = await lite_exclusive_pair(self.env, lite, rng.choice(self.private) + offset, ident, data,
+                                             strict=False)
+        self.count(f"exclusive pair {'EXOKAY' if resp == RESP_EXOKAY else 'OKAY'}")
+        return True
 
     async def ace(self, master, operations):
         rng = random.Random(self.rng.random())
         for _ in range(operations):
             if self.stop:
                 return
+            if await self.mixed(master, rng):
+                continue
             addr = rng.choice(self.coherent)
             action = rng.random()
             if action < 0.4:
@@ -368,6 +433,8 @@ class RandomTraffic:
         for _ in range(operations):
             if self.stop:
                 return
+            if await self.lite_mixed(lite, rng):
+                continue
             action = rng.random()
             if action < 0.5:
                 addr = rng.choice(self.coherent)

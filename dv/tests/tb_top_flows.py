@@ -839,6 +839,8 @@ class FlowTraffic(RandomTraffic):
         for _ in range(operations):
             if self.stop:
                 return
+            if await self.mixed(master, rng):
+                continue
             addr = rng.choice(self.coherent)
             action = rng.random()
             if action < 0.3:
@@ -900,6 +902,8 @@ class FlowTraffic(RandomTraffic):
         for _ in range(operations):
             if self.stop:
                 return
+            if await self.lite_mixed(lite, rng):
+                continue
             addr = rng.choice(self.coherent)
             action = rng.random()
             if action < 0.35:

@@ -1,0 +1,59 @@
+"""Top-level barrier tests, one pytest test per cocotb test"""
+
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent / "common"))
+
+import zci_runner  # noqa: E402
+
+
+def sources():
+    return zci_runner.read_filelist("dv/sim.f") + [
+        zci_runner.REPO / "dv/tb/zci_tb_mem_delay.sv",
+        zci_runner.REPO / "dv/tb/zci_tb_top.sv",
+    ]
+
+
+def run(testcase):
+    print(f"running {testcase}")
+    tests, failures = zci_runner.run("zci_tb_top", sources(), "top", "tb_top_bar", testcase=testcase, test_dir=HERE)
+    assert tests == 1
+    assert failures == 0
+
+
+def test_barrier_basic():
+    run("BarrierBasicTest")
+
+
+def test_barrier_held_memory():
+    run("BarrierHeldMemoryTest")
+
+
+def test_barrier_write_back_cross():
+    run("BarrierWriteBackCrossTest")
+
+
+def test_barrier_reserved_tracker():
+    run("BarrierReservedTrackerTest")
+
+
+def test_barrier_flag():
+    run("BarrierFlagTest")
+
+
+def test_lite_barrier():
+    run("LiteBarrierTest")
+
+
+def test_random_barrier():
+    run("RandomBarrierTest")
+
+
+def test_random_mix():
+    run("RandomMixTest")
+
+
+def test_random_flow_mix():
+    run("RandomFlowMixTest")
