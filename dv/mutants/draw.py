@@ -26,6 +26,8 @@ RESP = ("zci_resp", "dv/units/resp/test_resp.py::test_resp")
 SF = ("zci_sf", "dv/units/sf/test_sf.py::test_sf")
 SNP = ("zci_snp", "dv/units/snp/test_snp.py::test_snp")
 TRK = ("zci_trk", "dv/units/trk/test_trk.py::test_trk")
+BAR_DVM = ("zci_bar_dvm", "dv/units/dvm/test_dvm.py")
+EXCL = ("zci_excl", "dv/units/excl/test_excl.py::test_excl")
 
 # Shared submodules are charged to the first unit test that builds them.
 OWNER = {
@@ -35,7 +37,7 @@ OWNER = {
     "zci_wbuf": ACE, "zci_lite_port": LITE,
     "zci_lbuf": LBUF, "zci_mem_if": MEM_IF, "zci_regs": REGS, "zci_resp": RESP,
     "zci_sf": SF, "zci_sf_ecc_dec": SF, "zci_sf_ecc_enc": SF, "zci_sf_plru": SF,
-    "zci_snp": SNP,
+    "zci_snp": SNP, "zci_bar_dvm": BAR_DVM, "zci_excl": EXCL,
     "zci_trk": TRK, "zci_trk_decide": TRK, "zci_trk_entry": TRK, "zci_trk_flt": TRK,
     "zci_trk_issue": TRK, "zci_trk_snoop": TRK,
 }

@@ -97,11 +97,15 @@ def read_results(path):
 
 
 def outcome_of(test, outcomes):
+    """Return the outcome of one test, or of every test in a module named without a test."""
     module, name = test_key(test)
-    for (classname, case), outcome in outcomes.items():
-        if case == name and classname and module.endswith(classname):
-            return outcome
-    return "missing from the test results", 0.0
+    found = [outcome for (classname, case), outcome in outcomes.items()
+             if classname and module.endswith(classname) and (not name or case == name)]
+    if not found:
+        return "missing from the test results", 0.0
+    seconds = sum(time for _, time in found)
+    failed = [result for result, _ in found if result != "passed"]
+    return (failed[0] if failed else "passed"), seconds
 
 
 def clean_check(test, root, timeout, build_jobs):
