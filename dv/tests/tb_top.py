@@ -235,7 +235,7 @@ class LiteTest(ZciTest):
 # Local answers
 @pyuvm.test()
 class ErrorResponseTest(ZciTest):
-    """Barriers, DVM and exclusives get SLVERR, illegal requests DECERR, with the right beat count and a syndrome."""
+    """Exclusives over two lines get SLVERR, illegal requests DECERR, with the right beat count and a syndrome."""
 
     async def check_syndrome(self, port, code, chan, ident, addr, what):
         entries = await self.env.regs.syndromes()
@@ -272,14 +272,9 @@ class ErrorResponseTest(ZciTest):
         for port in range(4):
             addr = self.line(port % 2, port, set_index=0x300)
 
-            # Send barriers and a DVM message
-            await self.ace_read(port, Txn.READ_BARRIER, 0, 16, SYN_NOT_SUPPORTED, RESP_SLVERR, length=0)
-            await self.ace_read(port, Txn.DVM_MESSAGE, 0, 17, SYN_NOT_SUPPORTED, RESP_SLVERR, length=0)
-            await self.ace_write(port, Txn.WRITE_BARRIER, 0, 18, SYN_NOT_SUPPORTED, RESP_SLVERR, length=0,
-                                 wbeats=0)
-
-            # Send an exclusive
-            await self.ace_read(port, Txn.READ_NO_SNOOP, addr, 11, SYN_NOT_SUPPORTED, RESP_SLVERR, lock=1)
+            # Send exclusives that reach past their line
+            await self.ace_read(port, Txn.READ_NO_SNOOP, addr + 48, 11, SYN_NOT_SUPPORTED, RESP_SLVERR, lock=1)
+            await self.ace_write(port, Txn.WRITE_NO_SNOOP, addr + 32, 18, SYN_NOT_SUPPORTED, RESP_SLVERR, lock=1)
 
             # Send bursts that break the line rules
             await self.ace_read(port, Txn.READ_SHARED, addr + 16, 19, SYN_LINE_CROSS, RESP_DECERR)
@@ -302,7 +297,6 @@ class ErrorResponseTest(ZciTest):
             cases = [
                 (Txn.READ_SHARED, None, False, RESP_DECERR, SYN_TYPE_NOT_ALLOWED, 64),
                 (Txn.READ_UNIQUE, None, False, RESP_DECERR, SYN_TYPE_NOT_ALLOWED, 64),
-                (Txn.READ_NO_SNOOP, None, True, RESP_SLVERR, SYN_NOT_SUPPORTED, 16),
                 (Txn.READ_ONCE, (0, 0b0101, 0b01), False, RESP_DECERR, SYN_ILLEGAL_ENCODING, 64),
             ]
             for index, (txn, encoding, lock, resp, code, length) in enumerate(cases):
@@ -312,6 +306,14 @@ class ErrorResponseTest(ZciTest):
                 self.expect(got == resp, f"{what}: RRESP {got}, expected {resp}")
                 self.expect(len(data) == length, f"{what}: {len(data)} bytes")
                 await self.check_syndrome(lite.port, code, CHAN_AR, ident, addr, what)
+
+            # Send an exclusive that reaches past its line
+            ident = 0x88
+            got, data, _, _ = await lite.read(addr + 48, 32, Txn.READ_NO_SNOOP, arid=ident, lock=True)
+            what = f"port {lite.port} exclusive ReadNoSnoop over two lines"
+            self.expect(got == RESP_SLVERR, f"{what}: RRESP {got}, expected {RESP_SLVERR}")
+            self.expect(len(data) == 32, f"{what}: {len(data)} bytes")
+            await self.check_syndrome(lite.port, SYN_NOT_SUPPORTED, CHAN_AR, ident, addr + 48, what)
 
             # Send a type not allowed on ACE-Lite
             for index, (txn, code, resp) in enumerate([(Txn.WRITE_BACK, SYN_TYPE_NOT_ALLOWED, RESP_DECERR)]):
