@@ -185,10 +185,11 @@ module zci_top
   output logic                                    o_irq
 );
 
-  // Fault sources: ports, snoop engine, trackers, filters, barrier and DVM unit
+  // Fault sources: ports, snoop engine, trackers, barrier and DVM unit, filters
+  // The register unit takes the last NUM_SLICES sources as filter events.
   localparam int FLT_SRCS = NUM_PORTS + 1 + 2 * NUM_SLICES + 1;
-  localparam int FLT_SF = NUM_PORTS + 1 + NUM_SLICES;
-  localparam int FLT_DVM = NUM_PORTS + 1 + 2 * NUM_SLICES;
+  localparam int FLT_DVM = NUM_PORTS + 1 + NUM_SLICES;
+  localparam int FLT_SF = FLT_DVM + 1;
 
   // Port requests
   logic [NUM_PORTS-1:0]                 ar_req_valid;
