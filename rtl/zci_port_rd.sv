@@ -6,7 +6,7 @@ module zci_port_rd
     parameter int PORT = 0,
     parameter bit LITE = 1'b0,
     parameter int ID_BITS = ACE_ID_W,
-    parameter int SLOTS = ACE_RD_SLOTS,
+    parameter int SLOTS = ACE_RD_SLOTS + DVM_CPL_SLOTS,
     parameter int RRESP_BITS = RRESP_ACE_W,
     localparam int SW = $clog2(SLOTS)
 ) (

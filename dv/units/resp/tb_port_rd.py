@@ -181,7 +181,7 @@ class PortRdEnv:
                      "i_lb_beat_valid", "i_lbr_ready", "i_lbr_data_valid", "i_lbr_data", "i_lbr_err",
                      "i_quar", "i_rd_interleave_off", "i_arid", "i_araddr", "i_arlen", "i_arsize",
                      "i_arburst", "i_arlock", "i_arprot", "i_arqos", "i_arsnoop", "i_ardomain",
-                     "i_arbar"):
+                     "i_arbar", "i_bar_done", "i_dvm_ready", "i_dvm_done"):
             getattr(dut, name).value = 0
         dut.i_init_done.value = 1
         dut.i_enable.value = 1
