@@ -480,7 +480,7 @@ async def test_latency(dut):
 
 @cocotb.test()
 async def test_new_types(dut):
-    """CleanUnique, MakeUnique, cache maintenance, WriteUnique, WriteLineUnique and exclusives enter the fabric."""
+    """New coherent types and single-line exclusives enter the fabric."""
     env = await make_env(dut, seed=18)
     reads = [env.read(txn, addr=addr_in(i % 2, 190 + i), rid=i)
              for i, txn in enumerate([CU, MU, CS, CI, MI])]
@@ -793,4 +793,48 @@ async def test_barrier_quarantine(dut):
         env.error("write after the release did not finish")
     dut._log.info("barrier quarantine: held write presented at %d, drained %d", held.present_cycle,
                   drained)
+    env.finish()
+
+
+@cocotb.test()
+async def test_random_write_barrier(dut):
+    """Random writes of every ACE type, barrier pairs and snoops, with backpressure everywhere."""
+    env = await make_env(dut, seed=28)
+    rng = env.rng
+    env.p_bready = 0.6
+    env.p_aw_req_ready = 0.5
+    env.p_w_gap = 0.3
+    env.cpl_delay = (1, 40)
+    pairs = 0
+    for n in range(300):
+        choice = rng.random()
+        slice_ = rng.randrange(2)
+        line = rng.randrange(8)
+        wid = rng.randrange(4)
+        if choice < 0.5:
+            txn = rng.choice([WB, WC, WE, EV, WU, WLU])
+            if txn == WU:
+                lock = int(rng.random() < 0.3)
+                resp = rng.choice([OKAY, EXOKAY]) if lock else OKAY
+                env.write(WU, addr=addr_in(slice_, line, rng.randrange(0, 64, 16)), wid=wid,
+                          length=0, lock=lock, cpl_resp=resp)
+            else:
+                env.write(txn, addr=addr_in(slice_, line), wid=wid)
+        elif choice < 0.78:
+            lock = int(rng.random() < 0.2)
+            env.write(WNS, addr=addr_in(slice_, line, rng.randrange(0, 64, 16)), wid=wid,
+                      length=rng.randrange(12), lock=lock,
+                      cpl_resp=rng.choice([OKAY, EXOKAY]) if lock else OKAY)
+        elif choice < 0.9:
+            read_barrier(env, rid=rng.randrange(4), sync=bool(rng.randrange(2)))
+            write_barrier(env, wid=wid, sync=bool(rng.randrange(2)))
+            pairs += 1
+        else:
+            env.snoop(addr_in(slice_, line), snoop=rng.choice([0b0001, 0b0111]),
+                      crresp=rng.choice([0, 0b01000]))
+    await env.run(limit=80000)
+    if len(env.bar_log) != pairs:
+        env.error(f"{len(env.bar_log)} barrier pairs released, {pairs} sent")
+    dut._log.info("random writes and barriers: %d writes, %d barrier pairs, %d snoops",
+                  len(env.wr_done), pairs, len(env.cr_log))
     env.finish()
