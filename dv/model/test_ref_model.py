@@ -398,7 +398,7 @@ def test_monitor_set_reuse_and_check():
     assert not monitors.holds(4, 0x82, addr) and not monitors.holds(5, 0x81, addr)
     assert not monitors.holds(4, 0x81, addr + 64)
 
-    # A repeated set takes no second monitor
+    # Repeat a set, which takes no second monitor
     lines = slice_lines(0, 4)
     for _ in range(3):
         monitors.set(4, 0x81, lines[0])
@@ -418,7 +418,7 @@ def test_monitor_replacement_oldest_first_per_slice():
         monitors.set(6, index, lines[index])
     assert [index for index in range(9) if monitors.holds(6, index, lines[index])] == [5, 6, 7, 8]
 
-    # The other slice has four monitors of its own
+    # Fill the four monitors of the other slice
     other = slice_lines(1, 4)
     for index, line in enumerate(other):
         monitors.set(6, 0x10 + index, line)
@@ -433,13 +433,13 @@ def test_monitor_free_before_replace_and_ports_isolated():
         monitors.set(4, index, lines[index])
         monitors.set(5, index, lines[index])
 
-    # A clear frees a monitor of every port, and the next set takes it
+    # Free a monitor of every port with a clear, and take it with the next set
     monitors.clear(lines[1])
     assert monitors.of_line(lines[1]) == []
     monitors.set(4, 9, lines[4])
     assert all(monitors.holds(4, index, lines[index]) for index in (0, 2, 3))
 
-    # Churn of port 4 leaves port 5 alone
+    # Churn port 4, which leaves port 5 alone
     for number in range(10):
         monitors.set(4, 0x40 + number, lines[5 + number % 2])
     assert all(monitors.holds(5, index, lines[index]) for index in (0, 2, 3))
@@ -459,17 +459,17 @@ def test_exclusive_write_needs_its_monitor():
     old = ref.value(addr)
     ref.exclusive_read(4, 0x81, addr, Txn.READ_NO_SNOOP, [1, 1, 1, 1])
 
-    # Another ID and another port fail and change nothing
+    # Write with another ID and from another port, which fail and change nothing
     assert not ref.exclusive_write(4, 0x82, addr, Txn.WRITE_NO_SNOOP, b"\x11" * 64, 0, 1, 2)
     assert not ref.exclusive_write(5, 0x81, addr, Txn.WRITE_NO_SNOOP, b"\x11" * 64, 0, 3, 4)
     assert ref.value(addr) == old and ref.monitors.holds(4, 0x81, addr) and ref.errors == []
 
-    # The pair passes, writes its bytes and clears the monitor
+    # Finish the pair, which writes its bytes and clears the monitor
     assert ref.exclusive_write(4, 0x81, addr + 8, Txn.WRITE_NO_SNOOP, b"\x22" * 4, 1, 5, 6)
     assert ref.value(addr) == old[:8] + b"\x22" * 4 + old[12:]
     assert not ref.monitors.holds(4, 0x81, addr) and ref.errors == []
 
-    # A second write of the pair fails
+    # Write the pair a second time, which fails
     assert not ref.exclusive_write(4, 0x81, addr, Txn.WRITE_NO_SNOOP, b"\x33" * 64, 0, 7, 8)
     assert ref.errors == []
 
@@ -489,17 +489,17 @@ def test_exclusive_response_mismatch_is_caught():
     addr = slice_lines(0, 1)[0]
     old = ref.value(addr)
 
-    # EXOKAY without a monitor, which then counts as performed
+    # Return EXOKAY without a monitor, which then counts as performed
     assert ref.exclusive_write(4, 1, addr, Txn.WRITE_NO_SNOOP, b"\x55" * 64, 1, 1, 2)
     assert any("expected 0" in e for e in ref.errors) and ref.value(addr) != old
 
-    # OKAY with the monitor set
+    # Return OKAY with the monitor set
     ref.errors.clear()
     ref.exclusive_read(4, 1, addr, Txn.READ_ONCE, [1, 1, 1, 1])
     assert not ref.exclusive_write(4, 1, addr, Txn.WRITE_NO_SNOOP, b"\x66" * 64, 0, 3, 4)
     assert any("expected 1" in e for e in ref.errors)
 
-    # A read beat without EXOKAY
+    # Return a read beat without EXOKAY
     ref.errors.clear()
     ref.exclusive_read(4, 2, addr, Txn.READ_NO_SNOOP, [1, 0, 1, 1])
     assert any("EXOKAY on every beat" in e for e in ref.errors)
@@ -521,7 +521,7 @@ def test_stores_and_writes_clear_monitors():
     ref.exclusive_read(4, 1, addr, Txn.READ_NO_SNOOP, [1])
     ref.exclusive_read(4, 1, other, Txn.READ_NO_SNOOP, [1])
 
-    # A WriteEvict and a failing exclusive write keep the monitors
+    # Keep the monitors through a WriteEvict and a failing exclusive write
     ref.fill(2, other, Txn.READ_SHARED, 0, ref.value(other), 1)
     ref.exclusive_read(4, 1, other, Txn.READ_NO_SNOOP, [1])
     caches[2].begin_write(other, Txn.WRITE_EVICT)
@@ -529,7 +529,7 @@ def test_stores_and_writes_clear_monitors():
     assert not ref.exclusive_write(4, 2, other, Txn.WRITE_NO_SNOOP, b"\x01" * 64, 0, 2, 3)
     assert ref.monitors.holds(4, 1, other)
 
-    # A performed WriteNoSnoop and a WriteBack clear them
+    # Clear them with a performed WriteNoSnoop and a WriteBack
     ref.lite_write(addr, b"\x02" * 64, (1 << 64) - 1, 4, 5)
     assert not ref.monitors.holds(4, 1, addr)
     ref.fill(1, addr, Txn.READ_UNIQUE, 0, ref.value(addr), 6)
@@ -539,7 +539,7 @@ def test_stores_and_writes_clear_monitors():
     ref.write_done(1, addr, Txn.WRITE_BACK, 0)
     assert not ref.monitors.holds(4, 1, addr) and ref.errors == []
 
-    # Reset clears every monitor
+    # Reset, which clears every monitor
     ref.reset()
     assert not ref.monitors.holds(4, 1, other)
 
@@ -549,7 +549,7 @@ def test_exclusive_clean_unique_race_and_retry():
     addr = 0x600
     old = ref.value(addr)
 
-    # Winner M0 passes and invalidates M1, whose CleanUnique then fails and leaves the entry
+    # Pass M0 and invalidate M1, whose CleanUnique then fails and leaves the entry
     ref.snoop(1, addr, Snoop.CLEAN_INVALID, caches[1].snoop(addr, Snoop.CLEAN_INVALID))
     assert ref.exclusive_upgrade(0, addr, 1, b"\xAA" * 16, 3)
     entry = dataclasses.replace(ref.filter[addr], presence=set(ref.filter[addr].presence))
@@ -557,7 +557,7 @@ def test_exclusive_clean_unique_race_and_retry():
     assert ref.filter[addr] == entry == FilterEntry({0}, True, False)
     assert ref.errors == []
 
-    # M1 reads again exclusive and passes; the line holds both stores in that order
+    # Read again exclusive in M1 and pass, leaving both stores in order
     answer = caches[0].snoop(addr, Snoop.READ_SHARED)
     ref.snoop(0, addr, Snoop.READ_SHARED, answer)
     ref.exclusive_fill(1, addr, Txn.READ_SHARED, [1 | RRESP_IS_SHARED] * 4, ref.value(addr), 5)
@@ -571,11 +571,11 @@ def test_exclusive_clean_unique_mismatch_is_caught():
     ref, caches = shared_pair()
     addr = 0x600
 
-    # OKAY while the copy is still held
+    # Return OKAY while the copy is still held
     assert not ref.exclusive_upgrade(0, addr, 0, b"\x01", 3)
     assert any("still holds" in e for e in ref.errors)
 
-    # EXOKAY after the copy was lost
+    # Return EXOKAY after the copy was lost
     ref.errors.clear()
     ref.snoop(1, addr, Snoop.CLEAN_INVALID, caches[1].snoop(addr, Snoop.CLEAN_INVALID))
     assert not ref.exclusive_upgrade(1, addr, 1, b"\x01", 4)

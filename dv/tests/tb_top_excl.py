@@ -16,8 +16,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from ace_cache import State  # noqa: E402
 from ace_defs import (  # noqa: E402
     BEAT_BYTES, CHAN_AR, CHAN_AW, LINE_BYTES, READ_ENCODING, RESP_DECERR, RESP_EXOKAY, RESP_OKAY, RESP_SLVERR,
-    SYN_LOCK_NOT_ALLOWED, SYN_NOT_SUPPORTED, Snoop, Txn, line_of,
+    REG_QUARANTINE, SYN_LOCK_NOT_ALLOWED, SYN_NOT_SUPPORTED, SYN_POISON_READ, Snoop, Txn, line_of,
 )
+from ace_master import BURST_INCR, BURST_WRAP  # noqa: E402
 from ref_model import merge, random_line  # noqa: E402
 from tb_top import ZciTest  # noqa: E402
 from zci_env import now  # noqa: E402
@@ -25,6 +26,8 @@ from zci_env import now  # noqa: E402
 # Keep ACE-Lite exclusive IDs at 0x80 and above, because the port's AXI master takes only lower read IDs
 # once raw reads are in use
 EXCL_ID = 0x80
+REG_RELEASE = 0x048
+RELEASE_LIMIT = 40000
 
 
 def patched(value, offset, data):
@@ -33,7 +36,8 @@ def patched(value, offset, data):
                  ((1 << len(data)) - 1) << offset)
 
 
-async def lite_exclusive_read(env, lite, addr, ident, txn=Txn.READ_NO_SNOOP, nbytes=LINE_BYTES, check=True):
+async def lite_exclusive_read(env, lite, addr, ident, txn=Txn.READ_NO_SNOOP, nbytes=LINE_BYTES, check=True,
+                              burst=BURST_INCR):
     """One exclusive AR of 16-byte beats from a 16-byte aligned address; returns (resps, data, start, end).
 
     With check set, the reference model takes the monitor, and every beat must be EXOKAY with data the
@@ -48,13 +52,16 @@ async def lite_exclusive_read(env, lite, addr, ident, txn=Txn.READ_NO_SNOOP, nby
     start = now()
     lite.open[key] = (start, f"exclusive {txn.value} 0x{addr:x}")
     await lite.master.read_if.ar_channel.send(AxiARTransaction(
-        arid=ident, araddr=addr, arlen=beats - 1, arsize=4, arburst=1, arlock=1, arcache=0b0011, arprot=0,
+        arid=ident, araddr=addr, arlen=beats - 1, arsize=4, arburst=burst, arlock=1, arcache=0b0011, arprot=0,
         arqos=0, arregion=0, aruser=lite.read_user(READ_ENCODING[txn])))
     await op["done"].wait()
     lite.open.pop(key, None)
     end = now()
     resps = [resp for _, resp, _ in op["beats"]]
     data = b"".join(value.to_bytes(BEAT_BYTES, "little") for value, _, _ in op["beats"])
+    if burst == BURST_WRAP:
+        data = data[LINE_BYTES - addr % LINE_BYTES:] + data[:LINE_BYTES - addr % LINE_BYTES]
+        addr = line_of(addr)
     if check:
         env.ref.exclusive_read(lite.port, ident, addr, txn, resps)
         if len(resps) != beats:
@@ -210,6 +217,23 @@ class ExclusiveRaceTest(ExclusiveTest):
         for number, (first, second, slice_index, fill) in enumerate(cases):
             await self.race(first, second, self.line(slice_index, number, set_index=0x51), fill)
 
+        # Race once more with no retry, so the failing CleanUnique is seen in the filter
+        addr = self.line(0, 10, set_index=0x51)
+        pair = [self.masters[1], self.masters[2]]
+        for master in pair:
+            await master.exclusive_load(addr)
+        await ClockCycles(self.env.dut.clk, 10)
+        tasks = [cocotb.start_soon(master.exclusive_store(addr + 16 * index, self.rng.randbytes(4), attempts=1))
+                 for index, master in enumerate(pair)]
+        steps = [await task for task in tasks]
+        passed = [master.port for master, step in zip(pair, steps)
+                  if step[0][0] == Txn.CLEAN_UNIQUE and step[0][1] & 3 == RESP_EXOKAY]
+        await ClockCycles(self.env.dut.clk, 20)
+        entry = self.env.read_filter(addr)
+        self.expect(len(passed) == 1 and entry is not None and entry.presence == set(passed) and entry.owner_unique,
+                    f"after a race with no retry on 0x{addr:x} ({steps}), the filter holds {entry}, expected only "
+                    f"the winner {passed} as owner-unique")
+
         # Store to an unshared line without a CleanUnique
         addr = self.line(1, 9, set_index=0x51)
         steps = await self.masters[3].exclusive_store(addr + 4, b"\x5A" * 4)
@@ -350,6 +374,13 @@ class ExclusiveCrossLineTest(ExclusiveTest):
             self.expect(resps == [RESP_SLVERR] * (nbytes // BEAT_BYTES), f"{what}: RRESP {resps}")
             await self.check_syndrome(lite.port, SYN_NOT_SUPPORTED, CHAN_AR, ident, addr, what)
 
+        # Read eight beats wrapping over two lines
+        resps, _, _, _ = await lite_exclusive_read(env, lite, lines[2] + 16, 0x95, nbytes=2 * LINE_BYTES,
+                                                   check=False, burst=BURST_WRAP)
+        self.expect(resps == [RESP_SLVERR] * 8, f"exclusive WRAP read over two lines got RRESP {resps}")
+        await self.check_syndrome(lite.port, SYN_NOT_SUPPORTED, CHAN_AR, 0x95, lines[2] + 16,
+                                  "exclusive WRAP read over two lines")
+
         # Check that neither read set a monitor
         memory = env.mem.line(lines[0])
         resp, _ = await lite_exclusive_write(env, lite, lines[0], 0x90, self.rng.randbytes(LINE_BYTES))
@@ -394,6 +425,8 @@ class ExclusiveCrossLineTest(ExclusiveTest):
         # Run a one-beat read at a line end and an ACE pair inside one line
         resps, _, _, _ = await lite_exclusive_read(env, lite, lines[1] + 48, 0x94, nbytes=16)
         self.expect(resps == [RESP_EXOKAY], f"one-beat exclusive read at a line end got {resps}")
+        resps, _, _, _ = await lite_exclusive_read(env, lite, lines[3] + 32, 0x96, burst=BURST_WRAP)
+        self.expect(resps == [RESP_EXOKAY] * 4, f"exclusive WRAP read inside a line got {resps}")
         await self.ace_pair(master, lines[1], 8)
         self.expect(not await env.regs.syndromes(), "a carried exclusive logged a syndrome")
 
@@ -471,6 +504,180 @@ class ExclusiveReadOnceTest(ExclusiveTest):
             self.log(f"ACE-Lite port {lite.port} exclusive ReadOnce against M{master.port} done")
 
 
+# Monitor clearing by other requests
+FULL_LINE = (1 << LINE_BYTES) - 1
+
+
+@pyuvm.test()
+class MonitorClearTest(ExclusiveTest):
+    """Each request type of another port either clears an ACE-Lite port's monitor of the line or leaves it."""
+
+    async def lite_cmo(self, lite, addr, txn):
+        beats, _, _ = await lite.raw_read(addr, txn)
+        self.env.ref.maintenance(lite.port, addr, txn, beats[-1][1], now())
+
+    async def lite_unique(self, lite, addr, txn, size):
+        env = self.env
+        data = self.rng.randbytes(size) + bytes(LINE_BYTES - size)
+        write = env.ref.begin_unique_write(lite.port, addr, txn, data, (1 << size) - 1, now())
+        resp, _, _ = await lite.write(addr, data[:size], txn)
+        env.ref.end_unique_write(addr, write, resp, now())
+
+    async def lite_no_snoop(self, lite, addr):
+        data = self.rng.randbytes(LINE_BYTES)
+        resp, start, end = await lite.write(addr, data)
+        self.expect(resp == RESP_OKAY, f"port {lite.port} WriteNoSnoop got BRESP {resp}")
+        self.env.ref.lite_write(addr, data, FULL_LINE, start, end)
+
+    def cases(self, cluster, second, lite):
+        """(name, set-up before the monitor, request after it, clears) for every request type."""
+        rng = self.rng
+
+        async def nothing(addr):
+            pass
+
+        async def upgrade(addr, attribute):
+            setattr(cluster, attribute, 1.0)
+            await cluster.store(addr, rng.randbytes(LINE_BYTES))
+            setattr(cluster, attribute, 0.0)
+
+        async def shared(addr):
+            await cluster.load(addr)
+            await second.load(addr)
+
+        async def unique_clean(addr):
+            await cluster.load(addr)
+
+        async def dirty(addr):
+            await cluster.store(addr + 8, rng.randbytes(8))
+
+        return [
+            ("ReadShared", nothing, lambda addr: cluster.load(addr, Txn.READ_SHARED), True),
+            ("ReadClean", nothing, lambda addr: cluster.load(addr, Txn.READ_CLEAN), True),
+            ("ReadNotSharedDirty", nothing, lambda addr: cluster.load(addr, Txn.READ_NOT_SHARED_DIRTY), True),
+            ("ReadUnique", nothing, lambda addr: cluster.store(addr + 4, rng.randbytes(4)), True),
+            ("CleanUnique", shared, lambda addr: upgrade(addr, "clean_unique"), True),
+            ("MakeUnique", nothing, lambda addr: upgrade(addr, "make_unique"), True),
+            ("MakeInvalid", nothing, lambda addr: self.lite_cmo(lite, addr, Txn.MAKE_INVALID), True),
+            ("CleanShared", nothing, lambda addr: self.lite_cmo(lite, addr, Txn.CLEAN_SHARED), False),
+            ("CleanInvalid", nothing, lambda addr: self.lite_cmo(lite, addr, Txn.CLEAN_INVALID), False),
+            ("ReadOnce", nothing, lambda addr: lite.read(addr, LINE_BYTES, Txn.READ_ONCE), False),
+            ("ReadNoSnoop", nothing, lambda addr: lite.read(addr, LINE_BYTES, Txn.READ_NO_SNOOP), False),
+            ("WriteEvict", unique_clean, lambda addr: cluster.write_line(addr, Txn.WRITE_EVICT), False),
+            ("Evict", shared, lambda addr: cluster.write_line(addr, Txn.EVICT), False),
+            ("WriteBack", dirty, lambda addr: cluster.write_line(addr, Txn.WRITE_BACK), True),
+            ("WriteClean", dirty, lambda addr: cluster.write_line(addr, Txn.WRITE_CLEAN), True),
+            ("WriteNoSnoop", nothing, lambda addr: self.lite_no_snoop(lite, addr), True),
+            ("WriteUnique", nothing, lambda addr: self.lite_unique(lite, addr, Txn.WRITE_UNIQUE, 16), True),
+            ("WriteLineUnique", nothing,
+             lambda addr: self.lite_unique(lite, addr, Txn.WRITE_LINE_UNIQUE, LINE_BYTES), True),
+        ]
+
+    async def body(self):
+        env = self.env
+        for number in range(18):
+            cluster, second = self.masters[number % 4], self.masters[(number + 1) % 4]
+            owner, other = env.lite[number % 4], env.lite[(number + 2) % 4]
+            name, setup, request, clears = self.cases(cluster, second, other)[number]
+            addr = self.line(number % 2, number, set_index=0x58)
+            ident = EXCL_ID + number
+
+            # Set the monitor between the set-up and the request
+            await setup(addr)
+            resps, _, _, _ = await lite_exclusive_read(env, owner, addr, ident, check=False)
+            env.ref.exclusive_read(owner.port, ident, addr, Txn.READ_NO_SNOOP, resps)
+            await request(addr)
+            await ClockCycles(env.dut.clk, 10)
+            if env.ref.monitors.holds(owner.port, ident, addr) == clears:
+                self.expect(False, f"{name}: the model disagrees with the test on the monitor")
+
+            # Write exclusive, which must pass only when the monitor was left
+            resp, _ = await lite_exclusive_write(env, owner, addr, ident, self.rng.randbytes(LINE_BYTES),
+                                                 Txn.WRITE_UNIQUE)
+            expected = RESP_OKAY if clears else RESP_EXOKAY
+            self.expect(resp == expected, f"{name} by another port: exclusive write got BRESP {resp}, expected "
+                        f"{expected}")
+            self.log(f"{name}: monitor {'cleared' if clears else 'kept'} as expected" if resp == expected
+                     else f"{name}: wrong outcome")
+            for master in (cluster, second):
+                await master.evict(addr)
+
+
+# Monitors across quarantine
+@pyuvm.test()
+class QuarantineMonitorTest(ExclusiveTest):
+    """Quarantine keeps a port's monitors, and an exclusive read that returns an error still sets one."""
+
+    timeout_us = 4000
+
+    async def quarantine(self, mask, limit=200):
+        await self.env.regs.write(REG_QUARANTINE, mask)
+        start = now()
+        while await self.env.regs.read(REG_QUARANTINE) & mask != mask:
+            if now() - start > limit:
+                self.expect(False, f"QUARANTINE did not take 0x{mask:02x} within {limit} cycles")
+                return
+            await ClockCycles(self.env.dut.clk, 8)
+
+    async def release(self, mask):
+        await self.env.regs.write(REG_RELEASE, mask)
+        start = now()
+        while await self.env.regs.read(REG_QUARANTINE) & mask:
+            if now() - start > RELEASE_LIMIT:
+                self.expect(False, f"ports 0x{mask:02x} still quarantined {RELEASE_LIMIT} cycles after RELEASE")
+                return
+            await ClockCycles(self.env.dut.clk, 32)
+        self.log(f"ports 0x{mask:02x} released after {now() - start} cycles")
+
+    async def body(self):
+        env = self.env
+        cluster, reader, keeper = self.masters[0], env.lite[0], env.lite[1]
+        kept, poisoned = self.line(0, 0, set_index=0x57), self.line(1, 0, set_index=0x57)
+
+        # Set a monitor, and leave a dirty owner-unique copy in the cluster
+        await lite_exclusive_read(env, keeper, kept, EXCL_ID)
+        await cluster.store(poisoned + 8, self.rng.randbytes(8))
+        await ClockCycles(env.dut.clk, 10)
+
+        # Quarantine the cluster and the monitor's port, then reset the cluster
+        mask = 1 << cluster.port | 1 << keeper.port
+        await self.quarantine(mask)
+        cluster.flush()
+
+        # Read the poisoned line exclusive, which fails and still sets the monitor
+        resps, _, _, _ = await lite_exclusive_read(env, reader, poisoned, EXCL_ID + 1, Txn.READ_ONCE, check=False)
+        self.expect(resps == [RESP_SLVERR] * 4, f"exclusive ReadOnce of the poisoned line got {resps}")
+        await self.check_syndrome(reader.port, SYN_POISON_READ, CHAN_AR, EXCL_ID + 1, poisoned,
+                                  "exclusive ReadOnce of the poisoned line")
+        env.ref.monitors.set(reader.port, EXCL_ID + 1, poisoned)
+        data = self.rng.randbytes(LINE_BYTES)
+        resp, _ = await lite_exclusive_write(env, reader, poisoned, EXCL_ID + 1, data, Txn.WRITE_UNIQUE)
+        self.expect(resp == RESP_EXOKAY, f"full-line exclusive WriteUnique after the error read got BRESP {resp}")
+        self.expect_memory(poisoned, data, "full-line exclusive WriteUnique of the poisoned line")
+        resp, seen, _, _ = await reader.read(poisoned, LINE_BYTES, Txn.READ_ONCE)
+        self.expect(resp == RESP_OKAY and seen == data, f"ReadOnce after the full-line write got {resp}")
+
+        # Write from the quarantined port, which is answered locally and leaves the monitor
+        memory = env.mem.line(kept)
+        resp, _, _ = await keeper.write(kept, self.rng.randbytes(LINE_BYTES), Txn.WRITE_NO_SNOOP, awid=EXCL_ID,
+                                        lock=True)
+        self.expect(resp == RESP_SLVERR, f"exclusive write from the quarantined port got BRESP {resp}")
+        await ClockCycles(env.dut.clk, 50)
+        self.expect_memory(kept, memory, "exclusive write from the quarantined port")
+
+        # Release both ports, then finish the kept pair
+        await self.release(mask)
+        for entry in env.ref.filter.values():
+            entry.presence.discard(cluster.port)
+        late = self.rng.randbytes(LINE_BYTES)
+        resp, _ = await lite_exclusive_write(env, keeper, kept, EXCL_ID, late)
+        self.expect(resp == RESP_EXOKAY, f"exclusive write after the release got BRESP {resp}, expected EXOKAY")
+        self.expect_memory(kept, late, "exclusive write after the release")
+        seen = await cluster.load(poisoned)
+        self.expect(seen == data, f"the released cluster read {None if seen is None else seen.hex()} from "
+                    f"0x{poisoned:x}, expected {data.hex()}")
+
+
 # Exclusive counters
 COUNTER_ROUNDS = 6
 COUNTER_BYTES = 4
@@ -493,8 +700,17 @@ class ExclusiveCounterTest(ExclusiveTest):
     then all eight ports on a third line, the ACE-Lite ports with ReadOnce and WriteUnique.
     """
 
+    async def together(self):
+        """Wait until all eight ports have finished their first counter, so that the third one races."""
+        self.arrived += 1
+        if self.arrived == 8:
+            self.all_arrived.set()
+        await self.all_arrived.wait()
+
     async def cluster(self, master, lines, fill, failed):
         for addr in lines:
+            if addr == lines[-1]:
+                await self.together()
             for _ in range(COUNTER_ROUNDS):
                 steps = await master.exclusive_store(addr, bumped, fill, attempts=64)
                 failed[addr] += sum(1 for txn, resp in steps if txn == Txn.CLEAN_UNIQUE and resp & 3 == RESP_OKAY)
@@ -530,6 +746,8 @@ class ExclusiveCounterTest(ExclusiveTest):
 
     async def lite_worker(self, lite, plan, ident, failed):
         for addr, read_txn, write_txn in plan:
+            if addr == plan[-1][0]:
+                await self.together()
             for _ in range(COUNTER_ROUNDS):
                 for _ in range(64):
                     if await self.increment(lite, addr, ident, read_txn, write_txn) == RESP_EXOKAY:
@@ -545,6 +763,8 @@ class ExclusiveCounterTest(ExclusiveTest):
         fills = [Txn.READ_SHARED, Txn.READ_CLEAN]
         plan = [(private, Txn.READ_NO_SNOOP, Txn.WRITE_NO_SNOOP), (mixed, Txn.READ_ONCE, Txn.WRITE_UNIQUE)]
         failed = {shared: 0, private: 0, mixed: 0}
+        self.arrived = 0
+        self.all_arrived = Event()
 
         # Increment the counters from all eight ports at once
         tasks = [cocotb.start_soon(self.cluster(master, [shared, mixed], fills[master.port % 2], failed))

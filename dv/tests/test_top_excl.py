@@ -44,5 +44,13 @@ def test_exclusive_read_once():
     run("ExclusiveReadOnceTest")
 
 
+def test_monitor_clear():
+    run("MonitorClearTest")
+
+
+def test_quarantine_monitor():
+    run("QuarantineMonitorTest")
+
+
 def test_exclusive_counter():
     run("ExclusiveCounterTest")
