@@ -253,7 +253,7 @@ package zci_trk_pkg;
     return txn inside {TXN_READ_NO_SNOOP, TXN_READ_ONCE, TXN_READ_CLEAN, TXN_READ_SHARED};
   endfunction
 
-  // Types whose serialization clears every monitor of the line; writes only when performed
+  // Types whose serialization clears every monitor of the line, writes only when performed
   function automatic logic txn_clears_monitors(txn_e txn);
     return txn inside {TXN_READ_CLEAN, TXN_READ_NOT_SHARED_DIRTY, TXN_READ_SHARED,
                        TXN_READ_UNIQUE, TXN_CLEAN_UNIQUE, TXN_MAKE_UNIQUE, TXN_MAKE_INVALID,

@@ -565,3 +565,30 @@ async def random_exclusives(dut):
     expect(h, h.judged["fail"] > 0 and h.judged["pass"] > 0, f"judged pairs {h.judged}")
     expect(h, all(tx.cpl is not None for tx in issued), "lost completions")
     h.finish()
+
+
+@cocotb.test()
+async def bypass_clears_monitor(dut):
+    """A WriteBack that bypasses a ReadOnce waiting for it clears the monitors of its line."""
+    for early in (True, False):
+        h = await start(dut, snoop_delay=(20, 20) if early else (2, 4), clock=early)
+        line = line_of(45, 0x123)
+        dut._log.info(f"Monitor on the line, then a ReadOnce meets the owner's pending WriteBack "
+                      f"({'before' if early else 'after'} its snoop result)")
+        h.preload({1: "UD"}, line)
+        await exclusive_read(h, 4, READ_NO_SNOOP, line, 6)
+        ro = h.issue(6, READ_ONCE, line)
+        wb = h.issue(1, WRITE_BACK, line, hold=True)
+        while not snoops_of(h, line):
+            await h.cycles(1)
+        if not early:
+            while h.snoop_results_sent == 0:
+                await h.cycles(1)
+            await h.cycles(4)
+        wb.hold = False
+        await h.wait_for([ro, wb])
+        expect(h, h.wpend_results > 0, "the snoop did not find the write pending")
+        expect(h, ro.data == h.history.latest(line), "ReadOnce data")
+        await exclusive_write(h, 4, WRITE_NO_SNOOP, line, 6, False, "write after the bypass")
+        h.finish()
+        h.task.cancel()
