@@ -801,10 +801,13 @@ class AceMaster:
             await self.dvm_complete()
 
     async def _dvm_read(self, addr, txn, arid, check=True):
-        """One-beat DVM AR outside the normal read slots, which the port keeps apart for DVM Complete."""
+        """One-beat DVM AR; a DVM Complete needs no normal read slot, because the port keeps three for it."""
         def complete(op):
             if check and op.resp != 0:
                 self.error(f"{txn.value} 0x{addr:x} ID {arid} got RRESP 0x{op.rresp:x}")
+        slot = txn != Txn.DVM_COMPLETE
+        if slot:
+            await self._slot("r")
         bar, snoop, domain = READ_ENCODING[txn]
         op = ReadOp(txn, addr, arid, 0, 4, BURST_INCR, 1, self.now(), Event(), complete)
         async with self.issue_lock:
@@ -813,6 +816,8 @@ class AceMaster:
                 arid=arid, araddr=addr, arlen=0, arsize=4, arburst=BURST_INCR, arlock=0, arcache=0b0010,
                 arprot=0, arqos=0, arsnoop=snoop, ardomain=domain, arbar=bar))
         await op.done.wait()
+        if slot and not op.flushed:
+            self._free("r")
         return op
 
     async def dvm_complete(self, arid=None):

@@ -1,5 +1,7 @@
 """Top-level DVM tests"""
 
+import itertools
+import random
 import sys
 from pathlib import Path
 
@@ -18,7 +20,9 @@ from ace_defs import (  # noqa: E402
 )
 from ace_master import DVM_TYPE_SHIFT, DVM_TYPE_SYNC, dvm_is_sync  # noqa: E402
 from fault_ace import Fault  # noqa: E402
-from tb_top_faults import LOG_SLACK, REG_QUARANTINE, FaultTest, TimeoutQuarantineTest, describe  # noqa: E402
+from tb_top_faults import (  # noqa: E402
+    LOG_SLACK, REG_PORT_FAULTS, REG_QUARANTINE, FaultTest, TimeoutQuarantineTest, describe,
+)
 from zci_env import now  # noqa: E402
 
 REG_DVM_TIMEOUT = 0x01C
@@ -60,12 +64,10 @@ class DvmMonitor:
         self.clock = dut.clk
         self.ports = [PortTrace() for _ in range(NUM_ACE)]
         self.signals = []
+        names = ("arvalid", "arready", "arid", "araddr", "arsnoop", "acvalid", "acready", "acaddr", "acsnoop",
+                 "crvalid", "crready", "rvalid", "rready", "rid", "rresp", "rlast", "rack")
         for port in range(NUM_ACE):
-            def sig(name, port=port):
-                return getattr(dut, f"ace{port}_{name}")
-            self.signals.append({name: sig(name) for name in (
-                "arvalid", "arready", "arid", "araddr", "arsnoop", "acvalid", "acready", "acaddr", "acsnoop",
-                "crvalid", "crready", "rvalid", "rready", "rid", "rresp", "rlast", "rack")})
+            self.signals.append({name: getattr(dut, f"ace{port}_{name}") for name in names})
         self.task = cocotb.start_soon(self.run())
 
     async def run(self):
@@ -109,9 +111,10 @@ class DvmTest(FaultTest):
         got = await self.regs.read(REG_DVM_TIMEOUT)
         self.expect(got == self.dvm_timeout, f"DVM_TIMEOUT reads {got} after writing {self.dvm_timeout}")
         self.monitor = DvmMonitor(self.env.dut)
+        self.windows = []
 
     async def send(self, orig, number, two_part=False, arid=None):
-        """Send a DVM message from a port and check its delivery; return the cycle of its last R."""
+        """Send a DVM message from a port and check its delivery; return the cycles of the last CR and R."""
         master = self.masters[orig]
         arid = 0x30 + orig if arid is None else arid
         first = message_addr(number)
@@ -139,6 +142,7 @@ class DvmTest(FaultTest):
         monitor = self.monitor
         what = f"M{orig} DVM message 0x{parts[0]:x}" + (" (two parts)" if len(parts) > 1 else "")
         last_cr = since
+        first_ac = None
         for port in range(NUM_ACE):
             acs = [(cycle, addr, code) for cycle, addr, code in monitor.ports[port].ac if cycle > since]
             hits = [index for index, (_, addr, code) in enumerate(acs)
@@ -166,6 +170,7 @@ class DvmTest(FaultTest):
                     self.expect(False, f"{what}: AC {offset + 1} at port {port} is ACSNOOP {code:04b} ACADDR "
                                 f"0x{addr:x}, expected ACSNOOP 1111 ACADDR 0x{part:x} with no other snoop in between")
                     break
+                first_ac = cycle if first_ac is None else min(first_ac, cycle)
                 cr = monitor.cr_of(port, cycle)
                 if cr is None:
                     self.expect(False, f"{what}: port {port} has no CR for part {offset + 1}")
@@ -177,7 +182,17 @@ class DvmTest(FaultTest):
             if op.t_last is not None and op.t_last <= last_cr:
                 self.expect(False, f"{what}: R of part {index + 1} at cycle {op.t_last}, not after the last "
                             f"target CR at cycle {last_cr}")
+        if first_ac is not None and not silent:
+            self.windows.append((first_ac, last_cr, what))
         return last_cr, max((op.t_last or 0) for op in ops)
+
+    def check_one_at_a_time(self):
+        """No DVM message reaches a target before every target has answered the one before it."""
+        windows = sorted(self.windows)
+        for (start, end, what), (next_start, _, next_what) in zip(windows, windows[1:]):
+            self.expect(next_start > end, f"{next_what} reached AC at cycle {next_start}, before the last CR of "
+                        f"{what} at cycle {end}")
+        self.log(f"{len(windows)} DVM messages on AC one at a time")
 
     def check_syncs(self, since, syncs, exempt=()):
         """Each originator's AC DVM Complete follows the DVM Completes its Sync needs.
@@ -278,6 +293,7 @@ class DvmMessageTest(DvmTest):
             await task
         await traffic
         self.log(f"16 concurrent messages delivered with coherent traffic on {len(lines)} lines")
+        self.check_one_at_a_time()
         self.check_syncs(since, [])
         await self.finish(lines)
         TimeoutQuarantineTest.check_other_syndromes(self)
@@ -300,9 +316,10 @@ class DvmSyncTest(DvmTest):
             targets = self.live_targets(orig)
             for index, port in enumerate(targets):
                 self.masters[port].dvm_complete_delay = (20, 90, 200)[(index + orig) % 3]
+            count = len(self.masters[orig].dvm_complete_seen)
             addr, targets, last_cr = await self.sync(orig, orig)
             syncs.append((orig, addr, targets))
-            cycle = await self.dvm_complete_at(orig, len(self.masters[orig].dvm_complete_seen) + 1, 2000)
+            cycle = await self.dvm_complete_at(orig, count + 1, 2000)
             self.log(f"M{orig} Sync: last CR at {last_cr}, AC DVM Complete at {cycle}")
 
         # Syncs from every port at once, each target owing them in the order received
@@ -318,6 +335,7 @@ class DvmSyncTest(DvmTest):
                 await self.dvm_complete_at(orig, counts[orig] + 1, 3000)
             self.log(f"round {round_number}: four Syncs at once completed")
         await ClockCycles(self.clock, 50)
+        self.check_one_at_a_time()
         self.check_syncs(since, syncs)
         await self.finish([])
         TimeoutQuarantineTest.check_other_syndromes(self)
@@ -372,6 +390,59 @@ class DvmSnoopTimeoutTest(DvmTest):
         TimeoutQuarantineTest.check_other_syndromes(self, m2.port, m3.port)
 
 
+@pyuvm.test()
+class DvmRandomTest(DvmTest):
+    """Random DVM messages and Syncs from every ACE port, mixed with coherent traffic on shared lines."""
+
+    steps = 24
+
+    async def body(self):
+        await self.setup()
+        lines = [line_address(index % 2, 0x2A0 + index, 0x740 + index) for index in range(12)]
+        for master in self.masters:
+            rng = random.Random(f"{self.seed}:dvm-target{master.port}")
+            master.dvm_cr_delay = lambda rng=rng: rng.randint(0, 20)
+            master.dvm_complete_delay = lambda rng=rng: rng.randint(0, 100)
+        numbers = itertools.count(1000)
+        since = now()
+        syncs = []
+
+        async def dvm(orig):
+            rng = random.Random(f"{self.seed}:dvm{orig}")
+            master = self.masters[orig]
+            for _ in range(self.steps):
+                choice = rng.random()
+                number = next(numbers)
+                if choice < 0.3:
+                    count = len(master.dvm_complete_seen)
+                    addr, targets, _ = await self.sync(orig, number)
+                    syncs.append((orig, addr, targets))
+                    await self.dvm_complete_at(orig, count + 1, 3000)
+                else:
+                    await self.send(orig, number, two_part=choice < 0.65)
+                await ClockCycles(self.clock, rng.randint(0, 30))
+
+        async def coherent(master):
+            rng = random.Random(f"{self.seed}:coherent{master.port}")
+            for _ in range(3 * self.steps):
+                addr = rng.choice(lines)
+                if rng.random() < 0.5:
+                    await master.load(addr)
+                else:
+                    await master.store(addr + 8 * rng.randrange(8), rng.randbytes(8))
+
+        tasks = [cocotb.start_soon(dvm(orig)) for orig in range(NUM_ACE)]
+        tasks += [cocotb.start_soon(coherent(master)) for master in self.masters]
+        for task in tasks:
+            await task
+        self.log(f"{NUM_ACE * self.steps} DVM operations, {len(syncs)} of them Syncs, with coherent traffic")
+        await ClockCycles(self.clock, 50)
+        self.check_one_at_a_time()
+        self.check_syncs(since, syncs)
+        await self.finish(lines)
+        TimeoutQuarantineTest.check_other_syndromes(self)
+
+
 # Design review case DR-7
 @pyuvm.test()
 class DvmTimeoutTest(DvmTest):
@@ -395,6 +466,8 @@ class DvmTimeoutTest(DvmTest):
         self.expect(await self.expect_logged(fault), f"no DVM_TIMEOUT logged for port {port}")
         quarantined = await self.wait_quarantine(port, LOG_SLACK)
         self.expect(quarantined is not None, f"port {port} not quarantined after DVM_TIMEOUT")
+        faults = await self.regs.read(REG_PORT_FAULTS + 4 * port) & 0xFFFF
+        self.expect(faults == 1, f"PORT_FAULTS{port} reads {faults} after one DVM_TIMEOUT")
         entries = self.dvm_timeouts(port)
         if entries:
             self.log(f"DVM_TIMEOUT logged: {describe(entries[0])}, last CR at {last_cr}")
@@ -526,12 +599,15 @@ class DvmPauseCapTest(DvmTest):
         await self.dvm_complete_at(0, 1, LOG_SLACK)
         self.check_syncs(since, [(0, addr, targets)], exempt={target.port})
 
+        # Responses to a quarantined port are dropped, so its master must be reset before the readers can end
         slow.cr_delay = 0
-        target.master_reset()
+        if quarantined is not None:
+            target.master_reset()
         for task in readers:
             await task
-        self.ref.release(target.port)
-        await self.release(target.port)
+        if quarantined is not None:
+            self.ref.release(target.port)
+            await self.release(target.port)
         await self.finish(lines)
         TimeoutQuarantineTest.check_other_syndromes(self, target.port)
 
@@ -591,6 +667,131 @@ class DvmCompleteOrderTest(DvmTest):
         self.check_syncs(since, [(0, addr, targets)])
         env.mem.set_latency(env.mem_latency)
         await self.finish(lines)
+        TimeoutQuarantineTest.check_other_syndromes(self)
+
+
+@pyuvm.test()
+class DvmQuarantineSyncTest(DvmTest):
+    """Quarantine settles the Syncs a target owes at once and drops the quarantined originator's open Sync."""
+
+    async def body(self):
+        await self.setup()
+        m0, m1, m2, m3 = self.masters
+        self.ref.faulty = {m1.port, m2.port}
+
+        # A target quarantined while it owes a DVM Complete
+        m2.dvm_complete_hang = True
+        since = now()
+        addr, targets, last_cr = await self.sync(0, 1)
+        await ClockCycles(self.clock, 100)
+        self.expect(not m0.dvm_complete_seen, "M0 got its AC DVM Complete while M2 still owes its DVM Complete")
+        written = now()
+        await self.regs.write(REG_QUARANTINE, 1 << m2.port)
+        cycle = await self.dvm_complete_at(0, 1, 200)
+        self.log(f"M2 quarantined at {written}, M0 AC DVM Complete at {cycle}")
+        self.check_syncs(since, [(0, addr, targets)], exempt={m2.port})
+        m2.master_reset()
+        m2.dvm_complete_hang = False
+        self.ref.release(m2.port)
+        await self.release(m2.port)
+
+        # An originator quarantined while its Sync waits gets no DVM Complete
+        m3.dvm_complete_hang = True
+        addr, targets, _ = await self.sync(1, 2)
+        await self.regs.write(REG_QUARANTINE, 1 << m1.port)
+        written = now()
+        await ClockCycles(self.clock, 20)
+        await m3.dvm_complete()
+        m3.dvm_complete_hang = False
+        await ClockCycles(self.clock, 200)
+        acs = [ac for ac in self.monitor.ports[m1.port].ac if ac[0] > written]
+        self.expect(not acs, f"quarantined M1 got snoops {acs}")
+        self.log("M1 quarantined with its Sync open: no DVM Complete sent to it")
+        m1.master_reset()
+        self.ref.release(m1.port)
+        await self.release(m1.port)
+
+        # Released, the originator's next Sync completes on its own targets' DVM Completes
+        m3.dvm_complete_delay = 150
+        since = now()
+        addr, targets, _ = await self.sync(1, 3)
+        cycle = await self.dvm_complete_at(1, 1, 1000)
+        self.check_syncs(since, [(1, addr, targets)])
+        self.log(f"released M1: next Sync completed at {cycle}")
+
+        # A message waiting behind a slow one is not forwarded once its port is quarantined
+        m2.dvm_cr_delay = 250
+        first = cocotb.start_soon(self.send(0, 4))
+        await ClockCycles(self.clock, 20)
+        waiting = message_addr(5)
+        second = cocotb.start_soon(m1.dvm_message(waiting, arid=0x31, check=False))
+        await ClockCycles(self.clock, 20)
+        await self.regs.write(REG_QUARANTINE, 1 << m1.port)
+        await first
+        await ClockCycles(self.clock, 300)
+        reached = [port for port in range(NUM_ACE) if any(addr == waiting for _, addr in
+                                                           self.monitor.dvm_acs(port, since))]
+        self.expect(not reached, f"the waiting message of quarantined M1 reached ports {reached}")
+        if second.done():
+            ops = second.result()
+            self.expect(ops[0].resp == RESP_SLVERR, f"the waiting message of quarantined M1 got RRESP "
+                        f"{ops[0].resp}, expected SLVERR or no answer")
+        self.log(f"message of M1 waiting at its quarantine: {'SLVERR' if second.done() else 'no answer'}, "
+                 f"not forwarded")
+        m2.dvm_cr_delay = 0
+        m1.master_reset()
+        await second
+        self.ref.release(m1.port)
+        await self.release(m1.port)
+        self.expect(not self.dvm_timeouts(), f"DVM_TIMEOUT logged: {[describe(e) for e in self.dvm_timeouts()]}")
+        await self.finish([])
+        TimeoutQuarantineTest.check_other_syndromes(self)
+
+
+# Design review case SR-6, barrier part
+@pyuvm.test()
+class DvmCompleteBarrierTest(DvmTest):
+    """A DVM Complete passes a read barrier that waits for the memory B of an earlier write."""
+
+    async def body(self):
+        await self.setup()
+        env = self.env
+        m0, m1, target, m3 = self.masters
+        target.dvm_complete_hang = True
+        x = line_address(0, 0x290, 0x730)
+        y = line_address(1, 0x291, 0x731)
+
+        # Hold the write's memory B, so that the barrier behind it stays pending
+        env.mem.hold_writes(0, True)
+        write = cocotb.start_soon(target.write_unique(x, Txn.WRITE_UNIQUE, self.rng.randbytes(LINE_BYTES)))
+        await ClockCycles(self.clock, 50)
+        barrier = cocotb.start_soon(target.barrier(arid=9, awid=9))
+        await ClockCycles(self.clock, 20)
+        later = cocotb.start_soon(self.read_line(target, y, arid=10))
+        await ClockCycles(self.clock, 20)
+
+        since = now()
+        addr, targets, _ = await self.sync(0, 1)
+        complete = await target.dvm_complete(arid=11)
+        cycle = await self.dvm_complete_at(0, 1, 500)
+        pending = not write.done() and not barrier.done() and not later.done()
+        self.expect(pending, "the write, the barrier or the read behind it finished while the memory B was held")
+        self.expect(complete.resp == RESP_OKAY and len(complete.beats) == 1,
+                    f"DVM Complete behind a pending barrier got {[hex(r) for _, r in complete.beats]}")
+        self.log(f"DVM Complete R at {complete.t_last} and M0 AC DVM Complete at {cycle} while the barrier waits")
+
+        # Let the write finish; the barrier and the read behind it follow
+        env.mem.hold_writes(0, False)
+        await write
+        bar_read, bar_write = await barrier
+        op = await later
+        self.expect(bar_read.resp == RESP_OKAY and bar_write.bresp == RESP_OKAY and op.resp == RESP_OKAY,
+                    f"barrier RRESP {bar_read.resp} BRESP {bar_write.bresp}, later read RRESP {op.resp}")
+        self.expect(bar_read.t_last > complete.t_last, f"barrier R at {bar_read.t_last}, not after the DVM "
+                    f"Complete's R at {complete.t_last}")
+        self.log(f"barrier R at {bar_read.t_last}, later read R at {op.t_last}")
+        self.check_syncs(since, [(0, addr, targets)])
+        await self.finish([x, y])
         TimeoutQuarantineTest.check_other_syndromes(self)
 
 

@@ -36,6 +36,10 @@ def test_dvm_snoop_timeout():
     run("DvmSnoopTimeoutTest")
 
 
+def test_dvm_random():
+    run("DvmRandomTest")
+
+
 def test_dvm_timeout():
     run("DvmTimeoutTest")
 
@@ -50,6 +54,14 @@ def test_dvm_pause_cap():
 
 def test_dvm_complete_order():
     run("DvmCompleteOrderTest")
+
+
+def test_dvm_quarantine_sync():
+    run("DvmQuarantineSyncTest")
+
+
+def test_dvm_complete_barrier():
+    run("DvmCompleteBarrierTest")
 
 
 def test_dvm_lite_quarantine():

@@ -886,6 +886,38 @@ async def test_timer_pause_random(dut):
 
 
 @cocotb.test()
+async def test_timer_pause_zero(dut):
+    """SNOOP_TIMEOUT = 0 allows no paused cycle, so a waiting target times out at DVM_TIMEOUT."""
+    bench = Bench(dut, seed=18, dvm_timeout=80, snoop_timeout=0,
+                  complete_delay=lambda port, sync: None if port == 3 else 5)
+    bench.port_wait = 1 << 3
+    await bench.start()
+    bench.sync(0)
+    await bench.drain(2000)
+    sync = bench.syncs[0]
+    want = [w for w in bench.faults_expected if w["port"] == 3]
+    if len(want) != 1 or want[0]["cycle"] != sync.t_cr + 80:
+        bench.fail(f"model timeout {want} does not fall at the last CR {sync.t_cr} + 80")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_sync_lost_target(dut):
+    """A target reported lost by the snoop engine owes no DVM Complete and is not timed out."""
+    bench = Bench(dut, seed=19, dvm_timeout=100, snoop_timeout=50, quarantine_on_fault=False,
+                  complete_delay=lambda port, sync: None if port == 2 else 12)
+    bench.lost = lambda snoop: 1 << 2 if snoop is not None and snoop["snoop"] == SNP_DVM_MESSAGE else 0
+    await bench.start()
+    for orig in (0, 1, 3, 0):
+        bench.sync(orig)
+        bench.message(orig, two_part=True)
+    await bench.drain(3000)
+    if bench.faults_expected:
+        bench.fail(f"model expected timeouts {bench.faults_expected}, so the stimulus is wrong")
+    bench.finish()
+
+
+@cocotb.test()
 async def test_timeout_disabled(dut):
     """DVM_TIMEOUT = 0 lets a Sync wait for ever, until the target is quarantined."""
     bench = Bench(dut, seed=12, dvm_timeout=0, snoop_timeout=50,

@@ -67,6 +67,14 @@ def test_timer_pause_random():
     run("test_timer_pause_random")
 
 
+def test_timer_pause_zero():
+    run("test_timer_pause_zero")
+
+
+def test_sync_lost_target():
+    run("test_sync_lost_target")
+
+
 def test_timeout_disabled():
     run("test_timeout_disabled")
 
