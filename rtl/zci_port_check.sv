@@ -40,6 +40,7 @@ module zci_port_check
   logic                  allowed;
   logic                  lock_ok;
   logic                  no_burst_check;
+  logic                  keep_on_disable;
   logic [   BYTES_W-1:0] total_bytes;
   logic [   BYTES_W-1:0] burst_end;
   logic [LINE_OFS_W-1:0] size_mask;
@@ -113,6 +114,11 @@ module zci_port_check
   assign coherent_part = o_txn inside {TXN_READ_ONCE, TXN_WRITE_UNIQUE};
   assign no_burst_check = o_txn inside {TXN_DVM_COMPLETE, TXN_DVM_MESSAGE, TXN_READ_BARRIER,
                                         TXN_WRITE_BARRIER};
+
+  // Carry barrier halves and DVM Complete on a disabled port
+  // A half answered locally would pair the next barrier with the wrong half, and a
+  // DVM Complete answered locally would leave a Sync waiting for its timeout.
+  assign keep_on_disable = o_txn inside {TXN_READ_BARRIER, TXN_WRITE_BARRIER, TXN_DVM_COMPLETE};
   assign lock_ok = o_txn inside {TXN_READ_NO_SNOOP, TXN_READ_ONCE, TXN_READ_CLEAN,
                                  TXN_READ_SHARED, TXN_CLEAN_UNIQUE, TXN_WRITE_NO_SNOOP,
                                  TXN_WRITE_UNIQUE};
@@ -149,7 +155,7 @@ module zci_port_check
     o_local = 1'b1;
     o_resp  = RESP_SLVERR;
     o_syn   = SYN_NONE;
-    if (!i_enable) begin
+    if (!i_enable && !keep_on_disable) begin
       o_syn = SYN_PORT_DISABLED;
     end else if (!legal) begin
       o_resp = RESP_DECERR;

@@ -119,7 +119,8 @@ def expect_outcome(write, lite, enable, snoop, domain, bar, lock, addr, length, 
     """Reference checker: (type, carried, resp, syndrome)."""
     txn = decode(write, snoop, domain, bar)
     shown = txn if txn is not None else (WNS if write else RNS)
-    if not enable:
+    # Barrier halves and DVM Complete are carried by a disabled port, to keep pairs and Syncs whole
+    if not enable and txn not in (RBAR, WBAR, DVMC):
         return shown, False, SLVERR, SYN_PORT_DISABLED
     if txn is None:
         return shown, False, DECERR, SYN_ILLEGAL_ENCODING
