@@ -281,13 +281,19 @@ async def test_snoop_data(dut):
 
 @cocotb.test()
 async def test_port_disabled(dut):
-    """A disabled port answers every new request with SLVERR."""
+    """A disabled port answers new requests with SLVERR, but carries barrier halves and DVM Complete."""
     env = await make_env(dut, seed=12)
     env.enable = 0
     await env.step()
     env.read(RS, addr=addr_in(0, 110), rid=1)
     env.write(WB, addr=addr_in(1, 111), wid=1)
     env.read(RNS, addr=addr_in(1, 112), rid=2, length=0)
+    await env.run()
+
+    # Keep a barrier pair and a DVM Complete whole while disabled
+    read_barrier(env, rid=3)
+    write_barrier(env, wid=3)
+    env.read(DVMC, addr=0, rid=4, length=0)
     await env.run()
     env.enable = 1
     await env.step()
