@@ -65,41 +65,34 @@ class ExclusiveMonitors:
         self.reset()
 
     def reset(self):
+        # Each table lists the monitors of one port in one slice, oldest set first
         self.entries = {}
-        self.pointer = {}
 
     def _table(self, port, addr):
         key = (port, slice_of(addr))
-        if key not in self.entries:
-            self.entries[key] = [None] * self.per_port
-            self.pointer[key] = 0
-        return key, self.entries[key]
+        return key, self.entries.setdefault(key, [])
 
     def holds(self, port, ident, addr):
         _, table = self._table(port, addr)
         return (ident, line_of(addr)) in table
 
     def set(self, port, ident, addr):
-        """Reuse the same ID and line, else take a free monitor, else replace the port's monitors in turn."""
-        key, table = self._table(port, addr)
+        """Reuse the same ID and line, else take a free monitor, else replace the one set longest ago."""
+        _, table = self._table(port, addr)
         monitor = (ident, line_of(addr))
         if monitor in table:
-            return
-        if None in table:
-            table[table.index(None)] = monitor
-            return
-        table[self.pointer[key]] = monitor
-        self.pointer[key] = (self.pointer[key] + 1) % self.per_port
+            table.remove(monitor)
+        elif len(table) == self.per_port:
+            table.pop(0)
+        table.append(monitor)
 
     def clear(self, addr):
         for table in self.entries.values():
-            for index, monitor in enumerate(table):
-                if monitor and monitor[1] == line_of(addr):
-                    table[index] = None
+            table[:] = [monitor for monitor in table if monitor[1] != line_of(addr)]
 
     def of_line(self, addr):
         return sorted((port, monitor[0]) for (port, _), table in self.entries.items()
-                      for monitor in table if monitor and monitor[1] == line_of(addr))
+                      for monitor in table if monitor[1] == line_of(addr))
 
 
 def random_line(seed, addr):

@@ -445,6 +445,20 @@ def test_monitor_free_before_replace_and_ports_isolated():
     assert all(monitors.holds(5, index, lines[index]) for index in (0, 2, 3))
 
 
+def test_monitor_refilled_after_clear_is_newest():
+    monitors = ExclusiveMonitors()
+    lines = slice_lines(0, 6)
+    for index in range(4):
+        monitors.set(4, index, lines[index])
+
+    # Refill the monitor freed by a clear, then replace: the oldest set goes
+    monitors.clear(lines[0])
+    monitors.set(4, 4, lines[4])
+    monitors.set(4, 5, lines[5])
+    assert not monitors.holds(4, 1, lines[1])
+    assert all(monitors.holds(4, index, lines[index]) for index in (2, 3, 4, 5))
+
+
 def lite_pair_ref(seed=6):
     ref = RefModel(seed=seed)
     caches = [AceCache(p) for p in range(4)]
