@@ -394,15 +394,15 @@ class RandomTraffic:
         if not (self.exclusives and rng.random() < self.exclusives):
             return False
         from tb_top_excl import lite_exclusive_pair
-        offset = rng.choice([0, 16, 32, 48])
-        data = rng.randbytes(rng.choice([16, LINE_BYTES - offset]))
+
+        # Start the pair at the line address, because its exclusive read always fetches a whole line
+        data = rng.randbytes(rng.choice([16, 32, LINE_BYTES]))
         ident = 0x80 + rng.randrange(0x80)
         if rng.random() < 0.5:
-            resp = await lite_exclusive_pair(self.env, lite, rng.choice(self.coherent) + offset, ident, data,
+            resp = await lite_exclusive_pair(self.env, lite, rng.choice(self.coherent), ident, data,
                                              Txn.READ_ONCE, Txn.WRITE_UNIQUE, strict=False)
         else:
-            resp = await lite_exclusive_pair(self.env, lite, rng.choice(self.private) + offset, ident, data,
-                                             strict=False)
+            resp = await lite_exclusive_pair(self.env, lite, rng.choice(self.private), ident, data, strict=False)
         self.count(f"exclusive pair {'EXOKAY' if resp == RESP_EXOKAY else 'OKAY'}")
         return True
 

@@ -18,8 +18,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from ace_cache import DIRTY, SnoopPolicy  # noqa: E402
 from ace_defs import (  # noqa: E402
-    CHAN_AR, CHAN_AW, LINE_BYTES, NUM_ACE, NUM_SLICES, RESP_DECERR, RESP_OKAY, SYN_TYPE_NOT_ALLOWED, Txn,
-    line_address, line_of,
+    CHAN_AR, CHAN_AW, LINE_BYTES, NUM_ACE, NUM_SLICES, REG_QUARANTINE, RESP_DECERR, RESP_OKAY, RESP_SLVERR,
+    SYN_ILLEGAL_ENCODING, SYN_TYPE_NOT_ALLOWED, Txn, line_address, line_of,
 )
 from ace_master import beat_addresses  # noqa: E402
 from tb_top import FULL_STRB, RandomTraffic, ZciTest, random_delays  # noqa: E402
@@ -28,13 +28,14 @@ from tb_top_more import filler, wait_until  # noqa: E402
 from zci_env import now  # noqa: E402
 
 MEMORY_WRITES = {Txn.WRITE_NO_SNOOP, Txn.WRITE_UNIQUE, Txn.WRITE_LINE_UNIQUE, Txn.WRITE_BACK, Txn.WRITE_CLEAN}
-PASSES_BARRIER = {Txn.WRITE_BACK, Txn.WRITE_CLEAN, Txn.WRITE_EVICT, Txn.EVICT}
 WRITE_SNOOPS = {0b001: Txn.WRITE_LINE_UNIQUE, 0b010: Txn.WRITE_CLEAN, 0b011: Txn.WRITE_BACK, 0b100: Txn.EVICT,
                 0b101: Txn.WRITE_EVICT}
 READ_SNOOPS = {0b1110: Txn.DVM_COMPLETE, 0b1111: Txn.DVM_MESSAGE}
 HOLD_LIMIT = 1500
 HOLD_MIN = 300
 PAIR_LIMIT = 2000
+RELEASE_LIMIT = 20000
+REG_RELEASE = 0x048
 
 
 def write_type(bar, snoop, domain):
@@ -69,6 +70,7 @@ class Request:
     first: int | None = None
     done: int | None = None
     dropped: bool = False
+    quarantined: bool = False
 
     def lines(self):
         return sorted({line_of(a) for a in beat_addresses(self.addr, self.length, self.size, self.burst)})
@@ -98,7 +100,8 @@ class HandshakeLog:
     def stop(self):
         self.task.cancel()
 
-    def _drop_open(self):
+    def drop_open(self):
+        """Forget every open request, as after a reset of the fabric or of a quarantined master."""
         for queues in self.open_reads + self.open_writes:
             for queue in queues.values():
                 for request in queue:
@@ -122,7 +125,7 @@ class HandshakeLog:
             await ReadOnly()
             cycle = now()
             if not int(dut.rst_n.value):
-                self._drop_open()
+                self.drop_open()
                 continue
             for port, sig in enumerate(ports):
                 self._sample_port(port, sig, cycle)
@@ -208,9 +211,9 @@ class HandshakeLog:
         return [w for w in self.writes[port] if w.addr == addr and w.cycle < cycle][-1]
 
     def pairs(self, port):
-        """Barrier halves of a port, the k-th AR half with the k-th AW half."""
-        reads = [r for r in self.reads[port] if r.txn == Txn.READ_BARRIER]
-        writes = [w for w in self.writes[port] if w.txn == Txn.WRITE_BARRIER]
+        """Barrier pairs of a port, leaving out halves dropped by a reset or answered under quarantine."""
+        reads = [r for r in self.reads[port] if r.txn == Txn.READ_BARRIER and not (r.dropped or r.quarantined)]
+        writes = [w for w in self.writes[port] if w.txn == Txn.WRITE_BARRIER and not (w.dropped or w.quarantined)]
         return list(zip(reads, writes))
 
     def completion_bound(self, port, read_half, write_half, expect):
@@ -239,12 +242,10 @@ class HandshakeLog:
         checked = 0
         for port in ports:
             pairs = self.pairs(port)
-            halves = (sum(r.txn == Txn.READ_BARRIER for r in self.reads[port]),
-                      sum(w.txn == Txn.WRITE_BARRIER for w in self.writes[port]))
+            halves = (sum(r.txn == Txn.READ_BARRIER and not (r.dropped or r.quarantined) for r in self.reads[port]),
+                      sum(w.txn == Txn.WRITE_BARRIER and not (w.dropped or w.quarantined) for w in self.writes[port]))
             expect(halves[0] == halves[1], f"M{port}: {halves[0]} barrier AR halves and {halves[1]} AW halves")
             for read_half, write_half in pairs:
-                if read_half.dropped or write_half.dropped:
-                    continue
                 what = f"M{port} barrier AR at {read_half.cycle} ID {read_half.ident}, AW at {write_half.cycle} " \
                        f"ID {write_half.ident}"
                 if read_half.done is None or write_half.done is None:
@@ -288,6 +289,8 @@ class BarrierTest(ZciTest):
         payload = payload if payload is not None else self.rng.randbytes(LINE_BYTES)
         start = now()
         op = await master.write(addr, Txn.WRITE_NO_SNOOP, payload, awid=awid)
+        if op.flushed:
+            return op
         self.expect(op.bresp == RESP_OKAY, f"M{master.port} WriteNoSnoop 0x{addr:x} BRESP {op.bresp}")
         if op.bresp == RESP_OKAY:
             self.env.ref.lite_write(addr, payload, FULL_STRB, start, op.t_b)
@@ -296,6 +299,8 @@ class BarrierTest(ZciTest):
     async def read_line(self, master, addr, arid=None, txn=Txn.READ_NO_SNOOP):
         """ReadNoSnoop or ReadOnce of one line, checked against the model."""
         op = await master.read(addr, txn, arid=arid)
+        if op.flushed:
+            return op
         self.expect(op.resp == RESP_OKAY and self.env.ref.read_window(addr, op.line_data(), op.t_issue, op.t_last),
                     f"M{master.port} {txn.value} 0x{addr:x}: RRESP {op.resp} or a value the line did not hold")
         return op
@@ -312,6 +317,8 @@ class BarrierTest(ZciTest):
 
     async def barrier(self, master, sync, arid=None, awid=None, domain=0b01):
         read, write = await master.barrier(sync=sync, arid=arid, awid=awid, domain=domain)
+        if read.flushed or write.flushed:
+            return read, write
         kind = "synchronization" if sync else "memory"
         self.expect(read.beats and read.beats[0][1] == 0 and write.bresp == RESP_OKAY,
                     f"M{master.port} {kind} barrier: R {read.beats}, BRESP {write.bresp}")
@@ -372,7 +379,60 @@ class BarrierBasicTest(BarrierTest):
             read, write = [await task for task in halves]
             self.expect(read.beats == [(0, 0)] and write.bresp == RESP_OKAY,
                         f"M{port} barrier with halves of both kinds: R {read.beats}, BRESP {write.bresp}")
+
+            # Send the two halves of a barrier 100 cycles apart, in both orders
+            for first_kind in ("AR", "AW"):
+                read = master.read(0, Txn.READ_BARRIER, arid=13, length=0, encoding=(0b01, 0, domain))
+                write = master.write(0, Txn.WRITE_BARRIER, awid=13, length=0, wbeats=0, encoding=(0b01, 0, domain))
+                first = await self.issue(read if first_kind == "AR" else write)
+                await ClockCycles(env.dut.clk, 100)
+                self.expect(not first.done(), f"M{port} barrier {first_kind} half answered before its partner")
+                second = await self.issue(write if first_kind == "AR" else read)
+                await first
+                await second
         self.finish_log()
+
+
+# Barrier decode
+@pyuvm.test()
+class BarrierDecodeTest(BarrierTest):
+    """Illegal barrier encodings are answered DECERR with the right beat count, and a barrier's length is ignored."""
+
+    async def body(self):
+        env = self.env
+        await env.regs.syndromes()
+        for port in (0, 3):
+            master = self.masters[port]
+            addr = 0x1000 + 0x40 * port
+
+            # Send illegal AR encodings with AxBAR[0] set, which get ARLEN + 1 beats
+            for ident, encoding, length in ((20, (0b11, 0b0000, 0b11), 1), (21, (0b01, 0b0001, 0b01), 0)):
+                op = await master.read(addr, Txn.READ_ONCE, arid=ident, length=length, encoding=encoding)
+                self.expect(len(op.beats) == length + 1 and all(resp & 3 == RESP_DECERR for _, resp in op.beats),
+                            f"M{port} AR encoding {encoding}: beats {op.beats}, expected {length + 1} DECERR")
+
+            # Send illegal AW encodings with AxBAR[0] set, which take no W beat
+            for ident, encoding in ((22, (0b11, 0b000, 0b11)), (23, (0b01, 0b011, 0b01))):
+                op = await master.write(addr, Txn.WRITE_BARRIER, awid=ident, length=0, wbeats=0, encoding=encoding)
+                self.expect(op.bresp == RESP_DECERR, f"M{port} AW encoding {encoding}: BRESP {op.bresp}")
+
+            # Send a legal barrier whose length and address are ignored
+            halves = [await self.issue(master.read(addr, Txn.READ_BARRIER, arid=24, length=3,
+                                                   encoding=(0b11, 0, 0b10))),
+                      await self.issue(master.write(addr, Txn.WRITE_BARRIER, awid=24, length=3, wbeats=0,
+                                                    encoding=(0b01, 0, 0b00)))]
+            read, write = [await task for task in halves]
+            self.expect(read.beats == [(0, 0)] and write.bresp == RESP_OKAY,
+                        f"M{port} barrier with ARLEN 3 and AWLEN 3: R {read.beats}, BRESP {write.bresp}")
+
+            # Check the log
+            entries = await env.regs.syndromes()
+            wanted = [(CHAN_AR, 20), (CHAN_AR, 21), (CHAN_AW, 22), (CHAN_AW, 23)]
+            got = [(e["chan"], e["id"]) for e in entries if e["code"] == SYN_ILLEGAL_ENCODING and e["port"] == port
+                   and e["addr"] == addr]
+            self.expect(sorted(got) == wanted and len(entries) == len(wanted),
+                        f"M{port}: expected ILLEGAL_ENCODING on {wanted}, log holds {entries}")
+            self.log(f"M{port}: illegal barrier encodings answered DECERR and logged, ARLEN 3 barrier answered OKAY")
 
 
 # Barrier against a held memory port
@@ -766,6 +826,153 @@ class LiteBarrierTest(BarrierTest):
                 self.expect(resp == RESP_OKAY and data == payload, f"port {lite.port}: write and read back after "
                             f"the barrier returned {resp} or other data")
             self.log(f"ACE-Lite port {lite.port}: both barrier kinds answered DECERR")
+
+
+# Barrier pending at a quarantine
+@pyuvm.test()
+class BarrierQuarantineTest(BarrierTest):
+    """A port quarantined with a barrier pending, or with one half of a barrier missing, drains and runs again."""
+
+    timeout_us = 4000
+
+    async def quarantined(self, port, value, limit):
+        """Poll QUARANTINE until the port's bit reads value; return the cycle or None."""
+        start = now()
+        while now() - start < limit:
+            if (await self.env.regs.read(REG_QUARANTINE) >> port & 1) == value:
+                return now()
+            await ClockCycles(self.env.dut.clk, 16)
+        return None
+
+    async def leave_pending(self, case, held_line, later_line, payload):
+        """Start the requests of a round; return them with the halves left without a partner."""
+        env = self.env
+        m0 = self.masters[0]
+        if case == "AR half":
+            lone = await self.issue(m0.read(0, Txn.READ_BARRIER, arid=2, length=0, encoding=(0b11, 0, 0b01)))
+            later = await self.issue(self.read_line(m0, later_line, arid=2))
+            return [lone, later], lone
+        if case == "AW half":
+            lone = await self.issue(m0.write(0, Txn.WRITE_BARRIER, awid=3, length=0, wbeats=0,
+                                             encoding=(0b01, 0, 0b01)))
+            later = await self.issue(self.write_line(m0, later_line, awid=3))
+            return [lone, later], lone
+        env.mem.hold_writes(case, True)
+        earlier = await self.issue(self.write_line(m0, held_line, awid=1, payload=payload))
+        barrier = await self.issue(self.barrier(m0, True, arid=2, awid=3))
+        later = await self.issue(self.read_line(m0, later_line, arid=2))
+        return [earlier, barrier, later], barrier
+
+    async def round(self, case, number):
+        env = self.env
+        log = self.handshakes
+        m0 = self.masters[0]
+        held = case if isinstance(case, int) else None
+        what = f"slice {held} held" if held is not None else f"only the {case} of a barrier sent"
+        held_line = self.line(held or 0, number, set_index=0x0B0)
+        later_line = self.line(number % 2, number, set_index=0x0B1)
+        payload = self.rng.randbytes(LINE_BYTES)
+
+        # Leave a barrier pending behind a held write, or send one half alone
+        start = now()
+        tasks, pending = await self.leave_pending(case, held_line, later_line, payload)
+        await ClockCycles(env.dut.clk, 150)
+        self.expect(not pending.done(), f"{what}: the barrier was answered while it could not complete")
+
+        # Quarantine the port, reset its master and answer a new barrier locally
+        await env.regs.write(REG_QUARANTINE, 1 << m0.port)
+        entered = await self.quarantined(m0.port, 1, 200)
+        self.expect(entered is not None, f"{what}: writing QUARANTINE did not quarantine M0")
+        await ClockCycles(env.dut.clk, 50)
+        m0.flush()
+        log.drop_open()
+        for task in tasks:
+            await task
+        read, write = await m0.barrier(sync=number % 2 == 1, arid=4, awid=4)
+        for half in log.pairs(m0.port)[-1]:
+            half.quarantined = True
+        self.expect([resp & 3 for _, resp in read.beats] == [RESP_SLVERR] and write.bresp == RESP_SLVERR,
+                    f"{what}: barrier of the quarantined port got R {read.beats}, BRESP {write.bresp}")
+
+        # Release the port, then let a held write reach memory
+        await env.regs.write(REG_RELEASE, 1 << m0.port)
+        await ClockCycles(env.dut.clk, 200)
+        if held is not None:
+            env.mem.hold_writes(held, False)
+        released = await self.quarantined(m0.port, 0, RELEASE_LIMIT)
+        self.expect(released is not None, f"{what}: M0 still quarantined {RELEASE_LIMIT} cycles after RELEASE")
+        if held is not None:
+            self.expect(env.mem.line(held_line) == payload, f"{what}: the write taken before the quarantine, "
+                        f"whose data was complete, did not reach memory")
+            env.ref.lite_write(held_line, payload, FULL_STRB, start, now())
+        env.ref.value(later_line)
+
+        # Run the released port again, with a full barrier that must pair afresh
+        await self.barrier(m0, number % 2 == 0, arid=2, awid=3)
+        await self.write_line(m0, later_line, awid=1)
+        await self.read_line(m0, later_line, arid=2)
+        self.log(f"{what}: quarantined at {entered}, released at {released}, barrier and traffic after release "
+                 f"done at {now()}")
+
+    async def body(self):
+        self.start_log()
+        for number, case in enumerate((0, 1, "AR half", "AW half")):
+            await self.round(case, number + 1)
+        await self.env.quiesce()
+        self.finish_log()
+
+
+# DVM against a pending barrier
+@pyuvm.test()
+class BarrierDvmTest(BarrierTest):
+    """A DVM Complete passes a pending barrier, and a DVM message taken after the barrier waits for it."""
+
+    timeout_us = 4000
+
+    async def body(self):
+        env = self.env
+        log = self.start_log()
+        m0, m1 = self.masters[0], self.masters[1]
+        others = [m for m in self.masters if m is not m1]
+        for held in range(2):
+            what = f"slice {held} held"
+            held_line = self.line(held, 3, set_index=0x0B8)
+            message = 0x12_3450_0000 | held << 8
+
+            # Leave a barrier of M1 pending behind a held write, with a DVM message behind it
+            env.mem.hold_writes(held, True)
+            start = now()
+            write = await self.issue(self.write_line(m1, held_line, awid=1))
+            barrier = await self.issue(self.barrier(m1, held == 1, arid=5, awid=5))
+            seen = {m.port: len(m.dvm_snoops) for m in others}
+            sent = await self.issue(m1.dvm_message(message, arid=6))
+
+            # Send a Sync from M0, which needs M1's DVM Complete while the barrier is pending
+            count = len(m0.dvm_complete_seen) + 1
+            sync = await self.issue(m0.dvm_sync(arid=7))
+            completed = await m0.wait_dvm_complete(count, 1000)
+            self.expect(completed is not None, f"{what}: the Sync got no DVM Complete on AC while M1's barrier "
+                        f"was pending")
+            await ClockCycles(env.dut.clk, max(1, HOLD_MIN - (now() - start)))
+            self.expect(not barrier.done(), f"{what}: M1's barrier answered while its earlier write was held")
+            early = [r for m in others for r in m.dvm_snoops[seen[m.port]:] if r.addr == message]
+            self.expect(not early, f"{what}: M1's DVM message taken after its barrier was sent on AC at "
+                        f"{[r.t_ac for r in early]}, while the barrier was pending")
+
+            # Release the memory port and check that the message went out after the barrier completed
+            env.mem.hold_writes(held, False)
+            for task in (write, barrier, sent, sync):
+                await task
+            read_half, write_half = log.pairs(m1.port)[-1]
+            bound = log.completion_bound(m1.port, read_half, write_half, self.expect)
+            forwarded = [r.t_ac for m in others for r in m.dvm_snoops[seen[m.port]:] if r.addr == message]
+            self.expect(len(forwarded) == len(others) and min(forwarded) > bound,
+                        f"{what}: M1's DVM message reached the other ports at {forwarded}, barrier completed "
+                        f"after cycle {bound}")
+            self.log(f"{what}: Sync completed at {completed} with M1's barrier pending, M1's message sent at "
+                     f"{forwarded} after the barrier completed at {bound}")
+        await env.quiesce()
+        self.finish_log()
 
 
 # Random traffic with barriers, DVM messages and exclusives

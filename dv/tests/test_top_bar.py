@@ -27,6 +27,10 @@ def test_barrier_basic():
     run("BarrierBasicTest")
 
 
+def test_barrier_decode():
+    run("BarrierDecodeTest")
+
+
 def test_barrier_held_memory():
     run("BarrierHeldMemoryTest")
 
@@ -45,6 +49,14 @@ def test_barrier_flag():
 
 def test_lite_barrier():
     run("LiteBarrierTest")
+
+
+def test_barrier_quarantine():
+    run("BarrierQuarantineTest")
+
+
+def test_barrier_dvm():
+    run("BarrierDvmTest")
 
 
 def test_random_barrier():
