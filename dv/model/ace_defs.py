@@ -214,10 +214,9 @@ def is_legal_read(bar, snoop, domain):
 
 
 def decode_read(bar, snoop, domain):
+    # AxBAR[1] selects a synchronization barrier, and 10 on any other read is a normal access
     if bar & 1:
-        return Txn.READ_BARRIER if snoop == 0 and domain != 0b11 and bar == 1 else None
-    if bar:
-        return None
+        return Txn.READ_BARRIER if snoop == 0 and domain != 0b11 else None
     shareable = domain in (0b01, 0b10)
     if snoop == 0b0000:
         return Txn.READ_ONCE if shareable else Txn.READ_NO_SNOOP

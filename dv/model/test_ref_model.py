@@ -259,6 +259,8 @@ def test_address_fields():
     assert decode_read(0, 0b0000, 0b11) == Txn.READ_NO_SNOOP
     assert decode_read(0, 0b0100, 0b01) is None
     assert decode_read(1, 0b0000, 0b11) is None
+    assert decode_read(3, 0b0000, 0b01) == Txn.READ_BARRIER
+    assert decode_read(2, 0b0001, 0b01) == Txn.READ_SHARED
 
 
 def shared_pair(seed=5, addr=0x600):
