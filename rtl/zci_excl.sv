@@ -26,19 +26,21 @@ module zci_excl
   localparam int MON_W = $clog2(MON_PER_PORT);
 
   typedef logic [MON_PER_PORT-1:0] mon_vec_t;
+  typedef logic [MON_W-1:0] age_t;
 
   mon_vec_t   [NUM_PORTS-1:0]                   valid_r;
   mon_vec_t   [NUM_PORTS-1:0]                   valid_nxt;
   id_t        [NUM_PORTS-1:0][MON_PER_PORT-1:0] id_r;
   line_addr_t [NUM_PORTS-1:0][MON_PER_PORT-1:0] line_r;
-  logic       [NUM_PORTS-1:0][       MON_W-1:0] next_r;
-  logic       [NUM_PORTS-1:0][       MON_W-1:0] next_nxt;
+  age_t       [NUM_PORTS-1:0][MON_PER_PORT-1:0] age_r;
+  age_t       [NUM_PORTS-1:0][MON_PER_PORT-1:0] age_nxt;
   mon_vec_t   [NUM_PORTS-1:0]                   clr_hit;
   mon_vec_t                                     chk_hit;
   mon_vec_t                                     set_same;
   mon_vec_t                                     set_free;
   mon_vec_t                                     set_slot;
-  logic                                         set_replace;
+  mon_vec_t                                     set_oldest;
+  age_t                                         set_age;
 
   // Check the requester's own monitors only
   always_comb begin
@@ -67,33 +69,49 @@ module zci_excl
     for (int m = 0; m < MON_PER_PORT; m++) begin
       set_same[m] = left[m] && id_r[i_set_port][m] == i_set_id &&
           line_r[i_set_port][m] == i_set_line;
+      set_oldest[m] = age_r[i_set_port][m] == '0;
     end
     for (int m = MON_PER_PORT - 1; m >= 0; m--) begin
       if (!left[m]) set_free = mon_vec_t'(1) << m;
     end
-    set_replace = set_same == '0 && set_free == '0;
     if (set_same != '0) set_slot = set_same;
     else if (set_free != '0) set_slot = set_free;
-    else set_slot = mon_vec_t'(1) << next_r[i_set_port];
+    else set_slot = set_oldest;
   end
 
   always_comb begin
+    set_age = '0;
+    for (int m = 0; m < MON_PER_PORT; m++) begin
+      if (set_slot[m]) set_age = age_r[i_set_port][m];
+    end
+  end
+
+  // Keep the port's monitors in the order they were set, age 0 the oldest. A set, a reuse
+  // included, moves its monitor to the top. A clear leaves the order alone, because a freed
+  // monitor is taken ahead of any replacement and becomes the newest when it is set again.
+  always_comb begin
     valid_nxt = valid_r;
-    next_nxt  = next_r;
+    age_nxt   = age_r;
     for (int p = 0; p < NUM_PORTS; p++) valid_nxt[p] = valid_r[p] & ~clr_hit[p];
     if (i_set_valid) begin
       valid_nxt[i_set_port] = valid_nxt[i_set_port] | set_slot;
-      if (set_replace) next_nxt[i_set_port] = next_r[i_set_port] + 1'b1;
+      for (int m = 0; m < MON_PER_PORT; m++) begin
+        if (set_slot[m]) age_nxt[i_set_port][m] = age_t'(MON_PER_PORT - 1);
+        else if (age_r[i_set_port][m] > set_age)
+          age_nxt[i_set_port][m] = age_r[i_set_port][m] - 1'b1;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_r <= '0;
-      next_r  <= '0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        for (int m = 0; m < MON_PER_PORT; m++) age_r[p][m] <= age_t'(m);
+      end
     end else begin
       valid_r <= valid_nxt;
-      next_r  <= next_nxt;
+      age_r   <= age_nxt;
     end
   end
 
@@ -107,11 +125,6 @@ module zci_excl
   end
 
 `ifndef SYNTHESIS
-  // The pointer steps through every monitor of the port, so it needs a power of two
-  initial begin
-    a_mon_pow2 : assert (MON_PER_PORT == 1 << MON_W);
-  end
-
   a_set_one_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_set_valid |-> $onehot(set_slot));
   a_check_one_hit :
@@ -121,6 +134,12 @@ module zci_excl
       $past(i_set_port), $past(i_set_id), $past(i_set_line)
   ));
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_unique
+    for (genvar m = 0; m < MON_PER_PORT; m++) begin : g_order
+      for (genvar n = m + 1; n < MON_PER_PORT; n++) begin : g_other
+        a_age_distinct :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n) age_r[p][m] != age_r[p][n]);
+      end
+    end
     for (genvar m = 0; m < MON_PER_PORT; m++) begin : g_pair
       for (genvar n = m + 1; n < MON_PER_PORT; n++) begin : g_other
         a_no_twin :

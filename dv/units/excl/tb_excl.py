@@ -13,38 +13,35 @@ LINE_ADDR_W = 34
 
 
 class MonitorTable:
-    """Expected monitors of one slice: per port, MON_PER_PORT entries and a replacement pointer."""
+    """Expected monitors of one slice: per port, up to MON_PER_PORT (ID, line) pairs, oldest set first."""
 
     def __init__(self):
         self.reset()
 
     def reset(self):
-        self.entries = [[None] * MON_PER_PORT for _ in range(NUM_PORTS)]
-        self.pointer = [0] * NUM_PORTS
+        self.entries = [[] for _ in range(NUM_PORTS)]
 
     def check(self, port, ident, line):
         return (ident, line) in self.entries[port]
 
     def valid(self):
-        return [(port, ident, line) for port in range(NUM_PORTS)
-                for entry in self.entries[port] if entry for ident, line in [entry]]
+        return [(port, ident, line) for port in range(NUM_PORTS) for ident, line in self.entries[port]]
 
     def clear(self, line):
-        for entries in self.entries:
-            for index, entry in enumerate(entries):
-                if entry and entry[1] == line:
-                    entries[index] = None
+        for port in range(NUM_PORTS):
+            self.entries[port] = [entry for entry in self.entries[port] if entry[1] != line]
 
     def set(self, port, ident, line):
-        """Reuse the same ID and line, else the lowest free entry, else the entry under the pointer."""
+        """Reuse the same ID and line, else a free monitor, else replace the one set longest ago.
+
+        Every set, a reuse included, makes its monitor the newest of the port.
+        """
         entries = self.entries[port]
         if (ident, line) in entries:
-            return
-        if None in entries:
-            entries[entries.index(None)] = (ident, line)
-            return
-        entries[self.pointer[port]] = (ident, line)
-        self.pointer[port] = (self.pointer[port] + 1) % MON_PER_PORT
+            entries.remove((ident, line))
+        elif len(entries) == MON_PER_PORT:
+            entries.pop(0)
+        entries.append((ident, line))
 
     def step(self, set_op=None, clear_line=None):
         """One clock edge: the clear is applied before a set of the same cycle."""
@@ -66,6 +63,8 @@ class ExclBench:
         self.cycle = 0
 
     async def start(self):
+        # Hold reset from time zero, because the state before the first reset is random
+        self.dut.i_rst_n.value = 0
         cocotb.start_soon(Clock(self.dut.i_clk, 2, unit="ns").start())
         await self.reset()
 
@@ -191,12 +190,12 @@ async def reuse_same_id_and_line(dut):
     for line in lines:
         await bench.expect(port, 7, line, True, "four distinct monitors after a reused set")
 
-    # Reuse in a full table must not replace anything
+    # Reuse an entry in a full table, which replaces nothing
     await bench.cycle_op(set_op=(port, 7, lines[2]))
     for line in lines:
         await bench.expect(port, 7, line, True, "reuse in a full table")
 
-    # The same line under another ID is a new monitor, and replaces the oldest
+    # Set the same line under another ID, which replaces the oldest
     await bench.cycle_op(set_op=(port, 8, lines[1]))
     await bench.expect(port, 8, lines[1], True, "same line, other ID")
     await bench.expect(port, 7, lines[0], False, "oldest replaced by the new ID")
@@ -222,7 +221,7 @@ async def free_entry_first(dut):
         await bench.expect(port, index, lines[index], True, "kept while a free entry existed")
     await bench.expect(port, 9, lines[4], True, "new set in the free entry")
 
-    # The table is full again, so the next set replaces the oldest
+    # Replace the oldest once the table is full again
     await bench.cycle_op(set_op=(port, 10, lines[5]))
     await bench.expect(port, 0, lines[0], False, "oldest replaced once the table was full")
     await bench.expect(port, 10, lines[5], True, "replacing set")
@@ -248,6 +247,41 @@ async def replacement_in_turn(dut):
             await bench.expect(port, 0x80 + older, lines[older], older in live,
                                f"after set {index}, line {older}")
     bench.verdict("replacement_in_turn")
+
+
+@cocotb.test()
+async def replace_oldest_after_refill(dut):
+    """A monitor refilled through a free entry is the newest, and a reuse makes its monitor the newest."""
+    bench = ExclBench(dut, 10)
+    await bench.start()
+    port, other = 1, 5
+    lines = lines_of(7, 0x0_7700_0000)
+    ids = [0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F, 0x10]
+
+    # Fill the port with (a,L1) to (d,L4)
+    for index in range(4):
+        await bench.cycle_op(set_op=(port, ids[index], lines[index]))
+
+    # Clear L1 as a write of another port does, then refill the free monitor with (e,L5)
+    await bench.cycle_op(set_op=(other, 0x55, lines[6]), clear_line=lines[0])
+    await bench.cycle_op(set_op=(port, ids[4], lines[4]))
+
+    # Set (f,L6), which must replace (b,L2) and keep (e,L5)
+    await bench.cycle_op(set_op=(port, ids[5], lines[5]))
+    await bench.expect(port, ids[1], lines[1], False, "oldest (b,L2) replaced")
+    for index in (2, 3, 4, 5):
+        await bench.expect(port, ids[index], lines[index], True, f"monitor {index} kept")
+
+    # Reuse (c,L3), then set (g,L1), which must replace (d,L4) rather than (c,L3)
+    await bench.cycle_op(set_op=(port, ids[2], lines[2]))
+    await bench.cycle_op(set_op=(port, ids[6], lines[0]))
+    await bench.expect(port, ids[3], lines[3], False, "oldest (d,L4) replaced after the reuse of (c,L3)")
+    for index in (2, 4, 5):
+        await bench.expect(port, ids[index], lines[index], True, f"monitor {index} kept after the reuse")
+    await bench.expect(port, ids[6], lines[0], True, "new monitor (g,L1)")
+    await bench.expect(other, 0x55, lines[6], True, "other port untouched")
+    await bench.sweep()
+    bench.verdict("replace_oldest_after_refill")
 
 
 @cocotb.test()
@@ -314,7 +348,7 @@ async def clear_before_set(dut):
     await bench.cycle_op(set_op=(1, 0x22, line), clear_line=line)
     await bench.expect(1, 0x22, line, True, "re-set in the clear cycle")
 
-    # A clear of another line in the cycle of a set
+    # Clear another line in the cycle of a set
     await bench.cycle_op(set_op=(0, 0x33, line + 2), clear_line=line)
     await bench.expect(0, 0x33, line + 2, True, "set beside a clear")
     await bench.expect(1, 0x22, line, False, "cleared beside a set")
@@ -329,7 +363,7 @@ async def reset_clears(dut):
     await bench.start()
     lines = lines_of(6, 0x0_5555_0000)
 
-    # Fill every port and step port 0's pointer
+    # Fill every port and replace one monitor of port 0
     for port in range(NUM_PORTS):
         for index in range(4):
             await bench.cycle_op(set_op=(port, index, lines[index]))
@@ -339,7 +373,7 @@ async def reset_clears(dut):
         for index in range(4):
             await bench.expect(port, index, lines[index], False, "after reset")
 
-    # Replacement after reset starts again at the oldest
+    # Replace from the oldest again after reset
     for index in range(5):
         await bench.cycle_op(set_op=(0, index, lines[index]))
     await bench.expect(0, 0, lines[0], False, "oldest replaced after reset")
