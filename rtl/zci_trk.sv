@@ -750,7 +750,9 @@ module zci_trk
   // tracker and whose B the port has not yet taken. A write-pending answer for such a
   // port refers to a write that is already in memory, so the tracker must not wait on it.
   // A finished bypassing write still holds the line while it waits for its predecessor,
-  // and it is counted too, because it will never bypass again.
+  // and it is counted too, because it will never bypass again. A live tracker counts only
+  // until its completion is taken. From then on its record stands for it, and only the
+  // record is dropped at the port's B, after which the port may already have a newer write.
   always_comb begin
     trk_vec_t   ahead;
     line_addr_t snp_line;
@@ -963,6 +965,11 @@ module zci_trk
   a_record_after_completion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    done_set |-> o_cpl.port < PORT_W'(NUM_ACE) && o_cpl.slot < SLOT_W'(ACE_WR_SLOTS));
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_record
+    a_record_replaces_tracker :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     done_set && o_cpl.trk == trk_t'(t) |=> !write_open_vec[t]);
+  end
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_cnt_r) == NUM_TRK - $countones(
       valid_vec

@@ -144,6 +144,14 @@ module zci_trk_decide
         if (victim_ok) begin
           o_lkp_cmd.lkp_done = 1'b0;
           o_lkp_cmd.hold     = 1'b1;
+
+          // Hold back the EXOKAY and monitor clear of an exclusive write until the victim check
+          // takes the way. A replay checks the monitor again, and must find it still set.
+          if (i_lkp.excl && txn_is_write(txn)) begin
+            o_lkp_cmd.exokay = 1'b0;
+            performed        = 1'b0;
+          end
+
           v1_nxt.valid       = o_lkp_cmd_valid;
           v1_nxt.trk         = i_lkp.trk;
           v1_nxt.txn         = txn;
@@ -483,6 +491,7 @@ module zci_trk_decide
       o_victim_cmd.hit_owner_unique = 1'b1;
       o_victim_cmd.hit_poison       = v2_r.lost_poison;
       o_victim_cmd.rebuild          = 1'b1;
+      o_victim_cmd.exokay           = v2_r.excl;
       note_victim_nxt.valid         = 1'b1;
       note_victim_nxt.set           = set;
       note_victim_nxt.way           = v2_r.way;

@@ -261,7 +261,7 @@ module zci_trk_entry
   // the tracker it bypassed still holds the line.
   assign release_ok = holds_r && !wait_pred_r && done_r && !lkp_pending_r && !lkp_busy_r
       && !need_snp_r && !snp_busy_r && !need_rd_r && !rd_busy_r && !io_busy
-      && wpend_wait_r == '0 && !(rel_on_rack_r && (wait_rack_r || wait_wack_r));
+      && wpend_wait_r == '0 && !(rel_on_rack_r && (wait_rack_r || wait_wack_r)) && !clr_pending_r;
 
   always_comb begin
     valid_nxt            = valid_r;
@@ -347,6 +347,7 @@ module zci_trk_entry
     if (cmd_valid) begin
       if (cmd.replay) begin
         lkp_busy_nxt = 1'b0;
+        exokay_nxt   = 1'b0;
         if (cmd.avoid) avoid_nxt[cmd.way] = 1'b1;
         if (cmd.avoid_clear) avoid_nxt = '0;
       end else if (cmd.lkp_done) begin
@@ -420,6 +421,12 @@ module zci_trk_entry
       if (cmd.wpend_wait != '0) wpend_wait_nxt = cmd.wpend_wait;
       if (cmd.done && !cmd.reinstall) done_nxt = 1'b1;
       if (cmd.exokay) exokay_nxt = 1'b1;
+
+      // Clear the monitors through the clear port for an exclusive write that passes at its
+      // victim check, because the lookup decision that held it left them alone
+      if (i_cmd_valid[CMD_VICTIM] && i_cmd[CMD_VICTIM].exokay && txn_is_write(txn_r)) begin
+        clr_pending_nxt = 1'b1;
+      end
     end
 
     // Start a bypassing write ahead of the tracker that waits for it
@@ -553,8 +560,13 @@ module zci_trk_entry
       b_acked_nxt    = 1'b1;
     end
 
-    // A memory-update write retires once its completion has left, and the port keeps its B
-    if (i_cpl_taken && retires_at_b) wait_bdone_nxt = 1'b0;
+    // A memory-update write retires once its completion has left, and the port keeps its B.
+    // Stop counting it as an open write at that point, because no B pulse will reach it and
+    // the slice's record of the write takes over until the port's B.
+    if (i_cpl_taken && retires_at_b) begin
+      wait_bdone_nxt = 1'b0;
+      b_acked_nxt    = 1'b1;
+    end
     if (i_ahead) begin
       ahead_wb_nxt = i_ahead_wb;
       ahead_wc_nxt = i_ahead_wc;

@@ -241,9 +241,10 @@ class Harness:
             return {"timeout": 1}
         pend = self.pending[port].get(line)
         if pend is not None:
+            # A ReadOnce snoop leaves the writer of a WriteClean in its own state
             if snoop in INVALIDATING_SNOOPS:
                 pend["inval"] = True
-            else:
+            elif snoop != SNP_READ_ONCE:
                 pend["shared"] = True
             return {"kept": 1, "wpend": 1}
         state = self.cache_state(port, line)
@@ -1066,6 +1067,56 @@ async def bypass_behind_second_reader(dut):
     expect(h, shared.data == h.history.latest(LINE_A), "ReadShared data")
     _, entry = h.filter.find(LINE_A)
     expect(h, entry is not None and entry["presence"] == 0b1100, f"filter entry {entry}")
+    h.finish()
+
+
+@cocotb.test()
+async def bypass_done_after_b(dut):
+    """A reader behind a finished bypassing WriteClean waits for the writer's next WriteBack."""
+    h = await start(dut, mem_latency=(40, 40))
+    dut._log.info("ReadOnce, ReadShared and WriteClean of one line, the WriteClean B taken early")
+    h.preload({3: "UD"}, LINE_A)
+    once = h.issue(4, READ_ONCE, LINE_A)
+    await h.cycles(1)
+    shared = h.issue(2, READ_SHARED, LINE_A)
+    await h.cycles(1)
+    wc = h.issue(3, WRITE_CLEAN, LINE_A)
+
+    # Wait for the WACK of the WriteClean, which still waits for the ReadShared in the chain
+    for _ in range(1000):
+        if wc.cpl is not None and LINE_A not in h.busy[3]:
+            break
+        await h.cycles(1)
+    reader_snoops = [s for s in h.snoops if s[1] == shared.trk]
+    writer = h.cache_state(3, LINE_A)
+    expect(h, h.by_trk.get(wc.trk) is wc, "the WriteClean retired before its WACK")
+    expect(h, not reader_snoops, f"the ReadShared snooped before the WACK: {reader_snoops}")
+    expect(h, writer == "UC", f"writer {writer} after the ReadOnce snoop")
+
+    # Store without a transaction and hold the WriteBack at the port until the reader's snoop
+    dut._log.info("store at port 3 and a WriteBack held at the port")
+    store_cycle = h.cycle
+    h.store(3, LINE_A)
+    stored = h.history.latest(LINE_A)
+    wb = h.issue(3, WRITE_BACK, LINE_A, hold=True)
+    for _ in range(1000):
+        if any(s[1] == shared.trk for s in h.snoops):
+            break
+        await h.cycles(1)
+    await h.cycles(20)
+    wb.hold = False
+    await h.wait_for([once, shared, wc, wb], limit=2000)
+
+    snoop_cycles = [s[0] for s in h.snoops if s[1] == shared.trk]
+    expect(h, snoop_cycles and snoop_cycles[0] > store_cycle, f"reader snooped at {snoop_cycles}")
+    expect(h, h.wpend_results >= 2, f"{h.wpend_results} write-pending results, expected two")
+    expect(h, shared.data == stored, "ReadShared returned the value before the store")
+    reads = [c for c, trk, line in h.mem_reads if line == LINE_A and trk == shared.trk]
+    writes = [c for c, trk, line in h.mem_writes if line == LINE_A and trk == wb.trk]
+    expect(h, reads and writes and writes[0] < reads[0],
+           f"reader read at {reads}, WriteBack wrote at {writes}")
+    _, entry = h.filter.find(LINE_A)
+    expect(h, entry is not None and entry["presence"] == 0b0100, f"filter entry {entry}")
     h.finish()
 
 

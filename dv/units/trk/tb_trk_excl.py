@@ -592,3 +592,81 @@ async def bypass_clears_monitor(dut):
         await exclusive_write(h, 4, WRITE_NO_SNOOP, line, 6, False, "write after the bypass")
         h.finish()
         h.task.cancel()
+
+
+@cocotb.test()
+async def held_write_replayed(dut):
+    """An exclusive WriteUnique held for its victim check in a degraded set survives a replay."""
+    h = await start(dut, mem_latency=(150, 150))
+    set_index = 21
+    lines = fill_set(h, set_index, dirty_way=None)
+    line = line_of(set_index, 0x777)
+
+    dut._log.info("Port 5 sets its monitor with an exclusive ReadOnce, then the set is degraded")
+    await exclusive_read(h, 5, READ_ONCE, line, 9)
+    h.filter.lose(line)
+    expect(h, entry_of(h, line) is None, f"line already in the filter: {entry_of(h, line)}")
+    first = lines[h.filter.order[set_index][0]]
+    second = lines[h.filter.order[set_index][1]]
+
+    dut._log.info("A ReadNoSnoop keeps the first victim line in flight during the write's check")
+    blocker = h.issue(6, READ_NO_SNOOP, first)
+    await h.cycles(20)
+    expect(h, blocker.cpl is None, "the victim line left flight before the write")
+    wr = await exclusive_write(h, 5, WRITE_UNIQUE, line, 9, True, "held write after a replay")
+    await h.wait_for([blocker])
+    evicted = [snooped for _, _, snooped, kind, _ in h.snoops if kind == SNP_CLEAN_INVALID]
+    dut._log.info(f"  CleanInvalid snoops to lines {[hex(snooped) for snooped in evicted]}")
+    expect(h, first not in evicted, "the victim line in flight was back-invalidated")
+    expect(h, second in evicted, "the victim check did not replay onto the next way")
+    write_bs = [c for c, trk, _ in h.mem_b_log if trk == wr.trk and c >= wr.alloc_cycle]
+    expect(h, write_bs and wr.cpl_cycle > max(write_bs), "EXOKAY before the memory B")
+
+    dut._log.info("The passing write cleared the monitor, so a second write fails")
+    await exclusive_write(h, 5, WRITE_UNIQUE, line, 9, False, "second write")
+    h.finish()
+
+
+@cocotb.test()
+async def held_write_no_evict_room(dut):
+    """An exclusive WriteUnique whose victim check waits for a back-invalidation tracker passes."""
+    h = await start(dut, snoop_delay=(300, 300))
+    dut.i_quota.value = 127
+    set_index = 22
+    fill_set(h, set_index, dirty_way=None)
+    line = line_of(set_index, 0x777)
+
+    dut._log.info("Port 5 sets its monitor with an exclusive ReadOnce, then the set is degraded")
+    await exclusive_read(h, 5, READ_ONCE, line, 9)
+    h.filter.lose(line)
+
+    dut._log.info("Four misses in full sets start four evictions, each snoop held 300 cycles")
+    misses = []
+    for set_offset in range(4):
+        fill_set(h, 40 + set_offset, dirty_way=None)
+        misses.append(h.issue(0, READ_SHARED, line_of(40 + set_offset, 0x777)))
+    await h.cycles(20)
+
+    dut._log.info("A ReadUnique and 54 reads chained behind it fill the normal trackers")
+    hot = line_of(50, 0x55)
+    h.preload({2: "SC"}, hot)
+    blockers = [h.issue(0, READ_UNIQUE, hot)]
+    blockers += [h.issue((4, 6, 7)[i % 3], READ_NO_SNOOP, hot) for i in range(54)]
+    await h.cycles(80)
+    busy = len(h.by_trk)
+    dut._log.info(f"  {busy} trackers in use before the exclusive write")
+
+    start_cycle = h.cycle
+    wr = await exclusive_write(h, 5, WRITE_UNIQUE, line, 9, True, "write held for evict room")
+    victim_snoops = [cycle for cycle, _, snooped, kind, _ in h.snoops
+                     if kind == SNP_CLEAN_INVALID and set_of(snooped) == set_index
+                     and snooped != line and cycle >= start_cycle]
+    dut._log.info(f"  victim of the write's set snooped at {victim_snoops}, write issued at "
+                  f"{start_cycle}, completed at {wr.cpl_cycle}")
+    expect(h, victim_snoops and victim_snoops[0] - start_cycle > 100,
+           "the victim check did not wait for a back-invalidation tracker")
+    await h.wait_for(misses + blockers, limit=8000)
+
+    dut._log.info("The passing write cleared the monitor, so a second write fails")
+    await exclusive_write(h, 5, WRITE_UNIQUE, line, 9, False, "second write")
+    h.finish()
