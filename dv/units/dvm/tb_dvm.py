@@ -500,6 +500,8 @@ class Bench:
             return
         if sync.t_complete_sent is not None:
             self.fail(f"second DVM Complete snoop for {sync}")
+        if snp["prot"] != sync.req.prot:
+            self.fail(f"DVM Complete snoop for {sync} with ACPROT {snp['prot']}, expected the Sync's {sync.req.prot}")
         if sync.t_complete_due is None or cycle <= sync.t_complete_due:
             owing = sync.owing()
             self.fail(f"DVM Complete snoop for {sync} at cycle {cycle}, before its targets completed "
