@@ -16,7 +16,9 @@ reviewer with no part in them worked cases through their RTL, which added DR-17
 to DR-19, and recomputed the budget from the RTL: about 0.45 response reads per
 cycle on each bank (0.90 with dirty-data staging reads at the same rate), 27 of
 56 normal trackers per slice for the ACE-Lite streams and 14 of 32 slots per
-ACE-Lite port. Each finding below was shown with a
+ACE-Lite port. Once barriers, DVM and exclusives were built, a reviewer with
+no part in them worked cases through their RTL, which added DR-20 to DR-25. Each
+finding below was shown with a
 failing case, and the plan was changed before the affected unit was built. The
 last column names the test or run that covers the finding, or says plainly that
 none exists yet.
@@ -64,15 +66,19 @@ none exists yet.
        barrier completed at allocation while A still waited in its chain, so
        another master saw the new F and the stale A.
      - ordering violation
-     - A memory barrier completes only when every earlier transaction heads its
-       chain and has its CRs, has its data or has completed.
-     - not built yet: barriers are answered SLVERR in this release
+     - A barrier completes only when every earlier transaction of the port has
+       its completion from the fabric (data in the line buffer, or memory B for
+       a write), which is no earlier than the point at which it becomes
+       observable. Later requests stay in the port until then.
+     - ``test_barrier_flag`` and ``test_barrier_held_memory`` at the top level
+       and the ports' barrier tests
    * - DR-5
      - An exclusive ReadOnce lets a unique holder stay unique, so its silent
        store is lost when the exclusive WriteUnique passes.
      - data corruption
      - An exclusive ReadOnce snoops with ReadShared.
-     - not built yet: exclusives are answered SLVERR in this release
+     - ``test_exclusive_read_once`` at the top level and the tracker's
+       exclusive tests in ``test_trk_excl``
    * - DR-6
      - A quarantined owner's line read by another port before the walker
        reached the set returned stale memory with OKAY.
@@ -87,7 +93,8 @@ none exists yet.
      - hang
      - Quarantine completes every Sync the port owes, and a missing DVM
        Complete times out as a fault of the target.
-     - not built yet: DVM is answered SLVERR in this release
+     - ``test_dvm_timeout`` at the top level, ``test_sync_timeout`` and
+       ``test_quarantine`` in the unit tests of the barrier and DVM unit
    * - DR-8
      - A bypassing WriteBack got a memory error and the waiting read returned
        old memory with OKAY.
@@ -141,8 +148,8 @@ none exists yet.
      - deadlock
      - WriteBack, WriteClean, WriteEvict and Evict pass a pending barrier in the
        port.
-     - not built yet: barriers are answered SLVERR in this release; the rule is
-       in the interface specification and the case in the test plan
+     - ``test_barrier_write_back_cross`` at the top level and the ACE port's
+       write barrier tests
    * - SR-4
      - The reserved trackers of memory-update writes could not be reached while
        an ordinary write of the same port waited ahead of the WriteBack for an
@@ -164,10 +171,10 @@ none exists yet.
        reads wait on a dead port and hold every read slot.
      - containment
      - The DVM Complete timer of a target pauses while any of its requests
-       waits on another port, and DVM Complete needs no read slot and passes a
-       pending barrier.
-     - not built yet: DVM is answered SLVERR in this release; the rule is in
-       the interface specification and the case in the test plan
+       waits for a snoop of another port, and DVM Complete takes one of three
+       read slots kept for it and passes a pending barrier.
+     - ``test_dvm_wait_pause`` at the top level and ``test_timer_pause`` in the
+       unit tests of the barrier and DVM unit
    * - DR-12
      - A port answers every snoop with CRRESP Error. Four misses into four full
        sets pick victims it owns, so all four eviction trackers fail, and each
@@ -195,14 +202,16 @@ none exists yet.
        Complete timer never runs out.
      - hang
      - The pause of the timer is capped at one snoop timeout per Sync.
-     - not built yet: DVM is answered SLVERR in this release
+     - ``test_dvm_pause_cap`` at the top level and ``test_timer_pause_cap`` in
+       the unit tests of the barrier and DVM unit
    * - DR-15
      - A DVM Complete with the ARID of a read still waiting on memory got its
        R first, so the master paired it and its RACK with the wrong read.
      - data corruption
      - DVM Complete takes one of three read slots kept for it and keeps its
        place in the same-ID chain and RACK order.
-     - not built yet: DVM is answered SLVERR in this release
+     - ``test_dvm_complete_order`` at the top level and the ACE port's DVM
+       Complete tests
    * - DR-16
      - WriteBacks that pass a barrier take all four reserved trackers and
        retire only on WACK behind a held same-ID B, while another write waits
@@ -210,7 +219,8 @@ none exists yet.
      - deadlock
      - Memory-update trackers retire at memory B and filter update, and the
        port tracks their B order and WACK in its slot table.
-     - not built yet: barriers are answered SLVERR in this release
+     - ``test_barrier_reserved_tracker`` at the top level, the ACE port's
+       ``test_retire_at_b`` and the tracker's unit tests
    * - DR-17
      - An ACE-Lite port with R interleaving turned off holds its quota of
        trackers in slice 1 with two undelivered reads, then starts the beats of
@@ -245,3 +255,54 @@ none exists yet.
        a new value takes effect.
      - checked by a lowered-QUOTA run outside the suite; no test in the suite
        changes QUOTA under traffic yet
+   * - DR-20
+     - A port fills its four monitors in one slice, another port's write
+       clears the first, the next exclusive read takes the freed monitor, and a
+       further read replaces that newest monitor instead of the oldest.
+     - wrong response
+     - Each monitor keeps its age in its port, every set and reuse makes it
+       the newest, and a full port replaces the one set longest ago.
+     - ``tb_excl`` ``replace_oldest_after_refill`` and the reference model's
+       ``test_monitor_refilled_after_clear_is_newest``
+   * - DR-21
+     - A port takes a barrier AR half, is disabled, and answers the AW half
+       locally. The AR half never completes, and after the port is enabled
+       again the next AW half pairs with it, so later writes pass earlier reads.
+     - hang, ordering violation
+     - A disabled port still carries barrier halves. A half with an illegal
+       encoding is still answered locally, which is listed in the README's
+       known issues.
+     - the ACE port's ``test_port_disabled``
+   * - DR-22
+     - A failing exclusive CleanUnique left the line's monitors set, while the
+       interface specification said that any CleanUnique clears them.
+     - specification
+     - The specification now leaves the monitors as they are for a failing
+       exclusive CleanUnique, which grants nothing.
+     - the tracker's exclusive CleanUnique tests in ``test_trk_excl`` and the
+       assertion ``a_excl_fail_quiet``
+   * - DR-23
+     - An exclusive WriteUnique that misses in a degraded set is held for its
+       victim check with EXOKAY and clears its own monitor. The check replays,
+       the repeated decision fails the write, and the kept EXOKAY is returned
+       for a write that was not performed.
+     - data corruption
+     - The held decision is the serialization point. Its verdict is kept for
+       the replayed decision, and a replay clears the EXOKAY flag.
+     - the tracker's ``held_write_replayed`` test
+   * - DR-24
+     - An Evict taken behind a normal write that a barrier holds waits for the
+       barrier, although the specification let every Evict pass it.
+     - minor
+     - The specification now says that an Evict passes a pending barrier only
+       when no held write is ahead of it. Nothing waits on an Evict, so no
+       deadlock follows.
+     - none, the specification was changed to match the design
+   * - DR-25
+     - A disabled ACE port receives a DVM Sync and its master sends the DVM
+       Complete, which the port answers locally without counting it. The
+       originator's Sync waits for DVM_TIMEOUT and the healthy port is logged,
+       or the Sync never completes when the timeout is off.
+     - lost containment, hang
+     - A disabled port carries DVM Complete.
+     - the ACE port's ``test_port_disabled``

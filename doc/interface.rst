@@ -244,7 +244,8 @@ of these checks, and no syndrome is logged for it.
      - Response
      - Code
    * - 1
-     - the port is disabled in PORT_ENABLE
+     - the port is disabled in PORT_ENABLE, and the request is not a barrier
+       half or a DVM Complete
      - SLVERR
      - PORT_DISABLED
    * - 2
@@ -554,7 +555,9 @@ the cycle after an AW handshake the next AW is not known yet, so AWREADY stays
 high only while the buffer has room for the largest write the port takes, which
 is four normal lines on an ACE port and two lines on an ACE-Lite port.
 Otherwise AWREADY rises one cycle later for the AW being offered. An Evict and a
-locally answered write need no buffer line.
+locally answered write need no buffer line. While a barrier AW half is pending, the port takes an AW
+at most every other cycle, because AWREADY must then also know whether the AW
+being offered passes the barrier.
 
 An ACE port takes an AW only when its write buffer has room for the whole burst,
 and it keeps the fifth buffer line for WriteBack, WriteClean and WriteEvict, so
@@ -600,6 +603,10 @@ rules.
 * A snooped master with a dirty line returns data, except on MakeInvalid.
 * A master answers snoops without waiting for its own open requests. A master
   that waits is caught by the snoop timeout.
+* Between the two parts of a DVM message, a master sends no read with the ARID
+  of the first part, DVM Complete included. Such a read cannot complete before
+  the message, and enough of them can take every read slot so that the second
+  part is never taken.
 * After a write-pending answer for a WriteClean, the master holds the line
   SharedClean after a ReadShared or ReadClean snoop, unchanged after a ReadOnce
   snoop and invalid after an invalidating snoop.
@@ -773,11 +780,17 @@ later request of that channel out of the fabric, with these exceptions:
 * DVM Complete passes a pending barrier on AR, because it is answered by the
   port itself.
 
+An Evict passes a pending barrier only when no held write was taken ahead of
+it, because it waits in the queue of normal writes.
+
 Later requests are still taken into the port's slots while they are held, so
 their acceptance is not delayed. A port takes a barrier AW half only when no
 barrier is pending on AW, and the AW channel waits otherwise. Barrier halves
 on AR queue in order. AxBAR[1] of the two halves need not agree. A barrier's
-address, length, size and burst are ignored.
+address, length, size and burst are ignored. Barriers do not order DVM
+messages, which are ordered by DVM Sync, so a barrier does not wait for a DVM
+message taken before it, and a DVM message taken after a barrier waits for
+it.
 
 DVM messages
 ~~~~~~~~~~~~
@@ -795,8 +808,10 @@ in between. A target answers each part on CR. CRRESP of a DVM snoop is not
 checked, and a CD beat sent for it is dropped. When every target has answered
 every part, the originator gets one R beat with RRESP 0 for each part, in its
 same-ID order. A target that does not answer within SNOOP_TIMEOUT is handled
-as for any snoop (SNOOP_TIMEOUT), and the message completes without it. The
-fabric sends one DVM message at a time, taking the originators in turn.
+as for any snoop (SNOOP_TIMEOUT, with ID 0 and the ACADDR of the part), and the
+message completes without it. The fabric sends one DVM message at a time,
+taking the originators in turn, and a DVM Complete owed to an originator goes
+ahead of the messages.
 
 A DVM Sync is forwarded and answered in the same way. Every target of a Sync
 then owes a DVM Complete, which it sends as an AR with ARSNOOP 1110. The port
@@ -810,7 +825,8 @@ taken. A DVM Complete from a port that owes none is answered and otherwise
 ignored.
 
 When every target of a Sync has sent its DVM Complete, the fabric sends a DVM
-Complete to the originator on AC (ACSNOOP 1110, ACADDR 0) and takes its CR.
+Complete to the originator on AC (ACSNOOP 1110, ACADDR 0, ACPROT equal to the
+Sync's ARPROT) and takes its CR.
 Only then can the originator's next DVM Sync be forwarded, so a port has at
 most one Sync open and its next Sync waits in the port. A Sync with no target
 is followed at once by its DVM Complete on AC.
@@ -826,8 +842,10 @@ that Sync as completed by the target. DVM_TIMEOUT = 0 disables the timers.
 
 When a port is quarantined, every Sync it owes counts as completed by it at
 once, it is no longer sent DVM messages, and its own open Sync is dropped, so
-no DVM Complete is sent to it. A DVM message of the quarantined port that has
-not yet been forwarded is answered SLVERR by the port.
+no DVM Complete is sent to it. A DVM message or barrier half of the
+quarantined port that is still open completes at once, and its response is
+dropped with the port's other open responses. A message that the fabric has already
+begun to forward still reaches its targets.
 
 Exclusive accesses
 ~~~~~~~~~~~~~~~~~~
@@ -869,19 +887,20 @@ monitor or filter entry.
 
 Every monitor of a line is cleared at the serialization of any of the
 following to that line: a performed WriteNoSnoop, WriteUnique,
-WriteLineUnique, WriteBack or WriteClean, and any ReadClean,
-ReadNotSharedDirty, ReadShared, ReadUnique, CleanUnique, MakeUnique or
-MakeInvalid. ReadClean, ReadNotSharedDirty and ReadShared clear the monitors
+WriteLineUnique, WriteBack or WriteClean, a CleanUnique that is not a failing
+exclusive, and any ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique,
+MakeUnique or MakeInvalid. ReadClean, ReadNotSharedDirty and ReadShared clear the monitors
 because they can grant a unique copy, after which the cluster may store
-without a further request. A failing exclusive write, a read that cannot
-grant a unique copy, CleanShared, CleanInvalid, WriteEvict and Evict leave
-the monitors as they are.
+without a further request. A failing exclusive write, a failing exclusive
+CleanUnique, a read that cannot grant a unique copy, CleanShared,
+CleanInvalid, WriteEvict and Evict leave the monitors as they are.
 
 Each slice has four monitors for each port, used for the lines homed in that
 slice, so a port has eight in all. An exclusive read reuses the port's
 monitor for the same ID and line when there is one, else takes a free monitor
-of the port, else replaces the port's monitors in that slice in turn, oldest
-first. An exclusive write whose monitor was replaced fails. One port's
+of the port, else replaces the port's monitor in that slice that was set
+longest ago. A reuse counts as a set. An exclusive write whose monitor was
+replaced fails. One port's
 exclusive reads never take another port's monitors. Reset clears every
 monitor. Quarantine leaves a port's monitors as they are, and a read that
 returns an error still sets its monitor.
@@ -1015,7 +1034,8 @@ Offset Name              Access Reset        Fields
 0x004  STATUS            RO     0            [0] INIT_DONE, [1] DEGRADED (any set degraded),
                                              [15:8] QUARANTINE (copy of QUARANTINE)
 0x008  PORT_ENABLE       RW     0xFF         [7:0] one bit per port, 0 answers new requests
-                                             with SLVERR (PORT_DISABLED), snoops continue
+                                             with SLVERR (PORT_DISABLED), snoops continue,
+                                             barrier halves and DVM Complete are carried
 0x00C  QUOTA             RW     32           [6:0] trackers a port may hold in one slice
 0x010  SNOOP_TIMEOUT     RW     4096         [15:0] cycles from the AC handshake to the CR
                                              and the last CD beat, 0 disables
@@ -1064,7 +1084,9 @@ is set whenever a port becomes quarantined. The software header
 
 A port that is disabled in PORT_ENABLE is still snooped, because its master may
 still hold lines that the filter names. To stop snoops to a port, it must be
-quarantined.
+quarantined. A disabled ACE port is still a target of DVM messages, so it
+carries its DVM Completes, and it carries barrier halves so that the halves of
+later barriers stay paired.
 
 Reset and initialization
 ------------------------

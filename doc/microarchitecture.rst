@@ -1,7 +1,7 @@
 Zander-CI microarchitecture
 ===========================
 
-Zander-CI is built from ten kinds of unit, joined in ``zci_top``. Every line has
+Zander-CI is built from eleven kinds of unit, joined in ``zci_top``. Every line has
 one home slice, chosen by address bit 6, and each slice has its own tracker,
 snoop filter, line buffer and memory interface. The two slices meet only in
 the ports, the arbiter, the snoop engine, response return and the registers.
@@ -15,7 +15,7 @@ tracker's internal types from ``zci_trk_pkg``.
    ACE-Lite 4..7  --+-- zci_arb (requests,  |
                     |   write data moves) --+-- slice 1: zci_trk, zci_sf, zci_lbuf, zci_mem_if -- memory 1
                     +<-- zci_resp (completions, line buffer beat reads)
-   zci_snp: AC/CR/CD of the ACE ports <--> trackers and line buffers of both slices
+   zci_snp: AC/CR/CD of the ACE ports <--> trackers and line buffers of both slices, zci_bar_dvm
    zci_regs: APB, timeouts, enables, quota, syndrome log
 
 Units
@@ -31,7 +31,8 @@ Units
    * - zci_ace_port
      - 4
      - ACE channel buffers, checker and decode, slot tables, write buffer, R and
-       B return in ID order, RACK and WACK, AC/CR/CD with write-pending marking
+       B return in ID order, RACK and WACK, AC/CR/CD with write-pending marking,
+       barrier halves, DVM messages and DVM Complete
    * - zci_lite_port
      - 4
      - ACE-Lite channel buffers, checker and decode, ID compression, slot
@@ -43,7 +44,8 @@ Units
    * - zci_trk
      - 2
      - 64 trackers, same-line chain, flows of every carried type, way locks,
-       victim compare, filter updates, memory and snoop requests, completions
+       victim compare, filter updates, memory and snoop requests, completions,
+       exclusive monitors
    * - zci_sf
      - 2
      - 16 way macros and the side array, init engine, lookup pipeline, victim
@@ -59,6 +61,10 @@ Units
      - 1
      - multicast snoops, one open per ACE port, CR and CD collection, CD into
        the line buffers, snoop timeout
+   * - zci_bar_dvm
+     - 1
+     - barrier pairing, DVM messages and Syncs between the ACE ports through
+       the snoop engine, DVM Complete timers
    * - zci_resp
      - 1
      - completion routing to the ports, line buffer beat reads for R
@@ -75,9 +81,8 @@ The tracker is split into ``zci_trk_entry`` (the state of one tracker, 64
 instances), ``zci_trk_decide`` (lookup decisions and the victim compare),
 ``zci_trk_snoop`` (snoop results and the write-pending bypass),
 ``zci_trk_issue`` (request queues towards the other units) and
-``zci_trk_flt`` (fault events). The barrier and DVM unit, the exclusive
-monitors and the quarantine walker are not built in this release. The section
-"Not built in this release" lists what that leaves out.
+``zci_trk_flt`` (fault events), and it holds the slice's exclusive monitors
+in ``zci_excl``.
 
 Conventions between units
 -------------------------
@@ -222,9 +227,54 @@ When the last R beat or the B of a transaction has been handshaken, the port
 pulses ``o_rdone`` or ``o_bdone`` with the tracker. An ACE port pulses
 ``o_rack`` or ``o_wack`` with the tracker of the oldest read or write that has
 completed its handshake and waits for RACK or WACK. Every completion gets one
-done pulse. ACE port completions of line-holding types, memory-update writes and
-Evict also get one RACK or WACK pulse. Other ACE port types get a RACK or WACK
-from the master too, which the port consumes without a pulse.
+done pulse, except that of a WriteBack, WriteClean, WriteEvict or Evict from an
+ACE port. That tracker has already retired when its completion is sent, and its
+index may be in use again, so the port pulses neither ``o_bdone`` nor
+``o_wack`` for it and keeps its B order and WACK order in its own slot. ACE
+port completions of line-holding types also get one RACK or WACK pulse. Other
+ACE port types get a RACK or WACK from the master too, which the port consumes
+without a pulse.
+
+A barrier AW half takes a write slot in its same-ID chain and no buffer line,
+and it never enters the fabric. The port keeps at most one pending, and AWREADY
+stays low for the next barrier AW until it completes. A normal write taken
+after it waits at the head of the normal write queue, except an Evict, while
+WriteBack, WriteClean and WriteEvict go on through their own queue.
+``o_bar_ready`` is registered and rises once every slot that was open when the
+barrier was taken has all its completions, was answered by the port, or was
+cancelled. On ``i_bar_done`` the barrier slot completes and its B (OKAY) goes
+out in same-ID order. A quarantine completes the pending half at once.
+
+A barrier AR half takes a normal read slot in its same-ID chain and a place in
+the presentation order, but it never reaches the output register. Barrier
+halves on AR queue in order. At the head of the order the half holds every
+later read, and ``o_bar_ready`` of the read side rises once every fabric read
+taken before it has its completion and the output register is empty. On
+``i_bar_done`` the half leaves the order, its slot completes with one R beat
+(OKAY) in same-ID order, and the reads behind it go on. Both levels are
+registered and fall in the cycle after the pulse.
+
+DVM messages also take normal read slots, but they wait in a queue of their own
+beside the presentation order, so no read waits behind them. Each message
+counts the barrier AR halves still pending ahead of it, and it leaves the queue
+once that count is zero. A message with ARADDR[0] set waits for the next
+DVM message, its second part, which follows it at once even when a barrier was
+taken between the two. A barrier taken there may wait on reads that return only
+after the message. Both parts go out as one ``dvm_req_t`` on ``o_dvm_valid``.
+The port keeps one request open until ``i_dvm_done``, which completes the slot
+of each part with one R beat (OKAY).
+
+A DVM Complete is answered by the port like a local answer without a syndrome,
+and ``o_dvm_cpl`` pulses in the cycle of its AR handshake. The ACE read slot
+table has ``ACE_RD_SLOTS + DVM_CPL_SLOTS`` slots. A normal AR, or the next
+piece of a read split, takes a slot only while fewer than ``ACE_RD_SLOTS``
+normal slots are open. A DVM Complete may take any free slot, even while a
+split of another ID is running, in which case the split waits for one cycle.
+ARREADY is registered and looks at the AR being offered, so in the cycle after
+an AR handshake it admits only a normal AR. From the cycle ``i_quar`` is high,
+the pending barrier half and every DVM message of the port complete at once,
+``o_dvm_valid`` and ``o_bar_ready`` fall, and the responses are dropped with
+the other open responses.
 
 From the cycle ``i_quar`` is high, the read side of a port answers every new AR
 with SLVERR and its beat count and logs no event. Beats of reads accepted before
@@ -345,6 +395,78 @@ fault event. Its queued CD beats are discarded, except a beat that the line
 buffer has already been offered, which must be written. The result waits for
 that write, so no CD write reaches a line after its result. A release must come
 after the open snoop has ended, which the quarantine walk ensures.
+
+Barrier and DVM unit
+~~~~~~~~~~~~~~~~~~~~
+
+``zci_bar_dvm`` pairs the two halves of every barrier and carries DVM messages
+between the ACE ports through the snoop engine.
+
+Each ACE port holds ``o_bar_rd_ready`` high while its oldest barrier AR half
+may complete and ``o_bar_wr_ready`` high while its pending AW half may. The
+unit pulses ``o_bar_done`` of the port in the cycle after it sees both levels
+high, and the port answers both halves. The port drops its levels in the cycle
+after the pulse, and the unit does not pulse it again until it has seen each
+level low.
+
+A port offers one DVM request at a time (``dvm_req_t``, both parts of a
+two-part message), and the unit keeps one DVM snoop open at the engine. It
+takes the requesting ports in turn, except that a DVM Complete owed to an
+originator goes first. The targets are the other ACE ports that are not
+quarantined when the request is taken. ``o_dvm_done`` is pulsed to the
+originator in the cycle after the engine's ``o_dvm_done``, unless the
+originator was quarantined meanwhile, because a quarantined port completes its
+own request.
+
+A Sync is taken from a port only while that port has no Sync open. When the
+engine takes the Sync snoop, every target is entered as owing a DVM Complete
+for it, so you can send a DVM Complete even before the other targets have
+answered. The entries of a target are ordered by the Syncs they belong to, and
+``i_dvm_cpl`` settles the oldest one. Targets that the engine reports lost owe
+nothing. Once no entry of a Sync is left, the unit sends a DVM Complete snoop
+to the originator alone (ACADDR 0, the Sync's ACPROT), and the Sync closes when
+that snoop is done. The Sync of a quarantined originator closes without it,
+but only after its entries are gone, so a target never owes more than three.
+
+Every entry has a timer that starts in the cycle after the Sync snoop is done.
+In a cycle in which ``i_port_wait`` of the target is high, the timer pauses
+instead of counting, up to SNOOP_TIMEOUT paused cycles. An entry whose timer
+has counted DVM_TIMEOUT cycles without its DVM Complete is settled, and the unit
+queues a DVM_TIMEOUT event for it. With no pause, a DVM Complete taken
+DVM_TIMEOUT cycles after the snoop engine's ``o_dvm_done`` is on time, and one
+taken a cycle later counts for the next entry, if there is one. Events leave
+one per cycle, and a Sync does not close while one of its events waits. A
+quarantine of the target settles all its entries at once, without an event.
+
+The snoop engine takes a DVM snoop when none is open and sends it to every
+target as soon as the port is idle, ahead of any coherent snoop waiting for
+that port. A two-part message sends its second part next, so no other snoop
+reaches the port between the parts. A DVM snoop is timed, quarantined and
+withdrawn like a coherent one. Its CRRESP is not checked, and CD beats after a
+DataTransfer are counted for the timeout and dropped. A timeout event of a DVM
+snoop carries ID 0 and the part's ACADDR. Coherent snoops to other ports go on
+meanwhile.
+
+.. list-table:: DVM snoop interface of ``zci_snp``
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Signal
+     - Dir
+     - Meaning
+   * - ``i_dvm_valid``, ``i_dvm``
+     - in
+     - DVM snoop (``dvm_snp_t``), taken when ``o_dvm_ready`` is high
+   * - ``o_dvm_ready``
+     - out
+     - no DVM snoop is open
+   * - ``o_dvm_done``
+     - out
+     - pulse, every target has answered every part, timed out or left the
+       snoops
+   * - ``o_dvm_lost``
+     - out
+     - with ``o_dvm_done``, the targets that did not answer every part
 
 Tracker and memory interface
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -577,8 +699,9 @@ The following state sits in flops: the port write buffers (five lines on an ACE
 port, eight on an ACE-Lite port), the slot tables, the tracker state, the line
 buffer strobes (256 x 16 bits), beat valid bits and error flags, the snoop
 engine's request table and two-beat CD queue per ACE port, a one-line CD buffer
-in each ACE port, the memory interface's two staged lines, and the 16-entry
-syndrome log.
+in each ACE port, the memory interface's two staged lines, the 16-entry
+syndrome log, and in each slice the 32 exclusive monitors and the 64 records of
+memory-update writes past their completion.
 
 Trackers
 --------
@@ -604,7 +727,10 @@ write, then issues any snoop, memory read, memory write and filter update, and
 its completion. The flows by type, and what the filter holds afterwards, are
 given in the interface specification, section "Outcome at the ports". The
 tracker holds the line until its release point, then retires once its
-completion has been delivered and RACK or WACK, where owed, has arrived. A way
+completion has been delivered and RACK or WACK, where owed, has arrived. A
+WriteBack, WriteClean, WriteEvict or Evict from an ACE port retires as soon as
+response return has taken its completion, which is after its memory B and filter
+update. A way
 lock is dropped when the tracker's filter update has been written, at its
 memory B when it has no update, or with its snoop result when it needs
 neither. A degraded-set rebuild keeps its lock until the final entry has been
@@ -696,6 +822,106 @@ ends the wait as if the bypassing write had returned a memory error. It answers
 SLVERR, poisons the line, and logs ``MEM_WRITE_ERROR`` on channel W naming the
 writer. The record is kept for the tracker's whole life, because the cancel can
 arrive before the snoop result that starts the wait.
+
+Memory-update writes past their completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Once a memory-update tracker has retired, its port still answers snoops of the
+line as write-pending until the B handshake. A snooping tracker must not wait
+for such a write, because no tracker will bypass for it. Each slice therefore
+keeps one record per ACE write slot (port, line, and whether it was a
+WriteClean), written when response return takes the completion. A snoop issued
+while a record of its line stands treats a write-pending answer of that port as
+a write already in memory, as it does for a live tracker that has released the
+line. A live tracker is counted only until its completion is taken, and from
+then on only its record is. A finished bypassing write can wait for its chain
+predecessor long after the port has taken its B, and the master may by then
+have started a new write to the line. A WriteClean writer stays in the entry unless the snoop invalidates.
+
+A record is dropped by the port's pulse for that B, and also by the allocation
+of a tracker with the same port and write slot, or with the same port and line.
+The completion reaches the port a cycle after it is taken, so the record is
+always written before the pulse can arrive.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 16 48
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_mu_bdone_valid[NUM_ACE]``
+     - in
+     - logic
+     - pulse, the B of a WriteBack, WriteClean or WriteEvict of the port was
+       handshaken or dropped
+   * - ``i_mu_bdone[NUM_ACE]``
+     - in
+     - ``wcancel_t``
+     - the port and line of that write
+
+Exclusive monitors
+~~~~~~~~~~~~~~~~~~
+
+Each slice has one ``zci_excl`` inside ``zci_trk`` with four monitors for each
+of the eight ports (valid, ID, line). An exclusive read sets a monitor of its
+port: the one with the same ID and line if there is one, else the lowest free
+one, else the one of the port that was set longest ago. Each monitor carries a
+2-bit age, reset to its index. Every set, a reuse of the same ID and line
+included, gives its monitor age 3 and moves each monitor of the port that was
+younger down by one, so age 0 always marks the oldest. A clear removes every
+monitor of a line without changing the ages and is applied before a set of the
+same cycle.
+The check of an exclusive write compares only the four monitors of its port.
+
+The tracker decides exclusives at the lookup decision, where it heads the
+line's chain. The check is made from the lookup pipeline one cycle before the
+decision and registered, and the set or clear of a decision reaches the
+monitors one cycle after it. The next tracker of the same line can only start
+once this one has released the line, and its lookup then needs at least seven
+cycles to reach its decision, so it always sees the result. A miss held for
+its victim check counts as serialized at the lookup decision.
+
+An exclusive WriteUnique that misses in a degraded set is held for its victim
+check after its monitor check has passed. The held decision gives it no EXOKAY
+flag and leaves the monitors alone. Both come with the victim decision that
+takes the way, and the clear then goes through the same clear request as that
+of a bypassing write. The tracker keeps its line until that clear is taken.
+When the victim check replays, the tracker drops any EXOKAY flag, looks the
+line up again and is checked afresh against monitors that are still set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Type, exclusive
+     - Decision
+   * - ReadNoSnoop, ReadOnce
+     - sets the monitor at every decision that is not replayed, errors
+       included. A ReadOnce snoops with ReadShared, writes back the kept copy
+       of a WasUnique holder as ReadShared does, and clears owner-unique when
+       a holder keeps a copy.
+   * - ReadClean, ReadShared
+     - normal flow
+   * - CleanUnique
+     - passes when the requester is present in the masked entry, else fails
+   * - WriteNoSnoop, WriteUnique
+     - passes when the registered check found its monitor, else fails
+
+A failing exclusive completes at once with OKAY and takes no lock, snoop,
+memory access, filter update or monitor change. A passing one sets a flag in its
+tracker, and the completion queue turns its OKAY into EXOKAY, so an error
+response is never changed. A decision that is not replayed clears the monitors
+of its line for the types listed in the interface specification, section
+"Exclusive accesses". A WriteBack or WriteClean that bypasses clears them when
+its bypass starts. That clear is taken in a cycle without a decision clear, and
+the tracker waiting for the write does not see it end before then.
+
+``o_port_wait[p]`` is a registered flag that is high while a tracker whose
+requester is ACE port ``p`` has a snoop queued or issued and its result has not
+arrived. ``zci_top`` ORs the flags of both slices into ``i_port_wait`` of the
+barrier and DVM unit, which pauses the DVM Complete timers with it.
 
 Line release points
 ~~~~~~~~~~~~~~~~~~~
@@ -913,8 +1139,8 @@ Deadlock rules
      - A master that breaks this is caught by the snoop timeout in ``zci_snp``.
    * - 6. Every wait on an outside master is bounded.
      - Snoop timeout in ``zci_snp``, RACK, WACK, R and B acceptance timeouts in
-       ``zci_port_ack`` and ``zci_port_wait``. The DVM Complete and W data
-       timeouts belong to units not built in this release.
+       ``zci_port_ack`` and ``zci_port_wait``, the W data timeout in
+       ``zci_port_wdata`` and the DVM Complete timeout in ``zci_bar_dvm``.
    * - 7. One snoop is open per ACE port.
      - ``zci_snp`` sends a port its next AC only when the port is idle, and
        ``zci_ace_snoop`` takes a snoop only when the previous one has finished,
@@ -1102,16 +1328,3 @@ The following was decided for the model where no earlier rule applied.
 The pipeline model gave rules 6 to 9, which are given under Write-pending
 bypass and Back-invalidation and the victim compare. Each counterexample is a
 case of the test plan.
-
-Not built in this release
--------------------------
-
-The following parts of the design are specified but not built. Requests that
-need them are answered locally by the ports, as the interface specification
-describes.
-
-* The barrier and DVM unit: barriers, DVM messages, DVM Sync and Complete, and
-  the DVM Complete timeout.
-* The exclusive monitors and CleanUnique exclusives.
-* Retiring memory-update trackers at memory B, with the port keeping their B
-  order and WACK in its slot table.

@@ -140,7 +140,8 @@ Flows and interface rules
      - Checker order, response, beat count and syndrome of every local answer,
        W beats drained
      - ``ErrorResponseTest``, ``tb_ace_port.test_read_checker``,
-       ``tb_ace_port.test_write_checker``, ``tb_lite_port.test_checker``
+       ``tb_ace_port.test_write_checker``, ``tb_lite_port.test_checker``,
+       ``tb_ace_port_rd.test_barrier_dvm_checks``
      - covered
    * - F-10
      - Same-ID responses in request order, other IDs free to pass
@@ -169,8 +170,10 @@ Flows and interface rules
      - not written yet
    * - F-15
      - A write-pending WriteClean already in memory does not stall the reader,
-       and the writer stays a sharer
-     - ``tb_trk.write_clean_ahead``
+       and the writer stays a sharer. Once the port has taken the B of a
+       finished bypassing write, a later reader waits for the writer's next
+       write of the line
+     - ``tb_trk.write_clean_ahead``, ``tb_trk.bypass_done_after_b``
      - covered
    * - F-16
      - A ReadOnce that waits on a WriteBack removes the writer from the filter
@@ -206,8 +209,17 @@ Flows and interface rules
      - covered
    * - F-22
      - Barriers, DVM messages and Sync, and exclusives
-     - ``ErrorResponseTest`` checks only that they are answered locally
-     - not built yet
+     - ``BarrierBasicTest`` (both barrier kinds and AxDOMAIN values on every
+       ACE port, same-ID order, a second barrier AW held while the first is
+       pending, halves of different kinds, halves sent 100 cycles apart in
+       either order), ``LiteBarrierTest`` (DECERR and TYPE_NOT_ALLOWED on
+       every ACE-Lite port), ``BarrierQuarantineTest`` (a port quarantined
+       with a barrier pending, or with one half sent alone, drains, is
+       released and pairs a new barrier afresh), ``BarrierDvmTest`` (a DVM
+       Complete passes a pending barrier, a DVM message taken after it waits),
+       ``BarrierDecodeTest`` (illegal barrier encodings answered DECERR with
+       the right beat count and logged, a barrier's length ignored)
+     - barriers covered, DVM in F-30
    * - F-23
      - Quarantine, release and the walker
      - ``TimeoutQuarantineTest``, ``SoftwareQuarantineTest``
@@ -231,6 +243,55 @@ Flows and interface rules
        interrupt and is rebuilt by broadcast snoops, and DEGRADED_CLEAR
        clears the set
      - ``FilterEccTest``
+     - covered
+   * - F-27
+     - At one ACE port, a barrier AR half waits for every earlier read and holds
+       later reads, halves queue in order, DVM Complete passes it, DVM messages
+       go out one at a time with both parts of a two-part message in one
+       request (also across a barrier taken between the parts), DVM Complete
+       uses the three kept slots and ``o_dvm_cpl``, exclusive reads carry
+       ``excl``, and a quarantine completes pending barriers and DVM messages
+     - ``tb_ace_port_rd`` (every test)
+     - covered at unit level
+   * - F-28
+     - In the snoop engine, a DVM snoop reaches every target with its ACADDR,
+       the second part of a message follows the first at each port with no
+       other snoop between, CRRESP is not checked, CD beats are dropped,
+       a target that times out or is quarantined (also between the parts) is
+       reported lost, and coherent snoops keep at least 80 percent of their
+       throughput under DVM load
+     - ``tb_snp_dvm.dvm_alone``, ``tb_snp_dvm.dvm_with_coherent_traffic``,
+       ``tb_snp_dvm.dvm_timeout_and_quarantine``,
+       ``tb_snp_dvm.dvm_quarantine_between_parts``
+     - covered at unit level
+   * - F-29
+     - Exclusive accesses: a CleanUnique race between two shared holders, in
+       which the loser reads again and stores last, ACE-Lite pairs that pass
+       undisturbed and fail without writing after a cluster's store, a fifth
+       monitor that replaces the oldest of its port only, exclusives over two
+       lines, each request type of another port clearing or keeping a
+       monitor, monitors kept across quarantine and set by a read that
+       returns an error, and counters incremented by all eight ports with no
+       update lost. The monitor table alone is checked against a model of its
+       entries
+     - ``ExclusiveRaceTest``, ``LiteExclusivePairTest``,
+       ``MonitorReplacementTest``, ``ExclusiveCrossLineTest``,
+       ``MonitorClearTest``, ``QuarantineMonitorTest``,
+       ``ExclusiveCounterTest``, ``tb_excl`` (every test)
+     - covered
+   * - F-30
+     - DVM messages of one and two parts from every ACE port reach every other
+       port that is not quarantined, with the parts back to back and the R
+       after the last CR, also among coherent traffic. A Sync completes at its
+       originator only after the last DVM Complete it needs, Completes count
+       in the order the Syncs arrived, and a Complete owed by no one is
+       ignored. A target that answers no DVM snoop times out, and a
+       quarantined target or originator settles or drops its Syncs. The
+       barrier and DVM unit alone is checked against a model of its pairing,
+       turns, Sync entries and timers
+     - ``DvmMessageTest``, ``DvmSyncTest``, ``DvmRandomTest``,
+       ``DvmSnoopTimeoutTest``, ``DvmQuarantineSyncTest``,
+       ``DvmLiteQuarantineTest``, ``tb_dvm`` (every test)
      - covered
 
 Corner cases of the requirements
@@ -269,8 +330,9 @@ Corner cases of the requirements
    * - C-5
      - A synchronization barrier arrives while one memory port is held by
        backpressure
-     - none
-     - not built yet, barriers are answered locally
+     - ``BarrierHeldMemoryTest`` (each slice held on AW and W, then on B,
+       while the other ports run)
+     - covered
    * - C-6
      - One port answers every snoop with CRRESP Error while misses from the
        others fill four full sets of one slice whose victims it owns, so four
@@ -297,8 +359,10 @@ Deadlock rules
        ``tb_ace_port.test_write_checker``, ``tb_lite_port.test_writes``
      - covered
    * - D-2
-     - Reserved trackers for memory-update writes and evictions, per-port quota
-     - ``tb_trk.allocation_limits``
+     - Reserved trackers for memory-update writes and evictions, per-port quota,
+       and memory-update trackers retired before their B is given
+     - ``tb_trk.allocation_limits``, ``tb_trk_excl.reserved_trackers_reused``,
+       ``tb_trk_excl.memory_update_retire``
      - covered
    * - D-3
      - Trackers allocated at arbitration while they wait in the chain
@@ -316,8 +380,9 @@ Deadlock rules
    * - D-6
      - Every wait on an outside master is bounded
      - ``tb_snp.timeout_boundary``, ``tb_ace_port.test_timeouts``,
-       ``TimeoutQuarantineTest`` (each timeout alone at the top level)
-     - partly covered, the DVM Complete timeout is not built
+       ``TimeoutQuarantineTest`` (each timeout alone at the top level),
+       ``DvmTimeoutTest``
+     - covered
    * - D-7
      - One snoop open per ACE port
      - ``tb_snp.random_traffic`` with the assertion ``a_one_snoop``,
@@ -356,20 +421,20 @@ failing case and its fix.
        because splitting is not built yet
    * - DR-4
      - WriteUnique, memory barrier, WriteUnique from one port
-     - none
-     - not built yet, barriers and WriteUnique are answered locally
+     - ``BarrierFlagTest``, ``BarrierReservedTrackerTest``
+     - covered
    * - DR-5
      - Exclusive ReadOnce against a unique holder
-     - none
-     - not built yet, exclusives are answered locally
+     - ``tb_trk_excl.exclusive_read_once``, ``ExclusiveReadOnceTest``
+     - covered
    * - DR-6
      - Read of a quarantined owner's line before the walker reaches its set
      - ``QuarantinedDirtyReadTest``
      - covered
    * - DR-7
      - A DVM Sync target that never sends DVM Complete
-     - none
-     - not built yet, DVM is answered locally
+     - ``DvmTimeoutTest``, ``tb_dvm.test_sync_timeout``
+     - covered
    * - DR-8
      - A bypassing WriteBack gets a memory error, the waiting read answers
        SLVERR and poisons the line
@@ -393,6 +458,16 @@ failing case and its fix.
        a line another cluster holds dirty
      - ``WriteUniqueNoWdataTest``
      - covered
+   * - DR-14
+     - A DVM Sync target that never sends DVM Complete while it always has a
+       read waiting on a slow port
+     - ``DvmPauseCapTest``, ``tb_dvm.test_timer_pause_cap``
+     - covered
+   * - DR-15
+     - A DVM Complete with the ARID of a read waiting on memory, sent while
+       all sixteen normal read slots are open
+     - ``DvmCompleteOrderTest``
+     - covered
    * - SR-1
      - A dirty line shared while memory writes are held, then a read of memory
      - ``HeldMemoryWriteTest``
@@ -403,8 +478,8 @@ failing case and its fix.
      - covered
    * - SR-3
      - Two ports each hold a WriteBack behind a synchronization barrier
-     - none
-     - not built yet, barriers are answered locally
+     - ``BarrierWriteBackCrossTest``
+     - covered
    * - SR-4
      - A memory-update write passes the port's earlier writes to reach a
        reserved tracker
@@ -417,8 +492,9 @@ failing case and its fix.
    * - SR-6
      - A healthy port with its reads stuck behind a dead port owes a DVM
        Complete
-     - none
-     - not built yet, DVM is answered locally
+     - ``DvmWaitPauseTest``, ``DvmCompleteBarrierTest``,
+       ``tb_dvm.test_timer_pause``
+     - covered
 
 Model counterexamples
 ---------------------
@@ -519,6 +595,12 @@ only when a new type or either upgrade was never issued.
      - ``RandomTest``
    * - CD sent before its CR
      - ``RandomTest``
+   * - barrier pair answered only after the memory B of every earlier write
+       and the memory data of every earlier ReadNoSnoop of its port
+     - ``RandomBarrierTest``, ``RandomMixTest``, ``RandomFlowMixTest``
+   * - DVM message, two-part message, Sync and exclusive pair among random
+       traffic
+     - ``RandomMixTest``, ``RandomFlowMixTest``
 
 What was run
 ------------

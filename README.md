@@ -12,7 +12,8 @@ line buffer and its own memory port. The block runs on one clock, targeted at
  ACE-Lite 4..7+-- arbiter and router ---+
               |                         +-- slice 1: tracker + CAM, snoop filter, line buffer -- memory 1 (AXI4)
               +<-- response return <---- line buffers, completions
- snoop engine: AC/CR/CD of the ACE ports <--> trackers of both slices
+ snoop engine: AC/CR/CD of the ACE ports <--> trackers of both slices, barrier and DVM unit
+ exclusive monitors: one table per slice, in the tracker
  registers: APB, timeouts, enables, quota, syndrome log, interrupt
 ```
 
@@ -57,6 +58,18 @@ Software sees the registers through `sw/zci_regs.h`.
   it hit; a line buffer banked by beat parity.
 - QoS arbitration per slice: AxQOS class, weighted round robin with per-port
   weights and an age limit.
+- Memory and synchronization barriers on the ACE ports, completed across both
+  slices, with WriteBack, WriteClean, WriteEvict, Evict and DVM Complete passing
+  a pending barrier.
+- DVM messages, two-part messages included, forwarded to the other ACE ports,
+  and DVM Sync with per-target DVM Complete bookkeeping, three read slots kept
+  for DVM Complete on each ACE port, and a DVM Complete timeout that pauses
+  while the target waits on another port, capped at one snoop timeout.
+- Exclusive accesses: CleanUnique exclusives for the ACE ports, and AXI
+  exclusives (ReadNoSnoop and WriteNoSnoop, ReadOnce and WriteUnique) from every
+  port with four monitors per port in each slice.
+- Memory-update trackers that retire at memory B, with the port keeping their B
+  and WACK order.
 - APB registers: version, status, port enables, quota, timeouts, QoS weights and
   age, interleave control, interrupts, quarantine and release, the 16-entry
   syndrome log, per-port fault counters and ECC counters.
@@ -130,21 +143,22 @@ A test named here is run by `make test` and reported as an expected failure.
 | Item | Reason |
 |---|---|
 | `test_random_flow_reset` | after a reset under random traffic of every type, ReadOnce and ReadShared on two lines return a whole line that no write since the reset produced; not yet isolated between a fabric write path that keeps a write through reset and the testbench's memory delay |
-| Barriers, DVM messages, DVM Sync and Complete | not built yet, answered SLVERR (NOT_SUPPORTED); the barrier and DVM rules (SR-3, SR-6, DR-4, DR-7, DR-14, DR-15) are specified but not built, and DVM_TIMEOUT has no effect |
-| Exclusive accesses | not built yet, any AxLOCK request is answered SLVERR (DR-5 not built) |
-| Memory-update tracker retirement (DR-16) | memory-update trackers still retire on WACK instead of at memory B with the port keeping their B order and WACK |
+| Barrier cost | a memory barrier waits for the completion of every earlier transaction, as a synchronization barrier does, which is later than the point at which they become observable; while a barrier AW half is pending an ACE port takes AWs every other cycle, and a second barrier AW waits until the first completes |
+| Barrier half with an illegal encoding | a barrier half that fails a check other than PORT_ENABLE (an illegal AxDOMAIN or AxSNOOP, AxLOCK set) is answered locally and never paired, so that port's later barriers pair with the wrong half until the port is quarantined or the fabric is reset; other ports are not affected |
+| Monitor clear of a bypassing write | the monitor clear of a WriteBack or WriteClean that bypasses waits for a cycle in which no lookup decision clears monitors, and its waiting tracker waits with it; a clearing decision in every cycle would delay it without bound (found by reasoning, never seen in a run) |
+| DVM cost | each DVM message takes one extra cycle in the barrier and DVM unit, which registers its decode before taking it, and the fabric forwards one DVM message at a time |
 | QUOTA change under traffic | the one-cycle overshoot of a lowered QUOTA (DR-19) is fixed and was checked by a run outside the suite, but no test in the suite changes QUOTA under traffic |
 | QoS test | `test_qos` saturates the AR requests of one slice only; AW arbitration under QoS load is covered by the arbiter's unit tests alone |
 | Whole-design synthesis | `make synth` on `zci_top` did not finish in two attempts; the second ran flat for over two hours on a machine loaded by other runs and was still in ABC when stopped, with no cell count or slack. Of the units synthesized alone on this release only `zci_ace_port` finished (62,053 cells, 9,199 flops, worst setup slack +495.7 ps at the slow corner before placement). `make synth-hier` was added to synthesize unit by unit but has not been run to the end |
 | Timing risks | not timed across units: the path from the AW inputs through the checker's piece count to AWREADY, the short select from the arbiter's allocation register through the tracker's registered quota checks back into the pick, and the response path from the port beat request to the line buffer macro address |
-| File size | `zci_port_rd.sv` (about 850 lines of logic) and `zci_port_wr.sv` (866 lines) are past the 600-line split guideline |
+| File size | `zci_port_rd.sv` (1,154 lines), `zci_trk.sv` (979), `zci_port_wr.sv` (964), `zci_trk_entry.sv` (887) and `zci_snp.sv` (812), counted with declarations, comments and assertions, are past the 600-line split guideline |
 | ACE AW acceptance | an ACE port takes AWs back to back only while its write buffer has room for the largest write it accepts (four lines), so two ordinary writes in a row at most; Evicts can come every cycle |
 | Late RACK or WACK after a timeout | after an ack timeout retires a transaction, a late RACK or WACK from the master is taken as the acknowledge of the next one |
 | AC withdrawn at quarantine | the snoop engine masks ACVALID in the cycle a port is quarantined, so an offered snoop can be withdrawn without a handshake |
 | Degraded clear | a new double-bit error in an already degraded set during a clear walk, with the broken way overwritten before the walker reaches the set, lets the flag be cleared while a line that lost its entry may be untracked (found by reasoning, not tested) |
 | ECC events | the walker scrubs and finds errors without raising events, two lookups in flight to one set can both count one uncorrectable error, and a corrected error in the lookup that also finds a new uncorrectable one is not counted |
 | Tracker lock hazard | a memory write error in the same cycle as the tracker's filter-update completion can clear its way lock just before the poison update is queued (found by reasoning, not tested) |
-| Untested cases | a failed memory write of a dirty victim (the memory model cannot inject write errors), a rebuild of a lost poisoned way at the top level, a split burst with a poisoned piece, DVM timeouts, AW traffic in the QoS test; no tracker test checks `has_data` after a memory read error on a queued completion |
+| Untested cases | a failed memory write of a dirty victim (the memory model cannot inject write errors), a rebuild of a lost poisoned way at the top level, a split burst with a poisoned piece, AW traffic in the QoS test; no tracker test checks `has_data` after a memory read error on a queued completion |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
 | CI time | on a quiet machine `.ci/run` took 19 min 51 s, with lint and elab about 3 min and `make test` 406 s, so lint, elab and test together take about 10 minutes; under load from other runs it took 30 min 49 s. In the quiet run seven tracker mutants hit the wall-clock limit, which was five times a clean test time that left out the model build, so each mutant now gets at least 900 s; those seven rows were run again with that limit and gave the table's results. The fourteen tracker and filter mutants dominate `make mutants` because each builds its large unit model again |
