@@ -469,6 +469,22 @@ module zci_bar_dvm
   a_flt_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flt_valid |-> o_flt.code == SYN_DVM_TIMEOUT);
 
+  // Leave reset with every timer cleared
+  // The check waits for a clock edge in reset, because the sampled reset before the first
+  // edge is not known.
+  logic reset_seen_r;
+
+  initial reset_seen_r = 1'b0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
+  a_timers_reset :
+  assert property (@(posedge i_clk) reset_seen_r && $rose(
+      i_rst_n
+  ) |-> count_r == '0 && paused_r == '0);
+
   for (genvar p = 0; p < NUM_ACE; p++) begin : g_port_checks
     a_bar_pulse :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bar_done[p] |=> !o_bar_done[p]);
