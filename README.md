@@ -108,7 +108,7 @@ each row is the one that measured it.
 | Wait of a low-QoS request under high-QoS saturation (`test_qos`) | at most QOS_AGE + 15 cycles at the arbiter | 64 cycles over the idle latency with QOS_AGE = 64, and shares of 0.143, 0.285 and 0.571 for weights 1, 2 and 4 | `test` |
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
-| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 26 killed, 3 proved equivalent with eqy, 1 survivor waived (M19) | `mutants` |
+| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 38 rows (8 of them drawn on the barrier and DVM unit and the exclusive monitors): 34 killed, 3 proved equivalent with eqy, 1 survivor waived (M19) | `mutants` |
 | Unit synthesis, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | `zci_ace_port` +495.7 ps (62,053 cells, 9,199 flops); the other units were not resynthesized after this release's changes | `synth SYN_DESIGN=<unit>` |
 | Whole-design synthesis | timed at 450 MHz | not finished, see the known issues | `synth` |
 
