@@ -210,27 +210,24 @@ class MonitorModel:
     PER_PORT = 4
 
     def __init__(self):
-        self.entries = [[None] * self.PER_PORT for _ in range(NUM_PORTS)]
-        self.next = [0] * NUM_PORTS
+        # Each port lists its monitors, oldest set first
+        self.entries = [[] for _ in range(NUM_PORTS)]
 
     def set(self, port, ident, line):
+        """Reuse the same ID and line, else take a free monitor, else replace the one set longest ago."""
         entries = self.entries[port]
         if (ident, line) in entries:
-            return
-        if None in entries:
-            entries[entries.index(None)] = (ident, line)
-            return
-        entries[self.next[port]] = (ident, line)
-        self.next[port] = (self.next[port] + 1) % self.PER_PORT
+            entries.remove((ident, line))
+        elif len(entries) == self.PER_PORT:
+            entries.pop(0)
+        entries.append((ident, line))
 
     def check(self, port, ident, line):
         return (ident, line) in self.entries[port]
 
     def clear(self, line):
         for entries in self.entries:
-            for index, entry in enumerate(entries):
-                if entry is not None and entry[1] == line:
-                    entries[index] = None
+            entries[:] = [entry for entry in entries if entry[1] != line]
 
 
 class History:
