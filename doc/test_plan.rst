@@ -416,9 +416,9 @@ failing case and its fix.
        other master's read of the first line is not issued
    * - DR-3
      - A 16-line WriteNoSnoop from an ACE-Lite port
-     - ``tb_lite_port.test_checker``, ``tb_ace_port.test_write_checker``
-     - partly covered, the burst is answered SLVERR with its W beats drained
-       because splitting is not built yet
+     - ``NoSnoopBurstTest`` at the top level, ``tb_lite_port.test_checker``,
+       ``tb_ace_port.test_write_checker`` and the ports' split-write tests
+     - covered
    * - DR-4
      - WriteUnique, memory barrier, WriteUnique from one port
      - ``BarrierFlagTest``, ``BarrierReservedTrackerTest``
@@ -438,13 +438,14 @@ failing case and its fix.
    * - DR-8
      - A bypassing WriteBack gets a memory error, the waiting read answers
        SLVERR and poisons the line
-     - none
-     - not written yet
+     - ``tb_trk_mut`` (bypassing WriteBack with a memory error, in both orders)
+     - covered at unit level
    * - DR-9
      - A poisoned entry with a double-bit error is rebuilt poisoned
      - ``tb_sf.test_ecc_double``
-     - partly covered, the way with its poison copy set is not offered free,
-       but the rebuild is not built yet
+     - partly covered, ``FilterEccTest`` rebuilds an uncorrectable entry at the
+       top level and ``tb_trk_flows`` rebuilds a lost poisoned way, which is not
+       yet tested at the top level
    * - DR-10
      - A master drops one CR and answers the next AC with data
      - ``tb_snp.errors_and_timeouts``
