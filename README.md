@@ -161,4 +161,4 @@ A test named here is run by `make test` and reported as an expected failure.
 | Untested cases | a failed memory write of a dirty victim (the memory model cannot inject write errors), a rebuild of a lost poisoned way at the top level, a split burst with a poisoned piece, AW traffic in the QoS test; no tracker test checks `has_data` after a memory read error on a queued completion |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
-| CI time | on a quiet machine `.ci/run` took about 25 minutes: lint and elab about 4 minutes, `make test` 471 s and `make mutants` 588 s, against the half-hour aim; the tracker and filter mutants dominate `make mutants` because each builds its large unit model again |
+| CI time | on a quiet machine `.ci/run` took 22 minutes: lint and elab about 4 minutes, `make test` 421 s and `make mutants` 661 s, against the half-hour aim; the tracker and filter mutants dominate `make mutants` because each builds its large unit model again |
