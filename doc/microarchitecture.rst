@@ -1167,8 +1167,11 @@ model, and setting it to false reproduces the counterexample.
      - States
      - Time
    * - ``zci_msg``, defaults
-     - 208,780
-     - 8 s with ``make model`` (5 to 8 s seen)
+     - 703,236
+     - 15 s on eight threads, with the other cores loaded by builds
+   * - ``zci_msg``, FIX_CLEAN_SHARED_OWNER = false
+     - fails (M5)
+     - under 2 s
    * - ``zci_msg``, FIX_RELEASE_ON_B = false
      - fails (M1)
      - under 2 s
@@ -1207,9 +1210,10 @@ except that the AR request and its tracker allocation are one step. A message
 that a state does not expect fails an assertion. Data is tracked by age (latest
 store, one behind, older) rather than by value.
 
-It covers ReadShared, ReadClean, ReadUnique, CleanUnique, MakeUnique, ReadOnce
-and partial WriteUnique and WriteLineUnique from the ACE-Lite master,
-WriteBack, WriteClean, Evict, RACK and WACK. It includes the CleanUnique race
+It covers ReadShared, ReadClean, ReadUnique, CleanUnique, MakeUnique,
+CleanShared, CleanInvalid and MakeInvalid from the ACE masters, ReadOnce,
+partial WriteUnique, WriteLineUnique, CleanShared, CleanInvalid and MakeInvalid
+from the ACE-Lite master, WriteBack, WriteClean, Evict, RACK and WACK. It includes the CleanUnique race
 with the loser's ReadUnique, MakeUnique against a dirty copy, the write-pending
 race in both orders, the bypass, a snoop timeout with quarantine and poison, and
 a memory port that lands writes in any order and lets reads pass writes whose B
@@ -1221,11 +1225,13 @@ exists, that a ReadOnce returns a value that was the latest at some point of its
 window, that no snoop reaches a master before its RACK, and liveness. Its covers
 confirm the CleanUnique loser's reissue, the write-pending answer before and
 after the WriteBack's allocation, a MakeInvalid snoop on a dirty copy, a partial
-WriteUnique merged over dirty data, and poison after a snoop timeout.
+WriteUnique merged over dirty data, poison after a snoop timeout, a CleanShared
+snoop that leaves a unique copy with owner-unique kept, and a CleanInvalid that
+writes snooped dirty data to memory.
 
 It leaves out more than one line, so DR-1 and the same-ID part of DR-2 are not
 covered. It also leaves out ReadNotSharedDirty, ReadNoSnoop, WriteNoSnoop,
-WriteEvict, CleanShared, CleanInvalid, MakeInvalid, barriers, DVM, exclusives,
+WriteEvict, barriers, DVM, exclusives,
 CRRESP Error, memory error responses (DR-8), ECC, ReadOnce and WriteUnique from
 an ACE master, and more than one open transaction per master.
 
@@ -1253,8 +1259,17 @@ The following was decided for the model where no earlier rule applied.
 * A master stops answering only while a snoop is open to it, at most once per
   run. Its cache is then lost, its missing RACK or WACK times out, and its AW
   already accepted still enters the fabric.
+* An ACE master issues CleanShared from Invalid, SharedClean or UniqueClean,
+  and CleanInvalid or MakeInvalid only from Invalid. Cache maintenance leaves
+  the requester's own line state as it is, and the master does not store until
+  it has sent RACK.
+* A snooped holder answers CleanShared by passing dirty data and may keep a
+  clean copy. A unique copy that is kept stays UniqueClean, which the protocol
+  allows and which is the harder case for the filter.
+* A MakeInvalid that drops a dirty copy makes memory the line's value, since the
+  dropped data is discarded by definition.
 
-The message model gave rules 1 to 5.
+The message model gave rules 1 to 6.
 
 Rule 1
    A coherent read or CleanUnique from an ACE port releases its line on RACK
@@ -1274,6 +1289,16 @@ Rule 3
    or a later snoop timeout on that port would not poison the line.
 
 Rules 4 and 5 are given under Write-pending bypass.
+
+Rule 6
+   A CleanShared keeps owner-unique whenever the one holder left may still be
+   unique: a snooped owner that keeps its copy, or the requester itself when it
+   is the owner. In counterexample M5 the owner issues CleanShared while
+   UniqueClean, the entry loses owner-unique, the owner stores, and when it
+   later stops answering the line is not poisoned, so a partial WriteUnique is
+   merged over stale memory with OKAY. The decision stage leaves the entry
+   unchanged for a CleanShared with no other holder, and the snoop result keeps
+   owner-unique when a snooped owner keeps its copy.
 
 Pipeline model
 ~~~~~~~~~~~~~~

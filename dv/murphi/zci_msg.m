@@ -7,10 +7,15 @@
 --
 -- To see a quarantined port's WriteBack overwrite newer data, set
 -- FIX_DROP_QUARANTINED_WB to false.
+--
+-- To see a CleanShared from an owner that stays unique lose the owner-unique
+-- bit, so that its later store is not poisoned when it stops answering, set
+-- FIX_CLEAN_SHARED_OWNER to false.
 
 const
   FIX_RELEASE_ON_B        : true;
   FIX_DROP_QUARANTINED_WB : true;
+  FIX_CLEAN_SHARED_OWNER  : true;
   ALLOW_FAULT             : true;
 
 type
@@ -27,12 +32,13 @@ type
     NONE,
     READ_SHARED, READ_CLEAN, READ_UNIQUE, CLEAN_UNIQUE, MAKE_UNIQUE,
     READ_ONCE, WRITE_UNIQUE, WRITE_LINE_UNIQUE,
-    WRITE_BACK, WRITE_CLEAN, EVICT
+    WRITE_BACK, WRITE_CLEAN, EVICT,
+    CLEAN_SHARED, CLEAN_INVALID, MAKE_INVALID
   };
 
   snp_t : enum {
     SNP_READ_ONCE, SNP_READ_SHARED, SNP_READ_CLEAN, SNP_READ_UNIQUE,
-    SNP_CLEAN_INVALID, SNP_MAKE_INVALID
+    SNP_CLEAN_INVALID, SNP_MAKE_INVALID, SNP_CLEAN_SHARED
   };
 
   phase_t : enum {
@@ -183,10 +189,17 @@ begin
 end;
 
 -- Classify transactions
+function is_cmo(t : txn_t) : boolean;
+begin
+  return t = CLEAN_SHARED | t = CLEAN_INVALID | t = MAKE_INVALID;
+end;
+
+-- Cache maintenance from the ACE-Lite master releases at B as well, since its
+-- answer needs no acknowledge
 function line_holding(t : txn_t) : boolean;
 begin
   return t = READ_SHARED | t = READ_CLEAN | t = READ_UNIQUE
-       | t = CLEAN_UNIQUE | t = MAKE_UNIQUE;
+       | t = CLEAN_UNIQUE | t = MAKE_UNIQUE | is_cmo(t);
 end;
 
 function is_read(t : txn_t) : boolean;
@@ -205,6 +218,9 @@ begin
     case READ_ONCE         : return SNP_READ_ONCE;
     case WRITE_UNIQUE      : return SNP_CLEAN_INVALID;
     case WRITE_LINE_UNIQUE : return SNP_MAKE_INVALID;
+    case CLEAN_SHARED      : return SNP_CLEAN_SHARED;
+    case CLEAN_INVALID     : return SNP_CLEAN_INVALID;
+    case MAKE_INVALID      : return SNP_MAKE_INVALID;
   else
     error "no snoop for this type";
   endswitch;
@@ -316,7 +332,12 @@ begin
     case CLEAN_UNIQUE:
       if trk[a].pass_dirty & trk[a].have then mem_write(a, trk[a].data_age, false); endif;
       trk[a].phase := P_RESP;
-    case MAKE_UNIQUE:
+    case MAKE_UNIQUE, MAKE_INVALID:
+      trk[a].phase := P_RESP;
+    case CLEAN_SHARED, CLEAN_INVALID:
+      if !trk[a].err & trk[a].pass_dirty & trk[a].have then
+        mem_write(a, trk[a].data_age, false);
+      endif;
       trk[a].phase := P_RESP;
     case WRITE_UNIQUE:
       store_event();
@@ -377,6 +398,9 @@ begin
   endif;
   if s = SNP_READ_ONCE then
     return keep & (dirty | !pass) & (!dirty | data);
+  endif;
+  if s = SNP_CLEAN_SHARED then
+    return pass = dirty & (!dirty | data);
   endif;
   return (!dirty | data) & (dirty | !pass) & (keep | !dirty | pass);
 end;
@@ -464,6 +488,32 @@ ruleset p : ace_t do
   begin
     master[p].pending := MAKE_UNIQUE;
     trk_alloc(p, MAKE_UNIQUE);
+  end;
+
+  -- Cache maintenance leaves the requester's own line state as it is
+  rule "ace issue CleanShared"
+    can_issue(p) & !master[p].reissue
+    & (master[p].cache = CI | master[p].cache = SC | master[p].cache = UC)
+  ==>
+  begin
+    master[p].pending := CLEAN_SHARED;
+    trk_alloc(p, CLEAN_SHARED);
+  end;
+
+  rule "ace issue CleanInvalid"
+    can_issue(p) & !master[p].reissue & master[p].cache = CI
+  ==>
+  begin
+    master[p].pending := CLEAN_INVALID;
+    trk_alloc(p, CLEAN_INVALID);
+  end;
+
+  rule "ace issue MakeInvalid"
+    can_issue(p) & !master[p].reissue & master[p].cache = CI
+  ==>
+  begin
+    master[p].pending := MAKE_INVALID;
+    trk_alloc(p, MAKE_INVALID);
   end;
 
   rule "ace issue WriteBack"
@@ -587,6 +637,17 @@ ruleset p : ace_t do
         cr[p].pass_dirty := dirty & s != SNP_MAKE_INVALID;
         cr[p].is_shared := false;
         master[p].cache := CI;
+      elsif s = SNP_CLEAN_SHARED then
+        -- Keep a unique copy unique, as the protocol allows
+        cr[p].pass_dirty := pass;
+        cr[p].is_shared := keep;
+        if !keep then
+          master[p].cache := CI;
+        elsif before = UC | before = UD then
+          master[p].cache := UC;
+        else
+          master[p].cache := SC;
+        endif;
       elsif s = SNP_READ_ONCE then
         cr[p].pass_dirty := pass;
         cr[p].is_shared := true;
@@ -710,6 +771,30 @@ begin
   trk_alloc(2, WRITE_LINE_UNIQUE);
 end;
 
+rule "lite issue CleanShared"
+  lite = NONE & trk[2].phase = P_IDLE
+==>
+begin
+  lite := CLEAN_SHARED;
+  trk_alloc(2, CLEAN_SHARED);
+end;
+
+rule "lite issue CleanInvalid"
+  lite = NONE & trk[2].phase = P_IDLE
+==>
+begin
+  lite := CLEAN_INVALID;
+  trk_alloc(2, CLEAN_INVALID);
+end;
+
+rule "lite issue MakeInvalid"
+  lite = NONE & trk[2].phase = P_IDLE
+==>
+begin
+  lite := MAKE_INVALID;
+  trk_alloc(2, MAKE_INVALID);
+end;
+
 -- Start at the chain head
 
 ruleset a : agent_t do
@@ -738,7 +823,7 @@ ruleset a : agent_t do
       trk[a].unique_kept := false;
       trk[a].have := false;
       trk[a].waiting := false;
-      trk[a].err := poison & (is_read(t) | t = CLEAN_UNIQUE);
+      trk[a].err := poison & (is_read(t) | t = CLEAN_UNIQUE | is_cmo(t));
       if t = READ_ONCE then trk[a].stores_since := 0; endif;
       any := false;
       for p : ace_t do
@@ -842,6 +927,7 @@ ruleset a : agent_t do
   ==>
   var t           : txn_t;
       other       : boolean;
+      kept_any    : boolean;
       writer_copy : boolean;
   begin
     t := trk[a].txn;
@@ -911,6 +997,37 @@ ruleset a : agent_t do
           "ReadOnce returned data older than its window";
       endif;
       lite := NONE;
+    elsif t = CLEAN_SHARED then
+      if !trk[a].err then
+        kept_any := false;
+        for p : ace_t do
+          if p != a then
+            if trk[a].targets[p] then error "CR missing at response"; endif;
+            presence[p] := presence[p] & (trk[a].kept[p] | master[p].dead);
+            kept_any := kept_any | trk[a].kept[p];
+          endif;
+        endfor;
+        if FIX_CLEAN_SHARED_OWNER then
+          owner_unique := owner_unique & (kept_any | (a != 2 & presence[a]));
+        else
+          owner_unique := owner_unique & kept_any;
+        endif;
+        filter_mask();
+      endif;
+      if a = 2 then lite := NONE; endif;
+    elsif t = CLEAN_INVALID | t = MAKE_INVALID then
+      if !trk[a].err then
+        for p : ace_t do
+          if p != a then
+            if trk[a].targets[p] then error "CR missing at response"; endif;
+            presence[p] := false;
+          endif;
+        endfor;
+        owner_unique := false;
+        -- Dropped dirty data leaves memory as the line's value
+        if t = MAKE_INVALID then mem := 0; endif;
+      endif;
+      if a = 2 then lite := NONE; endif;
     elsif t = EVICT then
       presence[a] := false;
       if !presence[0] & !presence[1] then owner_unique := false; endif;
@@ -981,6 +1098,17 @@ cover "partial WriteUnique merged over dirty data"
 
 cover "snoop timeout poisons the line"
   poison;
+
+cover "CleanShared snoop leaves a unique copy"
+  exists p : ace_t do
+    trk[2].phase = P_RESP & trk[2].txn = CLEAN_SHARED & trk[2].kept[p]
+    & master[p].cache = UC & owner_unique
+  endexists;
+
+cover "CleanInvalid takes dirty data to memory"
+  exists a : agent_t do
+    mem_wr[a].valid & trk[a].phase != P_IDLE & trk[a].txn = CLEAN_INVALID
+  endexists;
 
 liveness "every tracker retires"
   forall a : agent_t do trk[a].phase = P_IDLE endforall;
