@@ -533,6 +533,11 @@ which the top-level memory model provides (``hold_writes``).
        order
      - ``CleanOnShareUpgradeTest``
      - covered
+   * - M5
+     - An owner's own CleanShared clears owner-unique, its later silent store
+       is lost at quarantine without poison
+     - ``CleanSharedOwnerTest``
+     - covered, with software quarantine in place of a snoop timeout
    * - P1
      - A request of the victim line allocated in the cycle of the eviction
        decision

@@ -16,7 +16,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from ace_cache import SnoopPolicy, State  # noqa: E402
 from ace_defs import (  # noqa: E402
     CHAN_CR, IRQ_ECC_UNCORRECTABLE, LINE_BYTES, REG_DEGRADED_CLEAR, REG_ECC_CORRECTED,
-    REG_ECC_UNCORRECTABLE, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_POLICY, REG_QUARANTINE, REG_SNOOP_TIMEOUT,
+    REG_ECC_UNCORRECTABLE, REG_IRQ_ENABLE, REG_IRQ_STATUS, REG_POLICY, REG_QUARANTINE, REG_RELEASE, REG_SNOOP_TIMEOUT,
     REG_STATUS, RESP_OKAY,
     RESP_SLVERR, STATUS_DEGRADED, SYN_ALL_WAYS_POISONED, SYN_CR_ERROR,
     SYN_ECC_UNCORRECTABLE, SYN_POISON_READ, SYN_SNOOP_TIMEOUT, Snoop, Txn,
@@ -30,6 +30,7 @@ from zci_env import now  # noqa: E402
 CMO_TYPES = (Txn.CLEAN_SHARED, Txn.CLEAN_INVALID, Txn.MAKE_INVALID)
 POLICY_RESET = 0x0047_3800
 DEGRADED_CLEAR_LIMIT = 5000
+RELEASE_LIMIT = 20000
 
 
 class PortMonitor:
@@ -362,6 +363,61 @@ class MakeUniqueDirtyTest(FlowTest):
                 await m0.evict(x)
                 self.expect(env.mem.line(x) == payload, f"{what}: memory after M0's WriteBack")
                 self.log(f"{what}: holders {[(p, s.value) for p, s in held.items()]} dropped, memory unchanged")
+
+
+# CleanShared from a unique owner, then quarantine (message model M5)
+@pyuvm.test()
+class CleanSharedOwnerTest(FlowTest):
+    """An owner's own CleanShared keeps it owner-unique, so its later silent store is poisoned at quarantine."""
+
+    timeout_us = 4000
+
+    async def body(self):
+        env = self.env
+        m1 = self.masters[1]
+        await env.regs.syndromes()
+        for slice_index, owner in ((0, self.masters[2]), (1, self.masters[3])):
+            x = self.line(slice_index, 5, set_index=0x0C9)
+            what = f"M{owner.port} CleanShared of its own UniqueClean line 0x{x:x}"
+
+            # Take the line UniqueClean, clean it with CleanShared and store silently
+            await owner.load(x)
+            self.expect(owner.cache.state(x) == State.UC, f"{what}: load left {owner.cache.state(x).value}")
+            mark = now()
+            op = await owner.maintain(x, Txn.CLEAN_SHARED)
+            self.expect(op.resp == RESP_OKAY and len(op.beats) == 1, f"{what}: RRESP 0x{op.rresp:x}")
+            await env.quiesce()
+            entry = env.read_filter(x)
+            self.expect(entry is not None and entry.presence == {owner.port} and entry.owner_unique,
+                        f"{what}: filter entry {entry} after CleanShared, expected owner-unique M{owner.port}")
+            self.expect(owner.cache.state(x) == State.UC, f"{what}: CleanShared changed the requester's state")
+            self.expect(not [r for r in owner.snoops if r.addr == x and r.t_ac >= mark], f"{what}: owner snooped")
+            await owner.store(x, self.rng.randbytes(LINE_BYTES))
+            self.expect(owner.cache.state(x) == State.UD, f"{what}: store left {owner.cache.state(x).value}")
+
+            # Quarantine the owner; its dirty data is lost and the line must read SLVERR
+            await env.regs.write(REG_QUARANTINE, 1 << owner.port)
+            await ClockCycles(env.dut.clk, 50)
+            quarantined = await env.regs.read(REG_QUARANTINE)
+            self.expect(quarantined >> owner.port & 1, f"{what}: QUARANTINE reads 0x{quarantined:x}")
+            owner.flush()
+            self.lose_line(x)
+            op = await m1.read(x, Txn.READ_SHARED, on_complete=filler(env, m1, Txn.READ_SHARED))
+            self.expect(op.resp == RESP_SLVERR, f"{what}: M1 ReadShared after the quarantine RRESP {op.resp}, "
+                        f"expected SLVERR")
+            entries = await self.take_syndromes({SYN_POISON_READ})
+            self.expect(any(e["code"] == SYN_POISON_READ and e["port"] == 1 and e["addr"] == x for e in entries),
+                        f"{what}: no POISON_READ for M1, log {entries}")
+
+            # Release the owner, which waits for the walker to write the poison into the array
+            await env.regs.write(REG_RELEASE, 1 << owner.port)
+            start = now()
+            while (await env.regs.read(REG_QUARANTINE)) >> owner.port & 1 and now() - start < RELEASE_LIMIT:
+                await ClockCycles(env.dut.clk, 16)
+            self.expect(now() - start < RELEASE_LIMIT, f"{what}: M{owner.port} not released after {RELEASE_LIMIT} "
+                        f"cycles")
+            self.log(f"{what}: owner-unique kept, store poisoned at quarantine, released after {now() - start} "
+                     f"cycles")
 
 
 # Eviction snoop timeout and poison

@@ -39,6 +39,10 @@ def test_make_unique_dirty():
     run("MakeUniqueDirtyTest")
 
 
+def test_clean_shared_owner():
+    run("CleanSharedOwnerTest")
+
+
 def test_eviction_timeout_poison():
     run("EvictionTimeoutPoisonTest")
 
