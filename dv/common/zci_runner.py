@@ -30,6 +30,11 @@ VERILATOR_ARGS = [
     "-O2",
 ]
 
+# Count line and branch coverage when asked, for make coverage
+COVERAGE = os.environ.get("ZCI_COVERAGE", "0") == "1"
+if COVERAGE:
+    VERILATOR_ARGS += ["--coverage-line"]
+
 # Compile the C++ of a model on every core, because the other workers are
 # mostly blocked on that model while it builds.
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("ZCI_BUILD_JOBS", os.cpu_count() or 4))

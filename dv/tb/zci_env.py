@@ -19,12 +19,13 @@ sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
 
 from ace_cache import AceCache, SnoopPolicy  # noqa: E402
 from ace_defs import (  # noqa: E402
-    LINE_BYTES, NUM_ACE, NUM_LITE, NUM_SLICES, READ_ENCODING, REG_STATUS, REG_SYN_ADDR_HI,
+    LINE_BYTES, NUM_ACE, NUM_LITE, NUM_SLICES, READ_ENCODING, REG_DEGRADED_CLEAR, REG_STATUS, REG_SYN_ADDR_HI,
     REG_SYN_ADDR_LO, REG_SYN_COUNT, REG_SYN_INFO, REG_SYN_POP, STATUS_INIT_DONE, WRITE_ENCODING, Txn,
     line_of, secded, set_of, slice_of, tag_of,
 )
 from ace_master import AceMaster  # noqa: E402
 from ref_model import FilterEntry, RefModel, random_line  # noqa: E402
+from zci_fcov import FunctionalCoverage  # noqa: E402
 
 PERIOD_NS = 10
 INIT_LIMIT = 5000
@@ -251,6 +252,8 @@ class RegAgent(uvm_component):
 
     async def write(self, addr, value):
         await self.apb.write(addr, value)
+        if addr == REG_DEGRADED_CLEAR:
+            self.parent.fcov.degraded.clear()
 
     async def syndromes(self):
         """Pop every syndrome log entry."""
@@ -263,6 +266,7 @@ class RegAgent(uvm_component):
             entries.append({"code": info & 0x1F, "port": info >> 8 & 7, "chan": info >> 12 & 7,
                             "id": info >> 16 & 0xFF, "addr": (high & 0xFF) << 32 | low})
             await self.write(REG_SYN_POP, 0)
+        self.parent.fcov.syndromes.update(entry["code"] for entry in entries)
         return entries
 
 
@@ -278,6 +282,7 @@ class Scoreboard(uvm_component):
 
     def check_phase(self):
         self.logger.info(f"{self.ref.checks} model checks, {len(self.ref.errors)} errors")
+        self.parent.fcov.write()
         assert not self.ref.errors, f"{len(self.ref.errors)} errors, first: {self.ref.errors[0]}"
 
 
@@ -297,6 +302,7 @@ class ZciEnv(uvm_env):
         self.ace = [AceAgent(f"ace{p}", self, p) for p in range(NUM_ACE)]
         self.lite = [LiteAgent(f"lite{l}", self, l) for l in range(NUM_LITE)]
         self.regs = RegAgent("regs", self)
+        self.fcov = FunctionalCoverage(self)
         self.in_reset = True
         self.init_done_cycle = None
         self.first_ready_cycle = None
@@ -313,6 +319,7 @@ class ZciEnv(uvm_env):
         cocotb.start_soon(Clock(self.dut.clk, PERIOD_NS, unit="ns").start())
         cocotb.start_soon(self._watch_ports())
         cocotb.start_soon(self._watch_lifetimes())
+        self.fcov.start()
         await self.reset(reset_cycles)
 
     async def reset(self, cycles=20):
@@ -326,6 +333,7 @@ class ZciEnv(uvm_env):
         self.first_ready_cycle = None
         self.status_zero_cycle = None
         self.dut.rst_n.value = 0
+        self.fcov.degraded.clear()
         for master in self.masters:
             master.flush()
         for lite in self.lite:
@@ -468,6 +476,8 @@ class ZciEnv(uvm_env):
             word ^= 1 << bit
         self.dut.u_dut.g_slice[slice_index].u_sf.g_way[way].u_ram.mem[set_index].value = word
         self.ecc_injected[(slice_index, set_index, way)] = word
+        if len(bits) > 1:
+            self.fcov.degraded.add((slice_index, set_index))
         return way
 
     async def quiesce(self, limit=LIFETIME_LIMIT):

@@ -1,0 +1,203 @@
+#!/usr/bin/env python3
+"""Merge Verilator coverage of every test run and report line and branch coverage per unit."""
+
+import argparse
+import json
+import sys
+from collections import defaultdict
+from pathlib import Path
+from xml.etree import ElementTree
+
+REPO = Path(__file__).resolve().parents[2]
+sys.path.insert(0, str(REPO / "dv/mutants"))
+
+sys.path.insert(0, str(REPO / "dv/model"))
+sys.path.insert(0, str(REPO / "dv/tb"))
+
+import ace_defs  # noqa: E402
+from ace_defs import LITE_ALLOWED, READ_ENCODING, WRITE_ENCODING, Txn  # noqa: E402
+from draw import owner  # noqa: E402
+from zci_fcov import FILE_NAME, LINE_STATES, NO_LINE_TYPES  # noqa: E402
+
+TARGET = 90.0
+
+# The writer of a memory-update write holds the line, dirty for WriteBack and WriteClean, clean otherwise
+CANNOT_MEET = {
+    Txn.WRITE_BACK: {"miss", "poisoned", "owner-unique clean"},
+    Txn.WRITE_CLEAN: {"miss", "poisoned", "owner-unique clean"},
+    Txn.WRITE_EVICT: {"miss", "poisoned", "owner-unique dirty"},
+    Txn.EVICT: {"miss", "poisoned", "owner-unique dirty"},
+}
+CRRESP_BINS = ["none", "DataTransfer", "DataTransfer+PassDirty", "IsShared", "DataTransfer+IsShared",
+               "DataTransfer+PassDirty+IsShared", "WasUnique", "DataTransfer+WasUnique",
+               "DataTransfer+PassDirty+WasUnique", "IsShared+WasUnique", "DataTransfer+IsShared+WasUnique",
+               "DataTransfer+PassDirty+IsShared+WasUnique", "Error"]
+CORNER_TESTS = {
+    "test_clean_unique_race": "two CleanUniques on one Shared line, the loser reissues ReadUnique",
+    "test_back_invalidation_write_back": "a back-invalidation victim races the owner's WriteBack",
+    "test_make_unique_dirty": "MakeUnique meets a dirty copy, which is dropped",
+    "test_snoop_timeout_dirty_line": "a snoop times out on the only dirty copy, then another port reads it",
+    "test_barrier_held_memory": "a synchronization barrier while one memory port is held",
+}
+
+
+def parse_key(text):
+    """Split a Verilator coverage key into its fields."""
+    fields = {}
+    for item in text.split("\x01"):
+        if "\x02" in item:
+            name, value = item.split("\x02", 1)
+            fields[name] = value
+    return fields
+
+
+def line_span(spec, first):
+    """Return the source lines of a block from its S field, or its own line."""
+    if not spec:
+        return {first}
+    lines = set()
+    for part in spec.split(","):
+        low, _, high = part.partition("-")
+        lines.update(range(int(low), int(high or low) + 1))
+    return lines
+
+
+def read_points(files):
+    """Sum the counts of every coverage point over all runs, ignoring the instance path."""
+    points = defaultdict(int)
+    for path in files:
+        text = path.read_text(errors="strict").splitlines()
+        if not text or not text[0].startswith("# SystemC::Coverage"):
+            sys.exit(f"coverage: {path} is not a Verilator coverage file")
+        for number, line in enumerate(text[1:], start=2):
+            if not line.startswith("C '"):
+                sys.exit(f"coverage: {path}:{number} cannot be parsed")
+            key, _, count = line[3:].rpartition("' ")
+            fields = parse_key(key)
+            if not count.isdigit() or "f" not in fields or "l" not in fields or "t" not in fields:
+                sys.exit(f"coverage: {path}:{number} cannot be parsed")
+            source = Path(fields["f"])
+            if source.parent.name != "rtl" or not source.name.startswith("zci_"):
+                continue
+            point = (source.name, fields["t"], int(fields["l"]), fields.get("n", ""), fields.get("o", ""),
+                     fields.get("S", ""))
+            points[point] += int(count)
+    return points
+
+
+def unit_of(name):
+    """Return the unit whose tests own an RTL file, or the file's own module for packages and wrappers."""
+    module = Path(name).stem
+    try:
+        return owner(module)[0]
+    except SystemExit:
+        return module
+
+
+def request_bins():
+    """Every request type of each port kind against every line state, less the cases that cannot occur."""
+    kinds = {"ACE": (set(READ_ENCODING) | set(WRITE_ENCODING)) - NO_LINE_TYPES,
+             "ACE-Lite": LITE_ALLOWED - NO_LINE_TYPES}
+    bins = []
+    for kind, types in kinds.items():
+        for txn in sorted(types, key=lambda t: t.value):
+            for state in LINE_STATES:
+                if state not in CANNOT_MEET.get(txn, ()):
+                    bins.append((txn.value, state, kind))
+    return bins
+
+
+def passed_tests(results):
+    """Names of the tests that passed in a junit file."""
+    passed = set()
+    for case in ElementTree.parse(results).getroot().iter("testcase"):
+        if case.find("failure") is None and case.find("error") is None and case.find("skipped") is None:
+            passed.add(case.get("name"))
+    return passed
+
+
+def functional(build):
+    """Merge the functional bins of the top-level runs and print the bins never hit."""
+    files = sorted(build.glob(f"*/runs/*/{FILE_NAME}"))
+    results = build / "test-results.xml"
+    if not files:
+        sys.exit(f"coverage: no {FILE_NAME} under {build}")
+    if not results.exists():
+        sys.exit(f"coverage: {results} is missing")
+    requests, crresp, syndromes = set(), set(), set()
+    for path in files:
+        data = json.loads(path.read_text())
+        requests.update(tuple(item) for item in data["requests"])
+        crresp.update(data["crresp"])
+        syndromes.update(data["syndromes"])
+    codes = {value: name[4:] for name, value in vars(ace_defs).items() if name.startswith("SYN_")}
+    passed = passed_tests(results)
+    groups = [
+        ("request type, line state, port kind", request_bins(), requests, lambda b: " / ".join(b)),
+        ("CRRESP combination", CRRESP_BINS, crresp, str),
+        ("syndrome code", sorted(codes), syndromes, lambda c: codes[c]),
+        ("corner case", sorted(CORNER_TESTS), passed, lambda t: f"{t} ({CORNER_TESTS[t]})"),
+    ]
+    print(f"coverage: functional bins from {len(files)} top-level runs")
+    for title, bins, hit, name in groups:
+        missing = [b for b in bins if b not in hit]
+        print(f"{title}: {len(bins) - len(missing)} of {len(bins)} bins hit")
+        for item in missing:
+            print(f"  never hit: {name(item)}")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("build", type=Path, help="build folder of the coverage run")
+    parser.add_argument("--uncovered", type=Path, help="write the uncovered lines and branches here")
+    parser.add_argument("--no-functional", action="store_true", help="report code coverage only")
+    args = parser.parse_args()
+
+    files = sorted(args.build.glob("*/runs/*/coverage.dat"))
+    if not files:
+        sys.exit(f"coverage: no coverage.dat under {args.build}")
+    print(f"coverage: merging {len(files)} runs")
+    points = read_points(files)
+    if not points:
+        sys.exit("coverage: the runs hold no RTL coverage points")
+
+    # Count lines and branches per unit
+    lines = defaultdict(dict)
+    branches = defaultdict(lambda: [0, 0])
+    missed = defaultdict(list)
+    for (name, kind, line, column, comment, spec), count in sorted(points.items()):
+        unit = unit_of(name)
+        for source_line in line_span(spec, line):
+            key = (name, source_line)
+            lines[unit][key] = lines[unit].get(key, False) or count > 0
+        if kind == "branch":
+            branches[unit][1] += 1
+            branches[unit][0] += count > 0
+        if count == 0:
+            missed[name].append(f"{name}:{line} {kind} {comment}")
+
+    # Print the table
+    below = []
+    print(f"{'unit':16} {'lines':>16} {'branches':>16}")
+    for unit in sorted(lines):
+        hit_lines = sum(lines[unit].values())
+        all_lines = len(lines[unit])
+        hit_branches, all_branches = branches[unit]
+        line_pct = 100.0 * hit_lines / all_lines
+        branch_pct = 100.0 * hit_branches / all_branches if all_branches else 100.0
+        mark = "" if line_pct >= TARGET and branch_pct >= TARGET else "  below target"
+        if mark:
+            below.append(unit)
+        print(f"{unit:16} {hit_lines:5}/{all_lines:5} {line_pct:5.1f}% {hit_branches:5}/{all_branches:5} "
+              f"{branch_pct:5.1f}%{mark}")
+    if args.uncovered:
+        args.uncovered.write_text("\n".join(item for name in sorted(missed) for item in missed[name]) + "\n")
+        print(f"coverage: uncovered points written to {args.uncovered}")
+    print(f"coverage: {len(lines) - len(below)} of {len(lines)} units at {TARGET:.0f}% of lines and branches"
+          + (f", below: {' '.join(below)}" if below else ""))
+    if not args.no_functional:
+        functional(args.build)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,116 @@
+"""Functional coverage of the top-level tests"""
+
+import json
+from pathlib import Path
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from ace_cache import UNIQUE, State
+from ace_defs import (
+    CR_DATA_TRANSFER, CR_ERROR, CR_IS_SHARED, CR_PASS_DIRTY, CR_WAS_UNIQUE, NUM_ACE, NUM_LITE, Txn, decode_read,
+    line_of, set_of, slice_of,
+)
+
+LINE_STATES = ("miss", "shared clean", "owner-unique clean", "owner-unique dirty", "poisoned", "degraded set")
+NO_LINE_TYPES = {Txn.DVM_COMPLETE, Txn.DVM_MESSAGE, Txn.READ_BARRIER, Txn.WRITE_BARRIER}
+WRITE_TABLE = {0b000: Txn.WRITE_UNIQUE, 0b001: Txn.WRITE_LINE_UNIQUE, 0b010: Txn.WRITE_CLEAN,
+               0b011: Txn.WRITE_BACK, 0b100: Txn.EVICT, 0b101: Txn.WRITE_EVICT}
+FILE_NAME = "fcov.json"
+
+
+def decode_write(bar, snoop, domain):
+    """Type of an AW encoding, or None when it is illegal."""
+    if bar & 1:
+        return Txn.WRITE_BARRIER if snoop == 0 and domain != 0b11 else None
+    if domain in (0b01, 0b10):
+        return WRITE_TABLE.get(snoop)
+    return Txn.WRITE_NO_SNOOP if snoop == 0 else None
+
+
+def crresp_bin(crresp):
+    """Name of a CRRESP combination; any answer with Error set is one bin."""
+    if crresp & CR_ERROR:
+        return "Error"
+    names = [name for bit, name in ((CR_DATA_TRANSFER, "DataTransfer"), (CR_PASS_DIRTY, "PassDirty"),
+                                    (CR_IS_SHARED, "IsShared"), (CR_WAS_UNIQUE, "WasUnique")) if crresp & bit]
+    return "+".join(names) or "none"
+
+
+class FunctionalCoverage:
+    """Samples request types against line states, CRRESP answers and syndrome codes."""
+
+    def __init__(self, env):
+        self.env = env
+        self.requests = set()
+        self.crresp = set()
+        self.syndromes = set()
+        self.degraded = set()
+
+    def line_state(self, addr):
+        """State the reference model holds for the line, with sets made degraded by the testbench first."""
+        key = line_of(addr)
+        if (slice_of(key), set_of(key)) in self.degraded:
+            return "degraded set"
+        ref = self.env.ref
+        entry = ref.filter.get(key)
+        if entry is not None and entry.poison:
+            return "poisoned"
+        holders = ref.holders(key)
+        if not holders:
+            return "miss"
+        if len(holders) == 1:
+            state = next(iter(holders.values()))
+            if state in UNIQUE:
+                return "owner-unique dirty" if state == State.UD else "owner-unique clean"
+        return "shared clean"
+
+    def sample_request(self, port, txn, addr):
+        if txn is None or txn in NO_LINE_TYPES:
+            return
+        kind = "ACE" if port < NUM_ACE else "ACE-Lite"
+        self.requests.add((txn.value, self.line_state(addr), kind))
+
+    async def run(self):
+        """Watch AR, AW and CR handshakes at every port."""
+        dut = self.env.dut
+        ace = [{name: getattr(dut, f"ace{p}_{name}") for name in (
+            "arvalid", "arready", "araddr", "arsnoop", "ardomain", "arbar", "awvalid", "awready", "awaddr",
+            "awsnoop", "awdomain", "awbar", "crvalid", "crready", "crresp")} for p in range(NUM_ACE)]
+        lite = [{name: getattr(dut, f"lite{index}_{name}") for name in (
+            "arvalid", "arready", "araddr", "aruser", "awvalid", "awready", "awaddr", "awuser")}
+            for index in range(NUM_LITE)]
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if self.env.in_reset:
+                continue
+            for port, sig in enumerate(ace):
+                if int(sig["arvalid"].value) and int(sig["arready"].value):
+                    txn = decode_read(int(sig["arbar"].value), int(sig["arsnoop"].value), int(sig["ardomain"].value))
+                    self.sample_request(port, txn, int(sig["araddr"].value))
+                if int(sig["awvalid"].value) and int(sig["awready"].value):
+                    txn = decode_write(int(sig["awbar"].value), int(sig["awsnoop"].value),
+                                       int(sig["awdomain"].value))
+                    self.sample_request(port, txn, int(sig["awaddr"].value))
+                if int(sig["crvalid"].value) and int(sig["crready"].value):
+                    self.crresp.add(crresp_bin(int(sig["crresp"].value)))
+            for index, sig in enumerate(lite):
+                port = NUM_ACE + index
+                if int(sig["arvalid"].value) and int(sig["arready"].value):
+                    user = int(sig["aruser"].value)
+                    txn = decode_read(user >> 6 & 3, user & 0xF, user >> 4 & 3)
+                    self.sample_request(port, txn, int(sig["araddr"].value))
+                if int(sig["awvalid"].value) and int(sig["awready"].value):
+                    user = int(sig["awuser"].value)
+                    txn = decode_write(user >> 5 & 3, user & 7, user >> 3 & 3)
+                    self.sample_request(port, txn, int(sig["awaddr"].value))
+
+    def start(self):
+        cocotb.start_soon(self.run())
+
+    def write(self, folder="."):
+        """Write the bins hit by this run, for the coverage report to merge."""
+        data = {"requests": sorted(list(item) for item in self.requests), "crresp": sorted(self.crresp),
+                "syndromes": sorted(self.syndromes)}
+        (Path(folder) / FILE_NAME).write_text(json.dumps(data, indent=1) + "\n")
