@@ -253,6 +253,30 @@ class RefModel:
             self.entry(key).presence.discard(port)
         self.caches[port].end_write(key)
 
+    def memory_write_error(self, addr, dirty, memory):
+        """A memory write of the line got an error response.
+
+        Dirty data that existed nowhere else is lost, so the line is poisoned. A failed write of clean
+        data changes nothing. The writer's copy must already be gone.
+        """
+        if dirty:
+            self.lose_line(addr, memory)
+
+    def lose_line(self, addr, memory, maybe=()):
+        """The line's latest data is lost: it is poisoned with no presence bits (maybe names ports the
+        fabric may still list) and falls back to what memory holds."""
+        key = line_of(addr)
+        self.value(key)
+        holders = sorted(self.holders(key))
+        if holders:
+            self.error(f"0x{key:x} lost its data while {holders} still hold it")
+        self.golden[key] = bytes(memory)
+        self.versions[key] = [Version(-1, -1, self.golden[key])]
+        self.pending.pop(key, None)
+        self.dropped.discard(key)
+        self.write_pending_answers.discard(key)
+        self.filter[key] = FilterEntry(set(), None, True, set(maybe))
+
     def describe(self, addr, data):
         """Where a returned value that the line should not hold comes from, for the error message."""
         key = line_of(addr)

@@ -87,8 +87,50 @@ class MemAgent(uvm_component):
             getattr(dut, f"mem{s}_hold_write").value = 0
         self.set_latency(self.parent.mem_latency)
 
+        # Answer chosen memory writes with SLVERR
+        self.write_errors = {}
+        self.failed_writes = []
+        for ram in self.rams:
+            self._inject_write_errors(ram.write_if)
+
     def set_latency(self, cycles):
         self.dut.mem_delay.value = max(0, cycles - RAM_LATENCY)
+
+    def _inject_write_errors(self, write_if):
+        """Decide at each AW whether its burst fails; a failing burst writes nothing and gets SLVERR."""
+        receive = write_if.aw_channel.recv
+        store = write_if._write
+        burst = {"fail": False}
+
+        async def receive_and_decide():
+            aw = await receive()
+            burst["fail"] = self._take_write_error(int(aw.awaddr))
+            return aw
+
+        async def store_unless_failing(address, data):
+            if burst["fail"]:
+                raise MemoryError(f"injected write error at 0x{address:x}")
+            await store(address, data)
+
+        write_if.aw_channel.recv = receive_and_decide
+        write_if._write = store_unless_failing
+
+    def _take_write_error(self, addr):
+        key = line_of(addr)
+        count = self.write_errors.get(key, 0)
+        if not count:
+            return False
+        if count > 0:
+            self.write_errors[key] = count - 1
+        self.failed_writes.append((key, now()))
+        return True
+
+    def fail_writes(self, addr, count=1):
+        """Answer the next count memory writes of the line with SLVERR, every one when count is -1."""
+        self.write_errors[line_of(addr)] = count
+
+    def clear_write_errors(self):
+        self.write_errors.clear()
 
     def hold_writes(self, slice_index, hold):
         getattr(self.dut, f"mem{slice_index}_hold_write").value = int(hold)
