@@ -29,6 +29,7 @@ from ace_defs import (  # noqa: E402
 from fault_lite import ILLEGAL_LITE_READ_ENCODINGS, ILLEGAL_LITE_WRITE_ENCODINGS, FaultLite  # noqa: E402
 from ref_model import RefModel  # noqa: E402
 from tb_top import FULL_STRB, RandomTraffic, ZciTest, random_delays  # noqa: E402
+from tb_top_flows import PortMonitor  # noqa: E402
 from zci_env import ZciEnv, now  # noqa: E402
 
 REG_STATUS = 0x004
@@ -742,6 +743,67 @@ class QuarantinedDirtyReadTest(FaultTest):
         await self.release(port)
         for addr in lines:
             self.expect(self.filter_poisoned(addr), f"0x{addr:x} not poisoned after the walk")
+        await self.finish(lines)
+        TimeoutQuarantineTest.check_other_syndromes(self, port)
+
+
+# Design review case DR-10
+@pyuvm.test()
+class DroppedCrTest(FaultTest):
+    """A faulty master drops the CR of one snoop while a snoop of its other dirty line waits for the port."""
+
+    async def body(self):
+        await self.setup()
+        env = self.env
+        _, m1, m2, faulty = self.masters
+        port = faulty.port
+        self.ref.faulty = {port}
+        monitor = PortMonitor(env.dut)
+        lines = []
+        for slice_index in range(2):
+            x = line_address(slice_index, 0x250, 0x450)
+            y = line_address(slice_index, 0x251, 0x451)
+            what = f"slice {slice_index}, CR of 0x{x:x} dropped, 0x{y:x} waiting"
+            lines += [x, y]
+            for addr in (x, y):
+                await faulty.store(addr, self.rng.randbytes(LINE_BYTES))
+            await env.quiesce()
+            self.ref.expose([x, y])
+            before = {addr: env.mem.line(addr) for addr in (x, y)}
+
+            # Drop the CR of the snoop of X, then read Y while that snoop is open
+            mark = now()
+            count = len(faulty.faults)
+            faulty.arm_drop_cr()
+            read_x = cocotb.start_soon(self.read_line(m1, x))
+            while len(faulty.faults) == count:
+                await RisingEdge(self.clock)
+            read_y = cocotb.start_soon(self.read_line(m2, y))
+            op_x = await read_x
+            op_y = await read_y
+            fault = faulty.faults[-1]
+            fault.timeout = self.snoop_timeout
+            await self.expect_logged(fault, f"{what}: ")
+            self.expect(await self.wait_quarantine(port, LOG_SLACK) is not None, f"{what}: port {port} not "
+                        f"quarantined")
+
+            # Only the first snoop reached the port, and neither line took the other's data
+            snoops = [(hex(a), code) for _, _, code, a in monitor.snoops(port=port, after=mark)]
+            self.expect([addr for addr, _ in snoops] == [hex(x)],
+                        f"{what}: AC handshakes at port {port} were {snoops}, expected only the snoop of X")
+            self.expect(op_x.resp == RESP_SLVERR, f"{what}: M1 read of X got RRESP {op_x.resp}, expected SLVERR "
+                        f"(owner-unique copy timed out)")
+            self.expect(op_y.resp == RESP_SLVERR, f"{what}: M2 read of Y got RRESP {op_y.resp}, expected SLVERR "
+                        f"(owner-unique copy of a quarantined port)")
+            for addr in (x, y):
+                self.expect(env.mem.line(addr) == before[addr], f"{what}: memory of 0x{addr:x} was written")
+            faulty.master_reset()
+            self.ref.release(port)
+            await self.release(port)
+            for addr in (x, y):
+                self.expect(self.filter_poisoned(addr), f"{what}: 0x{addr:x} not poisoned after the walk")
+            self.log(f"{what}: one AC at port {port}, both reads SLVERR, memory unchanged")
+        monitor.task.cancel()
         await self.finish(lines)
         TimeoutQuarantineTest.check_other_syndromes(self, port)
 

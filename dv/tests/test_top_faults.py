@@ -54,3 +54,7 @@ def test_containment_lite():
 
 def test_software_quarantine():
     run("SoftwareQuarantineTest")
+
+
+def test_dropped_cr():
+    run("DroppedCrTest")

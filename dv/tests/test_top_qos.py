@@ -21,3 +21,11 @@ def test_qos():
     tests, failures = zci_runner.run("zci_tb_top", sources(), "top", "tb_top_qos", testcase="QosTest", test_dir=HERE)
     assert tests == 1
     assert failures == 0
+
+
+def test_qos_write():
+    print("running QosWriteTest")
+    tests, failures = zci_runner.run("zci_tb_top", sources(), "top", "tb_top_qos", testcase="QosWriteTest",
+                                     test_dir=HERE)
+    assert tests == 1
+    assert failures == 0
