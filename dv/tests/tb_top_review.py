@@ -28,8 +28,8 @@ REG_RD_INTERLEAVE_OFF = 0x024
 QUOTA_RESET = 32
 CHAN_AW = 1
 
-# Cycles from a grant to the memory request of its tracker, with margin, for the quota check
-GRANT_TO_MEMORY = 24
+# Cycles between the end of a QUOTA write's APB access and the value taking effect, either way
+QUOTA_EFFECT = 4
 
 
 async def failing_write_back(env, master, addr, awid=None):
@@ -509,7 +509,9 @@ class TrackerWatch:
     """Memory requests open per slice and tracker index, each owned by the port whose line it touches.
 
     The memory ID is the tracker index, so the open requests of a port are a lower bound of the trackers
-    it holds. At each new request the count of its port in its slice is compared with QUOTA.
+    it holds. A request is granted after its AR or AW handshake at the port, and the last grant of a port
+    leaves it at most at QUOTA, so at each new memory request the port's count in the slice must not
+    exceed the largest QUOTA in force since that handshake.
     """
 
     def __init__(self, dut, owner):
@@ -517,8 +519,10 @@ class TrackerWatch:
         self.owner = owner
         self.reads = [{}, {}]
         self.writes = [{}, {}]
+        self.requested = {}
         self.quota = [(0, QUOTA_RESET)]
         self.violations = []
+        self.checked = {}
         self.peaks = {}
         self.phase = "reset value"
         self.task = cocotb.start_soon(self.run())
@@ -526,11 +530,15 @@ class TrackerWatch:
     def set_quota(self, value):
         self.quota.append((now(), value))
 
-    def limit(self, cycle):
-        """Largest QUOTA that a grant made up to GRANT_TO_MEMORY cycles ago may have seen."""
-        earlier = [value for start, value in self.quota if start <= cycle - GRANT_TO_MEMORY]
-        recent = [value for start, value in self.quota if start > cycle - GRANT_TO_MEMORY]
-        return max(earlier[-1:] + recent)
+    def limit(self, first, last):
+        """Largest QUOTA in force from first to last, each value taken as in force QUOTA_EFFECT cycles either side
+        of the writes that start and end it."""
+        values = []
+        for index, (start, value) in enumerate(self.quota):
+            end = self.quota[index + 1][0] if index + 1 < len(self.quota) else last
+            if start - QUOTA_EFFECT <= last and end + QUOTA_EFFECT >= first:
+                values.append(value)
+        return max(values)
 
     def held(self, slice_index, port):
         return len({tracker for table in (self.reads[slice_index], self.writes[slice_index])
@@ -538,10 +546,15 @@ class TrackerWatch:
 
     async def run(self):
         dut = self.dut
+        lites = [(getattr(dut, f"lite{index}_{channel}valid"), getattr(dut, f"lite{index}_{channel}ready"),
+                  getattr(dut, f"lite{index}_{channel}addr")) for index in range(4) for channel in ("ar", "aw")]
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
             cycle = now()
+            for valid, ready, addr in lites:
+                if int(valid.value) and int(ready.value):
+                    self.requested[line_of(int(addr.value))] = cycle
             opened = []
             for slice_index in range(2):
                 bit = 1 << slice_index
@@ -549,21 +562,25 @@ class TrackerWatch:
                     self.reads[slice_index].pop(field(dut.mem_rid, slice_index, 6), None)
                 if int(dut.mem_bvalid.value) & int(dut.mem_bready.value) & bit:
                     self.writes[slice_index].pop(field(dut.mem_bid, slice_index, 6), None)
-                for valid, ready, ident, addr, table in (
-                        (dut.mem_arvalid, dut.mem_arready, dut.mem_arid, dut.mem_araddr, self.reads),
-                        (dut.mem_awvalid, dut.mem_awready, dut.mem_awid, dut.mem_awaddr, self.writes)):
+                for kind, valid, ready, ident, addr, table in (
+                        ("read", dut.mem_arvalid, dut.mem_arready, dut.mem_arid, dut.mem_araddr, self.reads),
+                        ("write", dut.mem_awvalid, dut.mem_awready, dut.mem_awid, dut.mem_awaddr, self.writes)):
                     if int(valid.value) & int(ready.value) & bit:
-                        port = self.owner(field(addr, slice_index, 40))
+                        line = field(addr, slice_index, 40)
+                        port = self.owner(line)
                         tracker = field(ident, slice_index, 6)
                         table[slice_index][tracker] = port
                         if port is not None:
-                            opened.append((slice_index, port))
-            for slice_index, port in opened:
+                            opened.append((slice_index, port, kind, line))
+            for slice_index, port, kind, line in opened:
                 count = self.held(slice_index, port)
                 key = (self.phase, port, slice_index)
                 self.peaks[key] = max(self.peaks.get(key, 0), count)
-                if count > self.limit(cycle):
-                    self.violations.append((cycle, port, slice_index, count, self.limit(cycle)))
+                since = self.requested.get(line, 0)
+                limit = self.limit(since, cycle)
+                self.checked[limit] = self.checked.get(limit, 0) + 1
+                if count > limit:
+                    self.violations.append((cycle, since, port, slice_index, count, limit, kind, hex(line)))
 
 
 QUOTA_TAG = 0x900
@@ -638,8 +655,14 @@ class QuotaChangeTest(ReviewTest):
         watch.task.cancel()
 
         # No port above its quota once a grant could have seen the value
+        self.log(f"QUOTA written at cycles {[start for start, _ in watch.quota[1:]]}, memory requests checked "
+                 f"against each limit {dict(sorted(watch.checked.items()))}")
+        for value in (1, 3, 12):
+            self.expect(watch.checked.get(value, 0) >= 20, f"only {watch.checked.get(value, 0)} memory requests were "
+                        f"checked against QUOTA {value}")
         self.expect(not watch.violations, f"{len(watch.violations)} memory requests found their port above QUOTA "
-                    f"in the slice, first (cycle, port, slice, trackers, QUOTA): {watch.violations[:6]}")
+                    f"in the slice, as (cycle, port handshake, port, slice, trackers, QUOTA, kind, line): "
+                    f"{watch.violations[:12]}")
 
         # Each raise took effect
         for name, previous in (("raised to 12", 3), ("raised to 32", 1)):
