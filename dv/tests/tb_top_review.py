@@ -13,10 +13,10 @@ sys.path.insert(0, str(DV / "model"))
 sys.path.insert(0, str(DV / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from ace_cache import SnoopPolicy, State  # noqa: E402
+from ace_cache import State  # noqa: E402
 from ace_defs import (  # noqa: E402
-    LINE_BYTES, REG_ECC_UNCORRECTABLE, REG_STATUS, RESP_OKAY, RESP_SLVERR, STATUS_DEGRADED, SYN_ECC_UNCORRECTABLE,
-    SYN_MEM_WRITE_ERROR, SYN_POISON_READ, Txn, line_address, line_of, set_of, slice_of, tag_of,
+    LINE_BYTES, REG_ECC_UNCORRECTABLE, REG_STATUS, RESP_OKAY, RESP_SLVERR, STATUS_DEGRADED, SYN_ALL_WAYS_POISONED,
+    SYN_ECC_UNCORRECTABLE, SYN_MEM_WRITE_ERROR, SYN_POISON_READ, Txn, line_address, line_of, set_of, slice_of, tag_of,
 )
 from tb_top import FULL_STRB  # noqa: E402
 from tb_top_flows import FlowTest, PortMonitor  # noqa: E402
@@ -193,6 +193,95 @@ class MemoryWriteErrorChannelTest(MemoryWriteErrorTest):
         await self.env.regs.syndromes()
         for slice_index in range(2):
             await self.failed_write_back(slice_index, 4 + slice_index)
+
+
+@pyuvm.test()
+class EvictionWriteErrorSetsTest(ReviewTest):
+    """DR-12 with memory errors: misses into four full sets of one slice whose victims M3 holds dirty, with every
+    memory write of M3's lines failing, so four evictions fail at once."""
+
+    cache_lines = 80
+    timeout_us = 12000
+
+    async def body(self):
+        env = self.env
+        m3 = self.masters[3]
+        sets = [0x1E0 + k for k in range(4)]
+        owned = [line_address(1, s, 0x190 + k) for s in sets for k in range(16)]
+        misses = [line_address(1, s, 0x1A0) for s in sets]
+        await env.regs.syndromes()
+
+        # Fill four sets with lines M3 holds dirty, then fail every memory write of them
+        for addr in owned:
+            await m3.store(addr, self.rng.randbytes(LINE_BYTES))
+        await env.quiesce()
+        before = {addr: env.mem.line(addr) for addr in owned}
+        for addr in owned:
+            env.mem.fail_writes(addr, -1)
+        self.log(f"M3 holds {len(owned)} dirty lines in sets {[hex(s) for s in sets]} of slice 1")
+
+        # Miss in all four sets at once, emptying the syndrome log as the evictions fail
+        self.collected = []
+        self.collecting = True
+        collector = cocotb.start_soon(self.collect())
+        requesters = [self.masters[0], self.masters[1], self.masters[2], self.masters[0]]
+        tasks = [cocotb.start_soon(m.read(addr, Txn.READ_SHARED, on_complete=filler(env, m, Txn.READ_SHARED)))
+                 for m, addr in zip(requesters, misses)]
+        results = [await task for task in tasks]
+        await self.settle()
+        self.collecting = False
+        await collector
+        entries = self.collected + await env.regs.syndromes()
+        for entry in entries:
+            self.expect(entry["code"] in (SYN_MEM_WRITE_ERROR, SYN_ALL_WAYS_POISONED), f"unexpected syndrome {entry}")
+        for master, addr, op in zip(requesters, misses, results):
+            text = f"M{master.port} miss 0x{addr:x}"
+            self.expect(op.resp in (RESP_OKAY, RESP_SLVERR), f"{text}: RRESP {op.resp}")
+            if op.resp == RESP_SLVERR:
+                self.expect(any(e["code"] == SYN_ALL_WAYS_POISONED and e["port"] == master.port and e["addr"] == addr
+                                for e in entries), f"{text}: SLVERR without ALL_WAYS_POISONED, log {entries}")
+            self.log(f"{text}: RRESP {op.resp}")
+
+        # Every line M3 lost had a failing memory write, logged, and now reads SLVERR
+        lost = [addr for addr in owned if not m3.cache.holds(addr)]
+        failed = {key for key, _ in env.mem.failed_writes}
+        logged = {e["addr"] for e in entries if e["code"] == SYN_MEM_WRITE_ERROR}
+        victim_sets = {set_of(addr) for addr in lost}
+        self.log(f"{len(lost)} of M3's lines evicted in sets {sorted(hex(s) for s in victim_sets)}, "
+                 f"{len(failed & set(lost))} failed memory writes, {len(logged)} MEM_WRITE_ERROR events")
+        self.expect(victim_sets == set(sets), f"evictions in sets {sorted(victim_sets)}, expected all four")
+        self.expect(set(lost) <= failed, f"lines lost without a failed memory write: "
+                    f"{[hex(a) for a in sorted(set(lost) - failed)][:8]}")
+        self.expect(set(lost) <= logged, f"failed victim writes without MEM_WRITE_ERROR: "
+                    f"{[hex(a) for a in sorted(set(lost) - logged)][:8]}")
+        wrong = []
+        for index, addr in enumerate(lost):
+            self.expect(env.mem.line(addr) == before[addr], f"memory of lost 0x{addr:x} changed by a failed write")
+            env.ref.lose_line(addr, env.mem.line(addr))
+            resp, _, _, _ = await env.lite[index % 4].read(addr, LINE_BYTES, Txn.READ_ONCE)
+            if resp != RESP_SLVERR:
+                wrong.append((hex(addr), resp))
+        self.expect(not wrong, f"{len(wrong)} reads of lines M3 lost did not get SLVERR: {wrong[:8]}")
+        await self.take_syndromes({SYN_POISON_READ})
+        env.mem.clear_write_errors()
+
+    async def collect(self, period=32):
+        # Stop by the flag, never by cancelling, because a cancelled APB read would hand its data to the next one
+        while self.collecting:
+            await ClockCycles(self.env.dut.clk, period)
+            self.collected += await self.env.regs.syndromes()
+
+    async def settle(self, window=400, limit=20000):
+        """Wait until the chain of failed evictions has ended: no new snoop or memory write error for a while."""
+        env = self.env
+        start = now()
+        while now() - start < limit:
+            marks = (len(env.mem.failed_writes), sum(len(master.snoops) for master in self.masters))
+            await env.quiesce()
+            await ClockCycles(env.dut.clk, window)
+            if marks == (len(env.mem.failed_writes), sum(len(master.snoops) for master in self.masters)):
+                return
+        self.expect(False, f"evictions still running {limit} cycles after the misses")
 
 
 # Lost poisoned way

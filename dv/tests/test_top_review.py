@@ -33,6 +33,10 @@ def test_memory_write_error_channel():
     run("MemoryWriteErrorChannelTest")
 
 
+def test_eviction_write_error_sets():
+    run("EvictionWriteErrorSetsTest")
+
+
 def test_lost_poisoned_way():
     run("LostPoisonedWayTest")
 
