@@ -369,7 +369,7 @@ class DegradedPoisonClearTest(LostPoisonedWayTest):
 # Split burst with a poisoned piece
 @pyuvm.test()
 class PoisonedPieceTest(ReviewTest):
-    """Multi-line ReadNoSnoop and WriteNoSnoop bursts whose pieces meet poisoned lines."""
+    """Multi-line ReadNoSnoop and WriteNoSnoop bursts whose pieces meet poisoned lines or fail in memory."""
 
     timeout_us = 10000
 
@@ -437,6 +437,43 @@ class PoisonedPieceTest(ReviewTest):
         await env.check_quiescent(lines + [base + 4 * LINE_BYTES])
         self.log(f"{what}: reads and writes over poisoned pieces done")
 
+    async def failed_piece_round(self, lite, base):
+        env = self.env
+        lines = [base + LINE_BYTES * k for k in range(4)]
+        what = f"port {lite.port} 16-beat WriteNoSnoop over 0x{base:x} whose second piece fails in memory"
+        before = env.mem.line(lines[1])
+        env.mem.fail_writes(lines[1])
+        payload = self.rng.randbytes(256)
+        start = now()
+        resp, _, end = await lite.write(base, payload, awid=10)
+        self.expect(resp == RESP_SLVERR, f"{what}: BRESP {resp}, expected SLVERR as the worst of the pieces")
+        self.expect([key for key, _ in env.mem.failed_writes if key == lines[1]], f"{what}: no failing memory write")
+        for index, key in enumerate(lines):
+            if key == lines[1]:
+                # Take either filter outcome, because WriteNoSnoop data is not dirty data of a cache
+                env.ref.entry(key).poison = None
+                self.expect(env.mem.line(key) == before, f"{what}: memory of the failed piece changed")
+                continue
+            env.ref.lite_write(key, payload[index * LINE_BYTES:(index + 1) * LINE_BYTES], FULL_STRB, start, end)
+            self.expect(env.mem.line(key) == env.ref.value(key), f"{what}: memory line 0x{key:x} after the write")
+        entries = await self.take_syndromes({SYN_MEM_WRITE_ERROR})
+        self.expect(any(e["code"] == SYN_MEM_WRITE_ERROR and e["port"] == lite.port and e["addr"] in (base, lines[1])
+                        for e in entries), f"{what}: no MEM_WRITE_ERROR for port {lite.port}, log {entries}")
+        resp, data, _, _ = await lite.read(lines[1], LINE_BYTES, Txn.READ_NO_SNOOP)
+        self.expect(resp == RESP_SLVERR or data == before, f"{what}: read of the failed piece RRESP {resp} with data "
+                    f"that memory never held")
+        self.log(f"{what}: BRESP SLVERR, other pieces written, read of the failed line RRESP {resp}")
+        await self.take_syndromes({SYN_POISON_READ})
+
+        # Write the line whole, which leaves it clean in any case
+        payload = self.rng.randbytes(LINE_BYTES)
+        start = now()
+        resp, _, end = await lite.write(lines[1], payload)
+        self.expect(resp == RESP_OKAY, f"{what}: full-line rewrite BRESP {resp}")
+        env.ref.lite_write(lines[1], payload, FULL_STRB, start, end)
+        env.ref.entry(lines[1]).poison = False
+        await env.check_quiescent(lines)
+
     async def ace_round(self, master, base):
         env = self.env
         what = f"M{master.port} four-line ReadNoSnoop over 0x{base:x}"
@@ -458,6 +495,8 @@ class PoisonedPieceTest(ReviewTest):
             await self.lite_round(lite, line_address(lite.index % 2, 0x180 + 8 * lite.index, 0x160))
         for port in (0, 1):
             await self.ace_round(self.masters[port], line_address(port, 0x1A0 + 8 * port, 0x161))
+        for lite in env.lite[:2]:
+            await self.failed_piece_round(lite, line_address(lite.index, 0x1B0 + 8 * lite.index, 0x162))
 
 
 # Design review DR-2 and DR-8 at the top level
