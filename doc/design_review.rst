@@ -50,7 +50,9 @@ none exists yet.
      - deadlock
      - The tracker waits for the WriteBack's memory B, never its WACK, and a
        write-pending CR carries no line state.
-     - ``test_write_back_snoop`` and ``test_fixed_write_id`` at the top level (the second fails, see the known issues)
+     - ``test_same_id_write_back`` at the top level (the WriteUnique and the
+       WriteBack on one AWID, the other master reading both lines on one
+       ARID), ``test_write_back_snoop`` and ``test_fixed_write_id``
    * - DR-3
      - A WriteNoSnoop of 16 lines from an ACE-Lite port needs more room than the
        8-line write buffer, so AWREADY would never rise.
@@ -101,23 +103,27 @@ none exists yet.
      - data corruption
      - The bypassing write passes its error to the waiting tracker, which
        answers SLVERR and poisons the line.
-     - ``test_trk_mut`` (bypassing WriteBack with a memory error, in both orders)
+     - ``test_bypass_write_error`` at the top level and ``test_trk_mut``
+       (bypassing WriteBack with a memory error, in both orders)
    * - DR-9
      - A poisoned entry hit by a double-bit error was rebuilt clean by the
        degraded-set broadcast, so stale memory was returned with OKAY.
      - data corruption
      - The side array keeps a copy of every way's poison bit, and a rebuilt
        entry is poisoned when that copy was set.
-     - ``test_filter_ecc`` at the top level (uncorrectable entry, broadcast
-       rebuild, interrupt), the tracker's degraded-rebuild tests with a lost
-       poison copy in ``test_trk_flows``, and the filter's lost-poison test;
-       a rebuild of a lost poisoned way is not yet tested at the top level
+     - ``test_lost_poisoned_way`` and ``test_filter_ecc`` at the top level,
+       the tracker's degraded-rebuild tests with a lost poison copy in
+       ``test_trk_flows``, and the filter's lost-poison test.
+       ``test_degraded_poison_clear`` fails: a WriteLineUnique does not clear
+       the rebuilt poison
    * - DR-10
      - A faulty master drops one CR and answers the next AC with data. With
        several snoops open, the data of line Y is taken as line X.
      - data corruption
      - One snoop open per ACE port.
-     - the snoop engine's error and timeout test; one AC per port is also an assertion in the ACE port
+     - ``test_dropped_cr`` at the top level with the fault-injecting ACE
+       model, the snoop engine's error and timeout test, and an assertion of
+       one AC per port in the ACE port
    * - DR-11
      - Pseudo-LRU and the degraded flag shared a word of a one-port macro with
        no write mask, so two lookups in one set overwrote each other's bits.
@@ -183,9 +189,11 @@ none exists yet.
      - A re-install never needs another tracker. It takes a free way, or puts
        the poisoned victim into the chosen way and the failing tracker carries
        on as eviction tracker of that way's old line.
-     - ``test_cr_error_eviction`` at the top level (four sets, every victim's
-       eviction failing) and the tracker's failed-eviction tests in
-       ``test_trk_flows`` (free way, hand-over and four failing at once)
+     - ``test_cr_error_eviction`` and ``test_eviction_write_error_sets`` at
+       the top level (four sets, every victim's eviction failing by CRRESP
+       Error or by a memory write error) and the tracker's failed-eviction
+       tests in ``test_trk_flows`` (free way, hand-over and four failing at
+       once)
    * - DR-13
      - A WriteLineUnique heads its chain and invalidates a dirty copy elsewhere,
        then its W data never comes and the write is cancelled, so the next read
@@ -233,8 +241,10 @@ none exists yet.
        has beats to send, so a locked burst never waits for trackers held by
        reads it locks out.
      - the R engine's ``test_interleave_off_split_quota`` (the case above) and
-       ``test_interleave_off_quota_random`` (200 reads, quota 2); not yet a
-       top-level test
+       ``test_interleave_off_quota_random`` (200 reads, quota 2), and
+       ``test_interleave_off_quota`` at the top level (split and single-line
+       reads from two ports with interleaving off and QUOTA 2, which cannot
+       force the exact order of the case)
    * - DR-18
      - A port at its quota has an AR and an AW waiting while another port is
        granted every cycle. At each quota opening the round-robin pointer wraps
@@ -245,7 +255,9 @@ none exists yet.
        an aged request is granted by the 16th cycle in which it competes,
        whether it competes every cycle or only at openings.
      - the arbiter's ``opening_wait_bound`` test (quota and tracker-class
-       openings, QOS_AGE 0 and 16) and the assertion ``a_aged_wait_bound``
+       openings, QOS_AGE 0 and 16), the assertion ``a_aged_wait_bound``, and
+       ``test_quota_change`` at the top level, which checks only that the
+       reads and writes of every port finish at QUOTA 1
    * - DR-19
      - QUOTA is lowered while a port holds trackers. In the first cycle of the
        new value the registered quota check still uses the old one, so one more
@@ -253,8 +265,9 @@ none exists yet.
      - minor
      - The tracker registers QUOTA and holds every port's grant in the cycle
        a new value takes effect.
-     - checked by a lowered-QUOTA run outside the suite; no test in the suite
-       changes QUOTA under traffic yet
+     - ``test_quota_change`` at the top level lowers and raises QUOTA under
+       traffic and finds no request taken after a write above the new value;
+       the one-cycle overshoot itself cannot be seen at the ports
    * - DR-20
      - A port fills its four monitors in one slice, another port's write
        clears the first, the next exclusive read takes the freed monitor, and a

@@ -53,12 +53,15 @@ Targets and properties
    * - T-5
      - Three ports saturate one slice at AxQOS 15 with weights 1, 2 and 4, and
        a fourth port at AxQOS 0 is served within QOS_AGE + 15 cycles, while the
-       shares of the three stay within 0.05 of their weights
-     - ``QosTest``, and the arbiter's ``opening_wait_bound`` for requests that
-       compete only at quota or tracker-class openings (granted by the 16th
-       cycle in which they compete aged)
+       shares of the three stay within 0.05 of their weights. The same bound
+       holds for the fourth port's writes under that load, and for its
+       CleanShared requests while the three also send writes
+     - ``QosTest``, ``QosWriteTest``, and the arbiter's ``opening_wait_bound``
+       for requests that compete only at quota or tracker-class openings
+       (granted by the 16th cycle in which they compete aged)
      - covered, the wait is measured from the AR handshake to the R beat of a
-       CleanShared, less the same latency on an idle fabric
+       CleanShared, or from the AW handshake to the B of a WriteNoSnoop, less
+       the same latency on an idle fabric
    * - P-1
      - Single writer: a unique copy never coexists with another valid copy
      - reference model check on every fill and store in every top-level test,
@@ -118,14 +121,26 @@ Flows and interface rules
      - ``LiteTest``, ``tb_trk.non_coherent_flows``
      - covered
    * - F-5
-     - A poisoned line answers SLVERR until a full-line write clears it
-     - ``tb_trk.non_coherent_flows``
-     - covered
+     - A poisoned line answers SLVERR until a full-line write clears it, also
+       in the pieces of a split burst and in a degraded set
+     - ``tb_trk.non_coherent_flows``, ``PoisonedPieceTest`` (16-beat
+       ReadNoSnoop and WriteNoSnoop over poisoned lines from every ACE-Lite
+       port, four-line ReadNoSnoop from two ACE ports),
+       ``DegradedPoisonClearTest``
+     - covered, except that ``DegradedPoisonClearTest`` fails: a WriteLineUnique
+       of a line rebuilt poisoned in a degraded set is answered OKAY and
+       written to memory, but the line stays poisoned
    * - F-6
      - Memory read error answers SLVERR, memory write error of a WriteBack
-       poisons the line
-     - ``tb_trk.memory_errors``
-     - covered
+       poisons the line, a failed write of a back-invalidated dirty victim
+       re-installs it poisoned, and a split write with a failing piece gets
+       SLVERR while its other pieces are written
+     - ``tb_trk.memory_errors``, ``MemoryWriteErrorTest``,
+       ``EvictionWriteErrorSetsTest``, ``PoisonedPieceTest``,
+       ``MemoryWriteErrorChannelTest``
+     - covered, with memory read errors at unit level only, except that
+       ``MemoryWriteErrorChannelTest`` fails: MEM_WRITE_ERROR is logged with
+       channel B where the interface specification gives AW
    * - F-7
      - CRRESP Error from a clean holder, memory data used and no syndrome other
        than CR_ERROR
@@ -338,7 +353,8 @@ Corner cases of the requirements
        others fill four full sets of one slice whose victims it owns, so four
        eviction trackers fail at once, with no hang and every lost line
        answering SLVERR
-     - ``CrErrorEvictionTest``
+     - ``CrErrorEvictionTest``, and ``EvictionWriteErrorSetsTest`` with every
+       memory write of the victims failing instead
      - covered
 
 Deadlock rules
@@ -411,9 +427,10 @@ failing case and its fix.
    * - DR-2
      - A write and a WriteBack on one AWID, with another master's ReadShared
        meeting the pending WriteBack
-     - ``WriteBackSnoopTest``
-     - partly covered, a WriteNoSnoop stands in for the WriteUnique and the
-       other master's read of the first line is not issued
+     - ``WriteBackSnoopTest``, ``SameIdWriteBackTest``
+     - covered, ``SameIdWriteBackTest`` issues the WriteUnique and the
+       WriteBack on one AWID while the other master reads both lines on one
+       ARID, in both slices
    * - DR-3
      - A 16-line WriteNoSnoop from an ACE-Lite port
      - ``NoSnoopBurstTest`` at the top level, ``tb_lite_port.test_checker``,
@@ -438,21 +455,32 @@ failing case and its fix.
    * - DR-8
      - A bypassing WriteBack gets a memory error, the waiting read answers
        SLVERR and poisons the line
-     - ``tb_trk_mut`` (bypassing WriteBack with a memory error, in both orders)
-     - covered at unit level
+     - ``tb_trk_mut`` (bypassing WriteBack with a memory error, in both
+       orders), ``BypassWriteErrorTest`` (both slices, memory writes free and
+       held)
+     - covered
    * - DR-9
      - A poisoned entry with a double-bit error is rebuilt poisoned
-     - ``tb_sf.test_ecc_double``
-     - partly covered, ``FilterEccTest`` rebuilds an uncorrectable entry at the
-       top level and ``tb_trk_flows`` rebuilds a lost poisoned way, which is not
-       yet tested at the top level
+     - ``tb_sf.test_ecc_double``, ``tb_trk_flows``, ``LostPoisonedWayTest``
+     - covered, ``LostPoisonedWayTest`` finds the broken way first through the
+       poisoned line and first through another line of the set, in both
+       slices
    * - DR-10
      - A master drops one CR and answers the next AC with data
-     - ``tb_snp.errors_and_timeouts``
-     - covered at unit level
+     - ``tb_snp.errors_and_timeouts``, ``DroppedCrTest`` (the fault-injecting
+       ACE model drops the CR of one dirty line while another port reads its
+       second dirty line)
+     - covered
    * - DR-11
      - Two updates in one set keep each other's side-array bits
      - ``tb_sf.test_side_mask``
+     - covered
+   * - DR-12
+     - Four evictions fail at once against one port, and no re-install needs
+       a fifth eviction tracker
+     - ``CrErrorEvictionTest`` (CRRESP Error), ``EvictionWriteErrorSetsTest``
+       (memory write errors), the tracker's failed-eviction tests in
+       ``tb_trk_flows``
      - covered
    * - DR-13
      - A WriteLineUnique and a partial WriteUnique whose W data never comes, to
@@ -469,6 +497,37 @@ failing case and its fix.
        all sixteen normal read slots are open
      - ``DvmCompleteOrderTest``
      - covered
+   * - DR-16
+     - WriteBacks that pass a barrier take the reserved trackers while a
+       WriteUnique waits on another port's pending WriteBack
+     - ``BarrierReservedTrackerTest``, ``tb_ace_port.test_retire_at_b``
+     - covered
+   * - DR-17
+     - An ACE-Lite port with R interleaving off, at its quota in one slice,
+       starts a split ReadNoSnoop whose later piece waits for a tracker
+     - ``tb_port_rd.test_interleave_off_split_quota``,
+       ``tb_port_rd.test_interleave_off_quota_random``,
+       ``InterleaveOffQuotaTest``
+     - covered at unit level. ``InterleaveOffQuotaTest`` runs split and
+       single-line reads from two ports with interleaving off and QUOTA 2 and
+       checks data, progress and that no R burst is interleaved, but cannot
+       force the exact order of the unit case
+   * - DR-18
+     - A port at its quota has an AR and an AW waiting while other ports are
+       granted every cycle, and the AW must still be granted
+     - ``tb_arb.opening_wait_bound``, the assertion ``a_aged_wait_bound``,
+       ``QuotaChangeTest``
+     - covered at unit level. ``QuotaChangeTest`` checks at the top level only
+       that the reads and the writes of every port finish while QUOTA is 1
+   * - DR-19
+     - QUOTA is lowered while a port holds trackers, and no port goes above
+       the new value
+     - ``QuotaChangeTest``
+     - partly covered. No request taken after a QUOTA write finds its port
+       above the new value when it reaches memory, and each raise takes
+       effect. The one-cycle overshoot of the finding cannot be seen at the
+       ports, because a request granted in the cycle of the change was taken
+       before it
    * - SR-1
      - A dirty line shared while memory writes are held, then a read of memory
      - ``HeldMemoryWriteTest``
