@@ -340,7 +340,12 @@ class LostPoisonedWayTest(ReviewTest):
 
         await self.expect_poisoned(p, what, lite_index=(number + 1) % 4)
         if self.clear:
+            mark = now()
             await self.clear_poison(p, what, lite_index=(number + 2) % 4)
+            snooped = sorted({port for _, port, _, _ in self.monitor.snoops(addr=p, after=mark)})
+            entries = await self.take_syndromes({SYN_POISON_READ})
+            self.log(f"{what}: the clearing WriteLineUnique snooped ports {snooped}, entry afterwards "
+                     f"{env.read_filter(p)}, syndromes {[(e['code'], e['port']) for e in entries]}")
             if first_lookup != p:
                 await self.clear_poison(q, what, lite_index=(number + 3) % 4)
         await env.check_quiescent([p, q])
