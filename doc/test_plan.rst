@@ -696,5 +696,27 @@ evictions met the pending WriteBack, in two the WriteBack went first),
 ReadOnce and ACE ReadShared return a whole line that memory holds and that no
 write seen since the reset produced. It is listed as a known issue.
 
+The memory model behind the memory ports can answer chosen writes with SLVERR
+and then writes nothing of them. The tests that use it, the QUOTA and QoS tests
+and the top-level design review tests were run alone on two workers: 11 pass
+and 2 fail. ``MemoryWriteErrorTest`` (a failed WriteBack in each slice and a
+failed write of a dirty victim in each slice), ``EvictionWriteErrorSetsTest``
+(64 victims in four sets, 64 failed memory writes, 64 MEM_WRITE_ERROR events,
+every miss answered OKAY), ``LostPoisonedWayTest``, ``PoisonedPieceTest``,
+``SameIdWriteBackTest``, ``BypassWriteErrorTest``, ``DroppedCrTest``,
+``InterleaveOffQuotaTest`` (216 reads, no interleaved beat) and
+``QuotaChangeTest`` (QUOTA 32, 3, 12, 1 and 32, memory requests checked against
+QUOTA 1, 3 and 12 143, 536 and 1,886 times, no port above its QUOTA) pass.
+``QosWriteTest`` measured 75 to 76 cycles of extra wait for the low-QoS writes
+and 64 to 65 cycles for its CleanShared requests among high-QoS writes, against
+79 with QOS_AGE = 64, and ``QosTest`` still passes. ``MemoryWriteErrorChannelTest``
+fails because MEM_WRITE_ERROR is logged with channel B (4) instead of AW, and
+``DegradedPoisonClearTest`` fails because a WriteLineUnique of a line rebuilt
+poisoned in a degraded set broadcasts MakeInvalid, is answered OKAY and written
+to memory, and leaves the line poisoned. Of the existing tests whose helpers
+changed, ``WriteBackTest``, ``HeldMemoryWriteTest``, ``RandomTest``,
+``FixedWriteIdTest``, ``CrErrorEvictionTest`` and ``WriteBackNoWdataTest`` were
+run again and pass. The rest of ``make test`` was not run.
+
 The cover points of the random tests are not yet read from a coverage database,
 and ``make model`` was not run again after the tracker flows were added.
