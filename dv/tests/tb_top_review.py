@@ -299,7 +299,8 @@ class LostPoisonedWayTest(ReviewTest):
         p = line_address(slice_index, set_index, 0x150)
         q = line_address(slice_index, set_index, 0x151)
         lite = env.lite[number % 4]
-        what = f"lost poisoned way of 0x{p:x}, first found by {'its own read' if first_lookup == p else 'a miss of 0x%x' % q}"
+        finder = "its own read" if first_lookup == p else f"a miss of 0x{q:x}"
+        what = f"lost poisoned way of 0x{p:x}, first found by {finder}"
         await self.poison_by_write_back(p)
 
         # Break the poisoned entry with a double-bit error that clears its poison bit and changes its tag
