@@ -715,8 +715,8 @@ fails because MEM_WRITE_ERROR is logged with channel B (4) instead of AW, and
 poisoned in a degraded set broadcasts MakeInvalid, is answered OKAY and written
 to memory, and leaves the line poisoned. Of the existing tests whose helpers
 changed, ``WriteBackTest``, ``HeldMemoryWriteTest``, ``RandomTest``,
-``FixedWriteIdTest``, ``CrErrorEvictionTest`` and ``WriteBackNoWdataTest`` were
-run again and pass. The rest of ``make test`` was not run.
+``FixedWriteIdTest``, ``ResetTest``, ``FilterEccTest``, ``CrErrorEvictionTest``
+and ``WriteBackNoWdataTest`` were run again and pass. The rest of ``make test`` was not run.
 
 The cover points of the random tests are not yet read from a coverage database,
 and ``make model`` was not run again after the tracker flows were added.
