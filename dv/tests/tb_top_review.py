@@ -561,6 +561,11 @@ class SameIdWriteBackTest(ReviewTest):
                     f"earlier WriteUnique at {ops[2].t_b} on the same AWID")
         self.expect(m1.cache.holds(x) and not m0.cache.holds(x), f"{what}: M1 holds X "
                     f"{m1.cache.state(x).value}, M0 {m0.cache.state(x).value}")
+
+        # Check the case was reached: the WriteUnique was serialized behind M1's read of Y and snooped its copy
+        snooped = [r.snoop.name for r in m1.snoops if r.addr == y and r.t_ac >= mark]
+        self.expect(snooped == ["CLEAN_INVALID"], f"{what}: M1 saw snoops {snooped} of Y, expected the "
+                    f"WriteUnique's CleanInvalid after its read")
         await env.check_quiescent([x, y])
         self.log(f"{what}: reads done at {ops[0].t_last} and {ops[1].t_last}, B at {ops[2].t_b} and {ops[3].t_b}")
 
