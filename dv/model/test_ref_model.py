@@ -349,6 +349,43 @@ def test_error_answer_poisons_owned_line():
     assert any("not poisoned" in e for e in ref.errors)
 
 
+def test_memory_write_error_loses_dirty_data():
+    ref = RefModel(seed=4)
+    cache = AceCache(2)
+    ref.add_cache(cache)
+    addr = 0x7C0
+    old = ref.value(addr)
+    ref.fill(2, addr, Txn.READ_UNIQUE, 0, old, 1)
+    ref.store(2, addr, bytes(64), 2)
+    cache.begin_write(addr, Txn.WRITE_BACK)
+    cache.end_write(addr)
+
+    # Take the memory value as the line's value, poisoned with no presence
+    ref.memory_write_error(addr, True, old)
+    assert ref.errors == [] and ref.value(addr) == old
+    ref.check_filter(addr, FilterEntry(set(), False, True))
+    ref.check_memory(addr, old)
+    assert ref.errors == []
+    ref.check_filter(addr, FilterEntry(set(), False, False))
+    assert any("not poisoned" in e for e in ref.errors)
+
+    # A failed write of clean data changes nothing
+    ref.errors.clear()
+    other = 0x800
+    ref.memory_write_error(other, False, bytes(64))
+    assert other not in ref.filter and ref.value(other) != bytes(64)
+
+
+def test_lost_line_with_a_holder_is_caught():
+    ref = RefModel(seed=4)
+    cache = AceCache(1)
+    ref.add_cache(cache)
+    addr = 0x840
+    ref.fill(1, addr, Txn.READ_SHARED, 0, ref.value(addr), 1)
+    ref.lose_line(addr, bytes(64))
+    assert any("still hold" in e for e in ref.errors)
+
+
 def test_unique_write_applied_when_seen():
     ref = RefModel(seed=4)
     cache = AceCache(0)
