@@ -19,7 +19,7 @@ from ace_defs import (  # noqa: E402
     SYN_ECC_UNCORRECTABLE, SYN_MEM_WRITE_ERROR, SYN_POISON_READ, Txn, line_address, line_of, set_of, slice_of, tag_of,
 )
 from tb_top import FULL_STRB  # noqa: E402
-from tb_top_flows import FlowTest, PortMonitor  # noqa: E402
+from tb_top_flows import EvictionTimeoutPoisonTest, FlowTest, PortMonitor  # noqa: E402
 from tb_top_more import filler  # noqa: E402
 from zci_env import now  # noqa: E402
 
@@ -113,20 +113,6 @@ class MemoryWriteErrorTest(ReviewTest):
 
     timeout_us = 12000
 
-    async def evict_by_misses(self, owner, victim, number):
-        """Load lines of the victim's set from M0 until the owner is snooped for the victim."""
-        env = self.env
-        m0 = self.masters[0]
-        mark = now()
-        for k in range(40):
-            addr = line_address(slice_of(victim), set_of(victim), 0x900 + 64 * number + k)
-            loaded = await m0.load(addr)
-            self.expect(loaded is not None, f"miss 0x{addr:x} that evicts from the victim's set got no line")
-            await ClockCycles(env.dut.clk, 4)
-            if self.monitor.snoops(owner.port, victim, mark):
-                return True
-        return False
-
     async def failed_victim(self, slice_index, number):
         env = self.env
         owner = self.masters[3]
@@ -138,7 +124,7 @@ class MemoryWriteErrorTest(ReviewTest):
         await env.quiesce()
         before = env.mem.line(victim)
         env.mem.fail_writes(victim, -1)
-        evicted = await self.evict_by_misses(owner, victim, number)
+        evicted = await EvictionTimeoutPoisonTest.evict_by_misses(self, owner, victim, number)
         self.expect(evicted, f"{what}: the victim was never chosen for eviction")
         await env.quiesce()
         env.mem.clear_write_errors()
