@@ -122,11 +122,11 @@ module zci_trk_flt
       cancel_pend_nxt[index] = 1'b0;
     end else if (rd_cnt_r[index] != '0) begin
       flt_nxt.code = SYN_MEM_READ_ERROR;
-      flt_nxt.chan = CHAN_R;
+      flt_nxt.chan = CHAN_AR;
       rd_cnt_nxt[index] = rd_cnt_r[index] - RD_CNT_W'(1);
     end else begin
       flt_nxt.code = SYN_MEM_WRITE_ERROR;
-      flt_nxt.chan = CHAN_B;
+      flt_nxt.chan = CHAN_AW;
       wr_pend_nxt[index] = 1'b0;
     end
     if (pick == '0) flt_nxt = flt_r;
