@@ -17,7 +17,7 @@ to DR-19, and recomputed the budget from the RTL: about 0.45 response reads per
 cycle on each bank (0.90 with dirty-data staging reads at the same rate), 27 of
 56 normal trackers per slice for the ACE-Lite streams and 14 of 32 slots per
 ACE-Lite port. Once barriers, DVM and exclusives were built, a reviewer with
-no part in them worked cases through their RTL, which added DR-20 to DR-25. Each
+no part in them worked cases through their RTL, which added DR-25 to DR-30. Each
 finding below was shown with a
 failing case, and the plan was changed before the affected unit was built. The
 last column names the test or run that covers the finding, or says plainly that
@@ -268,7 +268,7 @@ none exists yet.
      - ``test_quota_change`` at the top level lowers and raises QUOTA under
        traffic and finds no request taken after a write above the new value;
        the one-cycle overshoot itself cannot be seen at the ports
-   * - DR-20
+   * - DR-25
      - A port fills its four monitors in one slice, another port's write
        clears the first, the next exclusive read takes the freed monitor, and a
        further read replaces that newest monitor instead of the oldest.
@@ -277,7 +277,7 @@ none exists yet.
        the newest, and a full port replaces the one set longest ago.
      - ``tb_excl`` ``replace_oldest_after_refill`` and the reference model's
        ``test_monitor_refilled_after_clear_is_newest``
-   * - DR-21
+   * - DR-26
      - A port takes a barrier AR half, is disabled, and answers the AW half
        locally. The AR half never completes, and after the port is enabled
        again the next AW half pairs with it, so later writes pass earlier reads.
@@ -286,7 +286,7 @@ none exists yet.
        encoding is still answered locally, which is listed in the README's
        known issues.
      - the ACE port's ``test_port_disabled``
-   * - DR-22
+   * - DR-27
      - A failing exclusive CleanUnique left the line's monitors set, while the
        interface specification said that any CleanUnique clears them.
      - specification
@@ -294,7 +294,7 @@ none exists yet.
        exclusive CleanUnique, which grants nothing.
      - the tracker's exclusive CleanUnique tests in ``test_trk_excl`` and the
        assertion ``a_excl_fail_quiet``
-   * - DR-23
+   * - DR-28
      - An exclusive WriteUnique that misses in a degraded set is held for its
        victim check with EXOKAY and clears its own monitor. The check replays,
        the repeated decision fails the write, and the kept EXOKAY is returned
@@ -303,7 +303,7 @@ none exists yet.
      - The held decision is the serialization point. Its verdict is kept for
        the replayed decision, and a replay clears the EXOKAY flag.
      - the tracker's ``held_write_replayed`` test
-   * - DR-24
+   * - DR-29
      - An Evict taken behind a normal write that a barrier holds waits for the
        barrier, although the specification let every Evict pass it.
      - minor
@@ -311,7 +311,7 @@ none exists yet.
        when no held write is ahead of it. Nothing waits on an Evict, so no
        deadlock follows.
      - none, the specification was changed to match the design
-   * - DR-25
+   * - DR-30
      - A disabled ACE port receives a DVM Sync and its master sends the DVM
        Complete, which the port answers locally without counting it. The
        originator's Sync waits for DVM_TIMEOUT and the healthy port is logged,
