@@ -145,16 +145,20 @@ def op_swap(expr, kind):
     return None
 
 
+ZERO = re.compile(r"'0|\d*'[bdh]0+|0")
+ONES = re.compile(r"'1|1'b1")
+
+
 def op_stick_0(expr, kind):
-    return "'0" if kind == "valid" and expr != "'0" else None
+    return "'0" if kind == "valid" and not ZERO.fullmatch(expr) else None
 
 
 def op_stick_1(expr, kind):
-    return "'1" if kind == "valid" and expr != "'1" else None
+    return "'1" if kind == "valid" and not ONES.fullmatch(expr) else None
 
 
 def op_zero_data(expr, kind):
-    return "'0" if kind == "data" and expr != "'0" else None
+    return "'0" if kind == "data" and not ZERO.fullmatch(expr) else None
 
 
 OPERATORS = [
