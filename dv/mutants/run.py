@@ -39,7 +39,7 @@ def copy_repo(destination):
     if destination.exists():
         shutil.rmtree(destination)
     ignore = shutil.ignore_patterns("__pycache__", "*.pyc", "sim_build")
-    for folder in ("rtl", "dv"):
+    for folder in ("rtl", "dv", "sw"):
         shutil.copytree(REPO / folder, destination / folder, ignore=ignore)
 
 
