@@ -29,6 +29,8 @@ SYN_ECC_UNCORRECTABLE = 24
 FLT_FIELDS = (("code", 5), ("port", 3), ("id", 8), ("addr", 40), ("chan", 3))
 FLT_W = sum(width for _, width in FLT_FIELDS)
 
+PULSE_OUTPUTS = ("o_quar", "o_degraded_clear", "o_irq")
+
 HEADER = Path(__file__).resolve().parents[3] / "sw" / "zci_regs.h"
 
 
@@ -171,6 +173,11 @@ class Bench:
         self.dut.i_rst_n.value = 0
         for _ in range(4):
             await RisingEdge(self.dut.i_clk)
+
+        # Sample the pulse outputs in reset, which must already be low
+        await ReadOnly()
+        self.reset_pulses = {name: int(getattr(self.dut, name).value) for name in PULSE_OUTPUTS}
+        await RisingEdge(self.dut.i_clk)
         self.dut.i_rst_n.value = 1
         await RisingEdge(self.dut.i_clk)
 
@@ -314,6 +321,9 @@ async def test_reset_values(dut):
         got = int(getattr(dut, signal).value)
         if got != value:
             bench.fail(f"{signal} is {got:#x}, expected {value:#x}")
+    for signal, value in bench.reset_pulses.items():
+        if value:
+            bench.fail(f"{signal} is {value:#x} in reset, expected 0")
     assert bench.errors == 0, f"{bench.errors} mismatches"
 
 
