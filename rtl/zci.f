@@ -28,6 +28,8 @@ rtl/zci_port_rd.sv
 rtl/zci_port_wait.sv
 rtl/zci_port_wdata.sv
 rtl/zci_port_wr_bar.sv
+rtl/zci_port_wr_req.sv
+rtl/zci_port_wr_resp.sv
 rtl/zci_port_wr.sv
 rtl/zci_rr_pick.sv
 rtl/zci_sf_ecc_dec.sv

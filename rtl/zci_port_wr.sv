@@ -87,15 +87,10 @@ module zci_port_wr
     output flt_t [3:0] o_flt
 );
 
-  localparam int PCNT_W = $clog2(SLOTS + 1);
-  localparam int BDEPTH = 2;
-  localparam int BCNT_W = $clog2(BDEPTH + 1);
-  localparam int BENTRY_W = ID_BITS + RESP_W + SW;
   localparam int PAGE_W = 12;
   localparam int LIDX_W = PAGE_W - LINE_OFS_W;
   localparam int PIECE_W = 7;
   localparam int PROM_W = 3;
-  localparam int DONE_BITS = NUM_SLICES * NUM_TRK;
 
   // Request checker on the offered AW
   txn_e               chk_txn;
@@ -144,7 +139,6 @@ module zci_port_wr
   logic              aw_hs;
   logic              awready_r;
   logic              awready_nxt;
-  logic              quar_r;
 
   assign in_local = chk_local || i_quar;
   assign in_resp = i_quar ? RESP_SLVERR : chk_resp;
@@ -163,77 +157,74 @@ module zci_port_wr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       awready_r <= 1'b0;
-      quar_r    <= 1'b0;
     end else begin
       awready_r <= awready_nxt;
-      quar_r    <= i_quar;
     end
   end
 
   assign o_awready = awready_r;
 
   // Slot contents
-  addr_t                          addr_r           [SLOTS];
-  logic  [ID_BITS-1:0]            id_r             [SLOTS];
-  txn_e                           txn_r            [SLOTS];
-  logic  [  QOS_W-1:0]            qos_r            [SLOTS];
-  logic  [ PROT_W-1:0]            prot_r           [SLOTS];
-  logic  [ RESP_W-1:0]            lresp_r          [SLOTS];
-  logic  [ RESP_W-1:0]            cresp_r          [SLOTS];
-  trk_t                           trk_r            [SLOTS];
-  logic  [PIECE_W-1:0]            pieces_r         [SLOTS];
-  logic  [PIECE_W-1:0]            left_r           [SLOTS];
-  logic  [ LIDX_W-1:0]            lidx0_r          [SLOTS];
-  logic  [  SLOTS-1:0]            local_r;
-  logic  [  SLOTS-1:0]            mu_r;
-  logic  [  SLOTS-1:0]            bar_r;
-  logic  [  SLOTS-1:0]            bar_wait;
-  logic  [  SLOTS-1:0]            bar_hold;
-  logic                           bar_pend_nxt;
-  logic                           bar_block;
-  logic  [  SLOTS-1:0]            excl_r;
-  logic  [  SLOTS-1:0]            nodata_r;
-  logic  [  SLOTS-1:0]            multi_r;
-  logic  [  SLOTS-1:0]            qnew_r;
-  logic  [  SLOTS-1:0]            wfull_r;
-  logic  [  SLOTS-1:0]            queued_r;
-  logic  [  SLOTS-1:0]            cancel_r;
-  logic  [  SLOTS-1:0]            sent_r;
-  logic  [  SLOTS-1:0]            sent_any_r;
-  logic  [  SLOTS-1:0]            delivered_r;
-  logic  [  SLOTS-1:0]            slice_vec;
-  logic  [  SLOTS-1:0]            done_set;
-  logic                           offer_taken;
-  logic  [ WBUF_W-1:0]            offer_line_r;
-  logic                           b_pop;
-  logic  [     SW-1:0]            b_slot;
+  addr_t [ SLOTS-1:0]              addr_r;
+  logic  [ SLOTS-1:0][ID_BITS-1:0] id_r;
+  txn_e  [ SLOTS-1:0]              txn_r;
+  logic  [ SLOTS-1:0][  QOS_W-1:0] qos_r;
+  logic  [ SLOTS-1:0][ PROT_W-1:0] prot_r;
+  logic  [ SLOTS-1:0][ RESP_W-1:0] lresp_r;
+  logic  [ SLOTS-1:0][ RESP_W-1:0] cresp_r;
+  trk_t  [ SLOTS-1:0]              trk_r;
+  logic  [ SLOTS-1:0][PIECE_W-1:0] pieces_r;
+  logic  [ SLOTS-1:0][PIECE_W-1:0] left_r;
+  logic  [ SLOTS-1:0][ LIDX_W-1:0] lidx0_r;
+  logic  [ SLOTS-1:0]              local_r;
+  logic  [ SLOTS-1:0]              mu_r;
+  logic  [ SLOTS-1:0]              bar_r;
+  logic  [ SLOTS-1:0]              bar_wait;
+  logic  [ SLOTS-1:0]              bar_hold;
+  logic                            bar_pend_nxt;
+  logic                            bar_block;
+  logic  [ SLOTS-1:0]              excl_r;
+  logic  [ SLOTS-1:0]              nodata_r;
+  logic  [ SLOTS-1:0]              multi_r;
+  logic  [ SLOTS-1:0]              qnew_r;
+  logic  [ SLOTS-1:0]              wfull_r;
+  logic  [ SLOTS-1:0]              queued_r;
+  logic  [ SLOTS-1:0]              cancel_r;
+  logic  [ SLOTS-1:0]              sent_r;
+  logic  [ SLOTS-1:0]              sent_any_r;
+  logic  [ SLOTS-1:0]              delivered_r;
+  logic  [ SLOTS-1:0]              done_set;
+  logic                            offer_taken;
+  logic  [WBUF_W-1:0]              offer_line;
+  logic                            b_pop;
+  logic  [    SW-1:0]              b_slot;
 
   // Slot table
   // Checked by assertions only, because AWREADY already promised the slot
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           free_valid;
+  logic                            free_valid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [     SW-1:0]            free_slot;
-  logic                           free_next;
+  logic  [    SW-1:0]              free_slot;
+  logic                            free_next;
   // Writes check same-ID order at the queue head instead
   /* verilator lint_off UNUSEDSIGNAL */
-  logic  [  SLOTS-1:0]            alloc_match;
+  logic  [ SLOTS-1:0]              alloc_match;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic  [  SLOTS-1:0]            query_match;
-  logic                           pick_valid;
-  logic  [     SW-1:0]            pick_slot;
-  logic                           pick_take;
+  logic  [ SLOTS-1:0]              query_match;
+  logic                            pick_valid;
+  logic  [    SW-1:0]              pick_slot;
+  logic                            pick_take;
   // B responses start from the done bit, one cycle after completion
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                           fast_unused;
-  logic  [     SW-1:0]            fast_slot_unused;
+  logic                            fast_unused;
+  logic  [    SW-1:0]              fast_slot_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                           free_valid_in;
-  logic  [     SW-1:0]            free_slot_in;
-  logic  [  SLOTS-1:0]            busy;
-  logic  [  SLOTS-1:0][SLOTS-1:0] older;
-  logic  [     SW-1:0]            nf_head;
-  logic                           alloc;
+  logic                            free_valid_in;
+  logic  [    SW-1:0]              free_slot_in;
+  logic  [ SLOTS-1:0]              busy;
+  logic  [ SLOTS-1:0][  SLOTS-1:0] older;
+  logic  [    SW-1:0]              nf_head;
+  logic                            alloc;
 
   assign alloc = aw_hs;
 
@@ -323,7 +314,7 @@ module zci_port_wr
       .i_free_valid   (i_wbuf_free_valid),
       .i_free_line    (i_wbuf_free_line),
       .i_sent_valid   (offer_taken),
-      .i_sent_line    (offer_line_r),
+      .i_sent_line    (offer_line),
       .o_own          (own),
       .o_owner        (owner),
       .o_lidx         (line_lidx),
@@ -346,178 +337,67 @@ module zci_port_wr
   assign awready_nxt = i_init_done && free_next && i_flt_room && !bar_block &&
                        (room_worst || (i_awvalid && !aw_hs && room_offered));
   // Request presentation
-  logic                nf_push;
-  logic                nf_pop;
-  logic                nf_valid;
-  // The queues check their own bounds
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic  [ PCNT_W-1:0] nf_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                mf_valid;
-  logic  [     SW-1:0] mf_head;
-  // An ACE-Lite port has no memory-update queue
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                mf_pop;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                normal_go;
-  logic                mu_go;
-  logic                n_skip;
-  logic                m_skip;
-  logic                dr1_block;
-  logic                accepted;
-  logic                offer_mu_r;
-  logic                offer_nodata_r;
-  logic                req_valid_r;
-  req_t                req_r;
-  logic  [     SW-1:0] go_slot;
-  logic  [ WBUF_W-1:0] go_line;
-  logic  [  SLOTS-1:0] line_eq;
-  logic  [PIECE_W-1:0] head_sent_r;
-  logic  [  LINES-1:0] n_cand;
-  logic  [  LINES-1:0] m_cand;
-  logic  [ WBUF_W-1:0] n_line;
-  logic  [ WBUF_W-1:0] m_line;
-  logic                n_final;
-  addr_t               go_addr;
+  logic normal_skip;
+  logic normal_pop;
+  logic mu_skip;
+  logic accepted;
+  logic last_piece;
+  logic [SW-1:0] mf_head;
 
-  assign nf_push = alloc && !in_local && !in_mu && !in_bar;
-
-  zci_fifo #(
-      .WIDTH(SW),
-      .DEPTH(SLOTS)
-  ) u_normal (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (nf_push),
-      .i_data (free_slot),
-      .i_pop  (nf_pop),
-      .o_valid(nf_valid),
-      .o_data (nf_head),
-      .o_count(nf_count)
+  zci_port_wr_req #(
+      .PORT   (PORT),
+      .LITE   (LITE),
+      .ID_BITS(ID_BITS),
+      .SLOTS  (SLOTS),
+      .LINES  (LINES)
+  ) u_req (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_normal_push(alloc && !in_local && !in_mu && !in_bar),
+      .i_mu_push    (alloc && in_mu),
+      .i_push_slot  (free_slot),
+      .i_addr       (addr_r),
+      .i_id         (id_r),
+      .i_txn        (txn_r),
+      .i_qos        (qos_r),
+      .i_prot       (prot_r),
+      .i_lidx0      (lidx0_r),
+      .i_pieces     (pieces_r),
+      .i_busy       (busy),
+      .i_older      (older),
+      .i_query_match(query_match),
+      .i_local      (local_r),
+      .i_mu         (mu_r),
+      .i_bar        (bar_r),
+      .i_excl       (excl_r),
+      .i_nodata     (nodata_r),
+      .i_multi      (multi_r),
+      .i_wfull      (wfull_r),
+      .i_cancel     (cancel_r),
+      .i_sent       (sent_r),
+      .i_sent_any   (sent_any_r),
+      .i_delivered  (delivered_r),
+      .i_hold       (bar_hold),
+      .i_own        (own),
+      .i_owner      (owner),
+      .i_lidx       (line_lidx),
+      .i_start      (line_start),
+      .i_closed     (closed),
+      .i_line_sent  (lsent),
+      .i_full       (line_full),
+      .o_normal_head(nf_head),
+      .o_mu_head    (mf_head),
+      .o_normal_skip(normal_skip),
+      .o_normal_pop (normal_pop),
+      .o_mu_skip    (mu_skip),
+      .o_req_valid  (o_req_valid),
+      .o_req        (o_req),
+      .i_req_ready  (i_req_ready),
+      .o_accepted   (accepted),
+      .o_last_piece (last_piece),
+      .o_sent_valid (offer_taken),
+      .o_sent_line  (offer_line)
   );
-
-  if (!LITE) begin : g_mu
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic [PCNT_W-1:0] mf_count;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic              mf_push;
-
-    // Memory-update writes get a queue of their own so they can pass older
-    // writes that wait for normal trackers. The reserved trackers would
-    // otherwise be unreachable behind them.
-    assign mf_push = alloc && in_mu;
-
-    zci_fifo #(
-        .WIDTH(SW),
-        .DEPTH(SLOTS)
-    ) u_mu (
-        .i_clk  (i_clk),
-        .i_rst_n(i_rst_n),
-        .i_push (mf_push),
-        .i_data (free_slot),
-        .i_pop  (mf_pop),
-        .o_valid(mf_valid),
-        .o_data (mf_head),
-        .o_count(mf_count)
-    );
-  end else begin : g_no_mu
-    assign mf_valid = 1'b0;
-    assign mf_head  = '0;
-  end
-
-  // Find the next closed piece of each queue head
-  always_comb begin
-    for (int l = 0; l < LINES; l++) begin
-      n_cand[l] = own[l] && closed[l] && !lsent[l] && owner[l] == nf_head;
-      m_cand[l] = own[l] && closed[l] && !lsent[l] && owner[l] == mf_head;
-    end
-    n_line = '0;
-    m_line = '0;
-    for (int l = LINES - 1; l >= 0; l--) begin
-      if (n_cand[l]) n_line = WBUF_W'(l);
-      if (m_cand[l]) m_line = WBUF_W'(l);
-    end
-  end
-
-  // Compare a memory-update line with every line an older write covers
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      line_eq[i] = addr_r[i][ADDR_W-1:PAGE_W] == addr_r[mf_head][ADDR_W-1:PAGE_W] &&
-                   PIECE_W'(addr_r[mf_head][PAGE_W-1:LINE_OFS_W] - lidx0_r[i]) < pieces_r[i];
-    end
-  end
-
-  // A memory-update write never passes an older write to its own line
-  assign m_skip = mf_valid && cancel_r[mf_head];
-  assign mu_go = mf_valid && !cancel_r[mf_head] && wfull_r[mf_head] && |m_cand &&
-                 !(|(older[mf_head] & busy & ~mu_r & ~local_r & ~bar_r & ~sent_r & line_eq));
-
-  // Other writes keep their place behind older memory-update writes, and a
-  // line-holding write waits while an older same-ID write is open in the other slice
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++)
-    slice_vec[i] = multi_r[i] || addr_r[i][SLICE_BIT] != addr_r[nf_head][SLICE_BIT];
-  end
-
-  assign dr1_block = !LITE && txn_holds_line(
-      txn_r[nf_head]
-  ) && |(older[nf_head] & query_match & sent_any_r & ~delivered_r & slice_vec);
-
-  // An ACE write enters only once all its data is in; an ACE-Lite piece as soon as it closes
-  assign n_skip = nf_valid && (LITE ? head_sent_r == pieces_r[nf_head] : cancel_r[nf_head]);
-  assign normal_go = nf_valid && !n_skip && (LITE || wfull_r[nf_head]) &&
-                     (nodata_r[nf_head] ? head_sent_r == '0 : |n_cand) &&
-                     !(mf_valid && older[nf_head][mf_head]) && !dr1_block &&
-                     !(bar_hold[nf_head] && txn_r[nf_head] != TXN_EVICT);
-  assign n_final = head_sent_r + PIECE_W'(1) == pieces_r[nf_head];
-
-  // Offer the best queue head again every cycle until the arbiter takes it.
-  // The offer can change while it waits, so a memory-update write overtakes a
-  // normal write that the arbiter holds back for lack of normal trackers.
-  assign accepted = req_valid_r && i_req_ready;
-  assign offer_taken = accepted && !offer_nodata_r;
-  assign nf_pop = (accepted && !offer_mu_r && n_final) || (n_skip && !(req_valid_r && !offer_mu_r));
-  assign mf_pop = (accepted && offer_mu_r) || m_skip;
-  assign go_slot = mu_go ? mf_head : nf_head;
-  assign go_line = mu_go ? m_line : n_line;
-  assign go_addr = nodata_r[go_slot] ? addr_r[go_slot] : {
-    addr_r[go_slot][ADDR_W-1:PAGE_W],
-    line_lidx[go_line],
-    line_start[go_line] ? addr_r[go_slot][LINE_OFS_W-1:0] : LINE_OFS_W'(0)
-  };
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_valid_r <= 1'b0;
-      offer_mu_r  <= 1'b0;
-      head_sent_r <= '0;
-    end else begin
-      req_valid_r <= !accepted && (mu_go || normal_go);
-      if (!accepted) offer_mu_r <= mu_go;
-      if (nf_pop) head_sent_r <= '0;
-      else if (accepted && !offer_mu_r) head_sent_r <= head_sent_r + PIECE_W'(1);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!accepted) begin
-      req_r.txn       <= txn_r[go_slot];
-      req_r.addr      <= go_addr;
-      req_r.slot      <= slot_t'(go_slot);
-      req_r.id        <= id_t'(id_r[go_slot]);
-      req_r.qos       <= qos_r[go_slot];
-      req_r.prot      <= prot_r[go_slot];
-      req_r.full_line <= !nodata_r[go_slot] && line_full[go_line];
-      req_r.wbuf_line <= go_line;
-      req_r.excl      <= excl_r[go_slot];
-      offer_line_r    <= go_line;
-      offer_nodata_r  <= nodata_r[go_slot];
-    end
-    req_r.port <= port_t'(PORT);
-  end
-
-  assign o_req_valid = req_valid_r;
-  assign o_req = req_r;
 
   // Slot state
   logic [ SLOTS-1:0][1:0] cpl_hits;
@@ -587,13 +467,13 @@ module zci_port_wr
     end else begin
       if (steer_pop) wfull_r[head_slot] <= 1'b1;
       if (cancel && !head_drain) cancel_r[head_slot] <= 1'b1;
-      if (accepted) sent_any_r[req_r.slot[SW-1:0]] <= 1'b1;
-      if (accepted && (offer_mu_r || n_final)) begin
-        sent_r[req_r.slot[SW-1:0]]   <= 1'b1;
-        queued_r[req_r.slot[SW-1:0]] <= 1'b0;
+      if (accepted) sent_any_r[o_req.slot[SW-1:0]] <= 1'b1;
+      if (accepted && last_piece) begin
+        sent_r[o_req.slot[SW-1:0]]   <= 1'b1;
+        queued_r[o_req.slot[SW-1:0]] <= 1'b0;
       end
-      if (n_skip && nf_pop) queued_r[nf_head] <= 1'b0;
-      if (m_skip) queued_r[mf_head] <= 1'b0;
+      if (normal_skip && normal_pop) queued_r[nf_head] <= 1'b0;
+      if (mu_skip) queued_r[mf_head] <= 1'b0;
       if (b_pop) delivered_r[b_slot] <= 1'b1;
       if (alloc) begin
         wfull_r[free_slot]     <= chk_no_wdata;
@@ -650,230 +530,75 @@ module zci_port_wr
   // known yet, so it could be a barrier as well.
   assign bar_block = bar_pend_nxt && (aw_hs || !i_awvalid || in_bar);
 
-  // B queue
-  logic [BENTRY_W-1:0] bq_in;
-  logic [BENTRY_W-1:0] bq_head;
-  logic                bq_valid;
-  logic [  BCNT_W-1:0] bq_count;
-  logic                b_drop;
-  logic                bdrop_r;
-  logic [  RESP_W-1:0] b_resp;
-  logic                b_snp_hold;
+  // Responses, WACK and the notices to the trackers
+  logic          bacc_fire;
+  logic          ack_fire;
+  logic [SW-1:0] ack_slot;
 
-  // Hold the B of a memory-update write while a snoop of its line waits for its CR
-  assign pick_take = pick_valid && !b_snp_hold && bq_count < BCNT_W'(BDEPTH);
-
-  // A cancelled write answers SLVERR unless a piece already did worse
-  assign b_resp = local_r[pick_slot] ? lresp_r[pick_slot] :
-                  cancel_r[pick_slot] && cresp_r[pick_slot] < RESP_SLVERR ? RESP_SLVERR :
-                  cresp_r[pick_slot];
-  assign bq_in = {id_r[pick_slot], b_resp, pick_slot};
-
-  zci_fifo #(
-      .WIDTH(BENTRY_W),
-      .DEPTH(BDEPTH)
-  ) u_bq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (pick_take),
-      .i_data (bq_in),
-      .i_pop  (b_pop),
-      .o_valid(bq_valid),
-      .o_data (bq_head),
-      .o_count(bq_count)
+  zci_port_wr_resp #(
+      .PORT   (PORT),
+      .LITE   (LITE),
+      .ID_BITS(ID_BITS),
+      .SLOTS  (SLOTS)
+  ) u_resp (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_quar          (i_quar),
+      .i_ack_timeout   (i_ack_timeout),
+      .i_resp_timeout  (i_resp_timeout),
+      .i_pick_valid    (pick_valid),
+      .i_pick_slot     (pick_slot),
+      .o_pick_take     (pick_take),
+      .i_addr          (addr_r),
+      .i_id            (id_r),
+      .i_txn           (txn_r),
+      .i_lresp         (lresp_r),
+      .i_cresp         (cresp_r),
+      .i_trk           (trk_r),
+      .i_busy          (busy),
+      .i_local         (local_r),
+      .i_mu            (mu_r),
+      .i_bar           (bar_r),
+      .i_multi         (multi_r),
+      .i_cancel        (cancel_r),
+      .i_delivered     (delivered_r),
+      .i_qnew          (qnew_r),
+      .i_cancel_now    (cancel),
+      .i_head_drain    (head_drain),
+      .i_head_mu       (head_mu),
+      .i_head_slot     (head_slot),
+      .i_awvalid       (i_awvalid),
+      .i_aw_mu         (in_mu),
+      .i_aw_line       (i_awaddr[ADDR_W-1:LINE_OFS_W]),
+      .o_bvalid        (o_bvalid),
+      .i_bready        (i_bready),
+      .o_bid           (o_bid),
+      .o_bresp         (o_bresp),
+      .i_wack          (i_wack),
+      .o_b_pop         (b_pop),
+      .o_b_slot        (b_slot),
+      .i_cpl_valid     (i_cpl_valid),
+      .i_cpl           (i_cpl),
+      .o_bdone_valid   (o_bdone_valid),
+      .o_bdone         (o_bdone),
+      .o_wack_valid    (o_wack_valid),
+      .o_wack          (o_wack),
+      .i_snp_line      (i_snp_line),
+      .i_snp_open      (i_snp_open),
+      .o_wpend         (o_wpend),
+      .o_wcancel_valid (o_wcancel_valid),
+      .o_wcancel       (o_wcancel),
+      .o_mu_bdone_valid(o_mu_bdone_valid),
+      .o_mu_bdone      (o_mu_bdone),
+      .o_drained       (o_drained),
+      .o_free_valid    (free_valid_in),
+      .o_free_slot     (free_slot_in),
+      .o_ack_fire      (ack_fire),
+      .o_bacc_fire     (bacc_fire)
   );
 
-  // Drop open responses of a quarantined port, and every B after an accept timeout
-  assign {o_bid, o_bresp, b_slot} = bq_head;
-  assign b_drop = bdrop_r || (quar_r && !qnew_r[b_slot]);
-  assign o_bvalid = bq_valid && !b_drop;
-  assign b_pop = bq_valid && (i_bready || b_drop);
+  assign ack_slot = free_slot_in;
 
-  // Tell the tracker that the B went out. Memory-update writes and Evict get
-  // no pulse, because their tracker retired at memory B and may be reused.
-  logic     bdone_valid_r;
-  trk_ref_t bdone_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) bdone_valid_r <= 1'b0;
-    else
-      bdone_valid_r <= b_pop && !local_r[b_slot] && !multi_r[b_slot] && !cancel_r[b_slot] &&
-                       !bar_r[b_slot] && !txn_retires_at_b(
-          txn_r[b_slot]
-      );
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (b_pop) begin
-      bdone_r.slice <= addr_r[b_slot][SLICE_BIT];
-      bdone_r.trk   <= trk_r[b_slot];
-    end
-  end
-
-  // Pieces of a split write retire as they complete; the B follows the last
-  logic     [DONE_BITS-1:0] pdone_r;
-  logic     [DONE_BITS-1:0] pdone_set;
-  logic     [DONE_BITS-1:0] pdone_clr;
-  logic                     pdone_any;
-  trk_ref_t                 pdone_pick;
-
-  always_comb begin
-    pdone_set = '0;
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      if (i_cpl_valid[s] && i_cpl[s].is_write && multi_r[i_cpl[s].slot[SW-1:0]]) begin
-        pdone_set[s*NUM_TRK+int'(i_cpl[s].trk)] = 1'b1;
-      end
-    end
-    pdone_pick = '0;
-    for (int i = DONE_BITS - 1; i >= 0; i--) begin
-      if (pdone_r[i]) pdone_pick = trk_ref_t'(i);
-    end
-  end
-
-  assign pdone_any = |pdone_r;
-
-  always_comb begin
-    pdone_clr = '0;
-    if (!bdone_valid_r && pdone_any) pdone_clr[$bits(trk_ref_t)'(pdone_pick)] = 1'b1;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) pdone_r <= '0;
-    else pdone_r <= (pdone_r & ~pdone_clr) | pdone_set;
-  end
-
-  assign o_bdone_valid = bdone_valid_r || pdone_any;
-  assign o_bdone = bdone_valid_r ? bdone_r : pdone_pick;
-
-  // B acceptance timeout; B responses are then dropped until release
-  logic bacc_fire;
-
-  zci_port_wait u_bacc (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_wait   (o_bvalid && !i_bready),
-      .i_timeout(i_resp_timeout),
-      .o_fire   (bacc_fire)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) bdrop_r <= 1'b0;
-    else if (bacc_fire) bdrop_r <= 1'b1;
-    else if (quar_r && !i_quar) bdrop_r <= 1'b0;
-  end
-
-  // Snooped line against pending memory-update writes. A write counts from the
-  // cycle its AWVALID is seen, because the master already answers snoops to
-  // that line as write-pending while the AW waits.
-  logic [SLOTS-1:0] pending_hit;
-
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      pending_hit[i] = busy[i] && mu_r[i] && !delivered_r[i] && !cancel_r[i] &&
-                       addr_r[i][ADDR_W-1:LINE_OFS_W] == i_snp_line;
-    end
-  end
-
-  assign b_snp_hold = i_snp_open && pending_hit[pick_slot];
-
-  assign o_wpend = |pending_hit ||
-                   (i_awvalid && in_mu && i_awaddr[ADDR_W-1:LINE_OFS_W] == i_snp_line);
-
-  // Tell the trackers about a cancelled memory-update write
-  logic     wcancel_valid_r;
-  wcancel_t wcancel_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) wcancel_valid_r <= 1'b0;
-    else wcancel_valid_r <= cancel && !head_drain && head_mu;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (cancel) begin
-      wcancel_r.port <= port_t'(PORT);
-      wcancel_r.line <= addr_r[head_slot][ADDR_W-1:LINE_OFS_W];
-    end
-  end
-
-  assign o_wcancel_valid = wcancel_valid_r;
-  assign o_wcancel = wcancel_r;
-
-  // Tell the trackers that a memory-update write has left the write-pending
-  // window. Its tracker retired at memory B, so a later snoop that still sees
-  // a write-pending CR needs this to know the data is already in memory.
-  logic     mu_bdone_valid_r;
-  wcancel_t mu_bdone_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) mu_bdone_valid_r <= 1'b0;
-    else mu_bdone_valid_r <= b_pop && mu_r[b_slot] && !cancel_r[b_slot];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (b_pop) begin
-      mu_bdone_r.port <= port_t'(PORT);
-      mu_bdone_r.line <= addr_r[b_slot][ADDR_W-1:LINE_OFS_W];
-    end
-  end
-
-  assign o_mu_bdone_valid = mu_bdone_valid_r;
-  assign o_mu_bdone = mu_bdone_r;
-
-  // WACK order and slot release
-  logic              ack_fire;
-  logic     [SW-1:0] ack_slot;
-  logic              wack_valid_r;
-  trk_ref_t          wack_r;
-
-  zci_port_ack #(
-      .SLOTS (SLOTS),
-      .ACKS  (!LITE),
-      .RETIRE(1'b1)
-  ) u_ack (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_done     (b_pop),
-      .i_done_slot(b_slot),
-      .i_ack      (i_wack),
-      .i_timeout  (i_ack_timeout),
-      .i_flush    (quar_r || bdrop_r),
-      .o_free     (free_valid_in),
-      .o_free_slot(ack_slot),
-      .o_fire     (ack_fire)
-  );
-
-  assign free_slot_in = ack_slot;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wack_valid_r <= 1'b0;
-    end else begin
-      wack_valid_r <= !LITE && free_valid_in && !local_r[ack_slot] && !cancel_r[ack_slot] &&
-          txn_holds_line(txn_r[ack_slot]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (free_valid_in) begin
-      wack_r.slice <= addr_r[ack_slot][SLICE_BIT];
-      wack_r.trk   <= trk_r[ack_slot];
-    end
-  end
-
-  assign o_wack_valid = wack_valid_r;
-  assign o_wack = wack_r;
-
-  // Report the write side idle
-  logic drained_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) drained_r <= 1'b0;
-    else
-      drained_r <= !(|busy) && !pdone_any && !bdone_valid_r && !wack_valid_r &&
-                   !wcancel_valid_r && !mu_bdone_valid_r;
-  end
-
-  assign o_drained = drained_r;
 
   // Fault events: checker, WACK timeout, B acceptance timeout, W data timeout
   always_comb begin
@@ -903,26 +628,10 @@ module zci_port_wr
 `ifndef SYNTHESIS
   a_alloc_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> free_valid);
-  a_offer_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_req_valid |-> (offer_mu_r ? mf_valid && req_r.slot[SW-1:0] == mf_head
-                                               : nf_valid && req_r.slot[SW-1:0] == nf_head));
-  a_b_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_bvalid && !i_bready |=> (o_bvalid && $stable(
-      o_bid
-  ) && $stable(
-      o_bresp
-  )) || b_drop);
   a_fabric_supported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> txn_supported(
       o_req.txn
   ) && txn_is_write(
-      o_req.txn
-  ));
-  a_mu_class :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   accepted && offer_mu_r |-> txn_is_mem_update(
       o_req.txn
   ));
   a_no_ready_before_init :
@@ -930,23 +639,9 @@ module zci_port_wr
   a_cancel_not_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    cancel && !head_drain && !LITE |-> !sent_any_r[head_slot]);
-  a_barrier_not_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_req_valid |-> o_req.txn != TXN_WRITE_BARRIER && !bar_r[req_r.slot[SW-1:0]]);
   a_lite_no_barrier :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    alloc && LITE |-> !(chk_txn == TXN_WRITE_BARRIER && !in_local));
-  a_excl_one_line :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_req_valid && o_req.excl |-> !multi_r[req_r.slot[SW-1:0]]);
-  a_held_not_offered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_req_valid && !offer_mu_r |-> !bar_hold[req_r.slot[SW-1:0]] ||
-                   txn_r[req_r.slot[SW-1:0]] == TXN_EVICT);
-  a_no_pulse_retired :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_pop && txn_retires_at_b(
-      txn_r[b_slot]
-  ) |=> !bdone_valid_r);
 `endif
 
 `ifndef SYNTHESIS
