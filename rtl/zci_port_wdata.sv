@@ -277,10 +277,8 @@ module zci_port_wdata
   end
 
   // Write buffer
-  // The ACE-Lite buffer is large enough for a register-file macro
   zci_wbuf #(
-      .LINES(LINES),
-      .RAM  (LITE)
+      .LINES(LINES)
   ) u_wbuf (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),

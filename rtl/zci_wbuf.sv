@@ -3,8 +3,7 @@
 module zci_wbuf
   import zci_pkg::*;
 #(
-    parameter int LINES = ACE_WBUF_LINES,
-    parameter bit RAM   = 1'b0
+    parameter int LINES = ACE_WBUF_LINES
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
@@ -79,49 +78,30 @@ module zci_wbuf
 
   assign o_rd_strb = rd_strb_r;
 
-  // Data in a register-file macro, or in flops for a small buffer
-  if (RAM) begin : g_ram
-    data_t wmask;
+  // Keep the data in a register-file macro
+  data_t wmask;
 
-    if (LINES * LINE_BEATS > RAM_DEPTH) begin : g_bad_depth
-      $fatal(1, "zci_wbuf: %0d lines do not fit the macro", LINES);
-    end
-
-    always_comb begin
-      for (int i = 0; i < STRB_W; i++) wmask[8*i+:8] = {8{i_wr_strb[i]}};
-    end
-
-    zci_ram_1r1w #(
-        .DEPTH(RAM_DEPTH),
-        .WIDTH(DATA_W)
-    ) u_data (
-        .i_clk  (i_clk),
-        .i_ren  (i_rd_valid),
-        .i_raddr(RAM_ADDR_W'({i_rd_line, i_rd_beat})),
-        .o_rdata(o_rd_data),
-        .i_wen  (i_wr_valid),
-        .i_waddr(RAM_ADDR_W'({i_wr_line, i_wr_beat})),
-        .i_wdata(i_wr_data),
-        .i_wmask(wmask)
-    );
-  end else begin : g_flops
-    data_t data_r   [LINES][LINE_BEATS];
-    data_t rd_data_r;
-
-    always_ff @(posedge i_clk) begin
-      if (i_wr_valid) begin
-        for (int i = 0; i < STRB_W; i++) begin
-          if (i_wr_strb[i]) data_r[i_wr_line][i_wr_beat][8*i+:8] <= i_wr_data[8*i+:8];
-        end
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (i_rd_valid) rd_data_r <= data_r[i_rd_line][i_rd_beat];
-    end
-
-    assign o_rd_data = rd_data_r;
+  if (LINES * LINE_BEATS > RAM_DEPTH) begin : g_bad_depth
+    $fatal(1, "zci_wbuf: %0d lines do not fit the macro", LINES);
   end
+
+  always_comb begin
+    for (int i = 0; i < STRB_W; i++) wmask[8*i+:8] = {8{i_wr_strb[i]}};
+  end
+
+  zci_ram_1r1w #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(DATA_W)
+  ) u_data (
+      .i_clk  (i_clk),
+      .i_ren  (i_rd_valid),
+      .i_raddr(RAM_ADDR_W'({i_rd_line, i_rd_beat})),
+      .o_rdata(o_rd_data),
+      .i_wen  (i_wr_valid),
+      .i_waddr(RAM_ADDR_W'({i_wr_line, i_wr_beat})),
+      .i_wdata(i_wr_data),
+      .i_wmask(wmask)
+  );
 
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
