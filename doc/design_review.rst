@@ -306,3 +306,37 @@ none exists yet.
      - lost containment, hang
      - A disabled port carries DVM Complete.
      - the ACE port's ``test_port_disabled``
+   * - DR-28
+     - An ACE-Lite master sends a ReadNoSnoop with ARBAR = 01 and ARLEN = 3 and
+       no AW half. Counted as an AR half, it pairs with the next real AW half,
+       that pair fails, and every later barrier of the port pairs out of step.
+       A half left alone through a quarantine does the same after the release.
+     - lost containment, hang of the port
+     - Halves pair only when their IDs and AxBAR[1] match. A failed half still
+       takes part, a half alone past ACK_TIMEOUT or paired with a different
+       half is answered DECERR and logs BAR_PROTOCOL, and quarantine empties
+       the pairing queues.
+     - ``BarrierPairingTest`` (a malformed half, halves of different IDs and a
+       lone AR half on an ACE port and an ACE-Lite port, each followed by good
+       pairs completing in order), ``BarrierQuarantineTest`` (a lone half
+       through a quarantine and release)
+   * - DR-29
+     - An ACE-Lite port takes WriteUnique A, both halves of a memory barrier and
+       WriteUnique F while A's W beats still arrive. A has no tracker, so no
+       slice reports it, the barrier completes and F is written first.
+     - ordering violation
+     - The port judges a barrier over every request it took before the half,
+       writes still collecting data and unsent pieces of split bursts included.
+       The built port already did so on ACE ports, and ACE-Lite ports now take
+       barriers with the same logic.
+     - ``BarrierCollectingWriteTest`` (ACE and ACE-Lite port),
+       ``LiteBarrierTest`` (split write behind both barrier kinds),
+       ``tb_lite_port.test_barrier``
+   * - DR-30
+     - An ACE-Lite ReadNoSnoop misses and a synchronization barrier follows. The
+       read's completion reaches the port before its last beat is returned, and
+       the barrier is answered first.
+     - ordering violation
+     - A read counts as complete for a barrier only when its last beat has been
+       returned.
+     - ``LiteReadBarrierTest`` for the ACE-Lite port

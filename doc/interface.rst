@@ -199,7 +199,7 @@ CleanInvalid                 0      1001     00, 01, 10   ACE, ACE-Lite
 MakeInvalid                  0      1101     00, 01, 10   ACE, ACE-Lite
 DVM Complete                 0      1110     01, 10       ACE
 DVM Message                  0      1111     01, 10       ACE
-Read barrier                 1      0000     any but 11   ACE
+Read barrier                 1      0000     any but 11   ACE, ACE-Lite
 ============================ ====== ======== ============ =================
 
 ============================ ====== ======== ============ =================
@@ -212,7 +212,7 @@ WriteClean                   0      010      00, 01, 10   ACE
 WriteBack                    0      011      00, 01, 10   ACE
 Evict                        0      100      01, 10       ACE
 WriteEvict                   0      101      00, 01, 10   ACE
-Write barrier                1      000      any but 11   ACE
+Write barrier                1      000      any but 11   ACE, ACE-Lite
 ============================ ====== ======== ============ =================
 
 Any other combination is an illegal encoding.
@@ -221,8 +221,8 @@ Types carried
 ~~~~~~~~~~~~~
 
 The fabric carries every type in the tables above on the ports that allow it.
-Barriers and DVM transactions are allowed on ACE ports only, so an ACE-Lite
-port answers them with DECERR (TYPE_NOT_ALLOWED). An exclusive access that
+DVM transactions are allowed on ACE ports only, so an ACE-Lite port answers
+them with DECERR (TYPE_NOT_ALLOWED). An exclusive access that
 touches more than one line is answered SLVERR and logs ``NOT_SUPPORTED``, and
 never enters the fabric.
 
@@ -755,21 +755,57 @@ Barriers, DVM and exclusives
 Barriers
 ~~~~~~~~
 
-A barrier is taken on ACE ports only. It arrives as an AR half and an AW half,
-and the k-th barrier on AR pairs with the k-th barrier on AW. Each half gets
-its own one-beat response (R with RRESP 0 and RLAST, or B with BRESP OKAY) in
-the same-ID order of its channel. Both responses are given in the cycle range
-after the pair completes, and never before both halves have been taken.
+Every port, ACE and ACE-Lite, takes barriers. A barrier arrives as an AR half
+and an AW half. Each half gets its own one-beat response (R with RRESP 0 and
+RLAST, or B with BRESP OKAY) in the same-ID order of its channel. Both
+responses are given in the cycle range after the pair completes, and never
+before both halves have been taken.
 
 A pair completes when every read taken before its AR half and every write
 taken before its AW half has its completion from the fabric. A read has it
 when its data is in the line buffer (or, for a dataless type, its result is
 decided), and a write when its memory B has arrived, so a synchronization
-barrier waits for the memory B of every earlier write. A locally answered
-request counts as complete. A memory barrier waits for the same point. This
-is later than the point at which an earlier transaction becomes observable,
-which the ACE rules allow, and it is why a memory barrier and a
-synchronization barrier cost the same in this release.
+barrier waits for the memory B of every earlier write. Every line piece of a
+split burst counts, and so does a write whose W beats are still arriving when
+the half is taken. A locally answered request counts as complete. A memory
+barrier waits for the same point. This is later than the point at which an
+earlier transaction becomes observable, which the ACE rules allow, and it is
+why a memory barrier and a synchronization barrier cost the same in this
+release.
+
+Pairing
+~~~~~~~
+
+The port pairs the oldest AR half that is not yet paired with the oldest such
+AW half. The two must have the same ID and the same AxBAR[1]. AxDOMAIN of the
+two halves need not agree. A half that fails a check of the port takes part
+in pairing like any other, and is answered at once with its own response
+(DECERR for every check a barrier half can fail) and syndrome. The outcomes
+are:
+
+* Matching halves that both passed the checks form a pair, which completes as
+  described above.
+* Matching halves of which one or both failed a check are a failed pair. The
+  half that passed the checks is answered DECERR once the earlier requests of
+  its channel are complete, and it logs nothing, because the failing half
+  already logged its own code.
+* Halves that differ in ID or in AxBAR[1] are both answered DECERR, and each
+  one that passed the checks logs BAR_PROTOCOL. The next halves of the two
+  channels are then paired afresh.
+* A half that waits ACK_TIMEOUT cycles for a partner while the other channel
+  has none is answered DECERR, and logs BAR_PROTOCOL if it passed the checks.
+  The wait starts when the half becomes the oldest unpaired half of its
+  channel, and ACK_TIMEOUT = 0 lets it wait without limit.
+
+A half answered DECERR as a protocol fault still waits for the earlier
+requests of its channel before its response is given. Quarantine drops every
+unpaired half and every pair that has not completed, so a half left without a
+partner never pairs with a half taken after the port is released. Each
+channel holds at most four barrier halves that are not yet answered, and the
+port stops taking ARs (or AWs) while that channel has four.
+
+Holding later requests
+~~~~~~~~~~~~~~~~~~~~~~
 
 From the cycle a half is taken until its pair completes, the port holds every
 later request of that channel out of the fabric, with these exceptions:
@@ -785,9 +821,9 @@ it, because it waits in the queue of normal writes.
 
 Later requests are still taken into the port's slots while they are held, so
 their acceptance is not delayed. A port takes a barrier AW half only when no
-barrier is pending on AW, and the AW channel waits otherwise. Barrier halves
-on AR queue in order. AxBAR[1] of the two halves need not agree. A barrier's
-address, length, size and burst are ignored. Barriers do not order DVM
+barrier that passed its checks is pending on AW, and the AW channel waits
+otherwise. Barrier halves on AR queue in order. A barrier's address, length,
+size and burst are ignored. Barriers do not order DVM
 messages, which are ordered by DVM Sync, so a barrier does not wait for a DVM
 message taken before it, and a DVM message taken after a barrier waits for
 it.
@@ -949,13 +985,15 @@ DVM Complete missing for the timeout        DVM_TIMEOUT (22)           Sync coun
 Filter correctable ECC error                ECC_CORRECTED (23)         corrected and scrubbed           none   count
 Filter uncorrectable ECC error              ECC_UNCORRECTABLE (24)     set degraded, interrupt          none   count
 Every way of a set poisoned on allocation   ALL_WAYS_POISONED (25)     SLVERR                           AR     log
+Barrier half unpaired or paired wrongly     BAR_PROTOCOL (26)          DECERR                           AR, AW log
 =========================================== ========================== ================================ ====== =========
 
 The channel field uses AR 0, AW 1, W 2, R 3, B 4, AC 5, CR 6 and CD 7. A snoop
 event (SNOOP_TIMEOUT, CR_ERROR, SNOOP_PROTOCOL) names the snooped port, not the
 requester. Its ID field holds the slice in bit 6 and the tracker index in bits
-[5:0], and its address is the snooped line. Any other event names the port and
-ID of the request and its address.
+[5:0], and its address is the snooped line. BAR_PROTOCOL names the port, the
+channel and the ID of the half, with address 0, because a barrier's address is
+ignored. Any other event names the port and ID of the request and its address.
 
 Filter events name no port. They never increment a port's fault counter and
 never quarantine a port, whatever POLICY holds. Each lookup that repairs its set
@@ -1040,7 +1078,8 @@ Offset Name              Access Reset        Fields
 0x010  SNOOP_TIMEOUT     RW     4096         [15:0] cycles from the AC handshake to the CR
                                              and the last CD beat, 0 disables
 0x014  ACK_TIMEOUT       RW     4096         [15:0] cycles from the last R beat or the B to
-                                             RACK or WACK, 0 disables
+                                             RACK or WACK, and cycles a barrier half waits
+                                             for its partner, 0 disables
 0x018  RESP_TIMEOUT      RW     4096         [15:0] cycles an R or B may wait for ready,
                                              0 disables
 0x01C  DVM_TIMEOUT       RW     4096         [15:0] cycles from a Sync's last CR to each

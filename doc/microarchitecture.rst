@@ -36,7 +36,7 @@ Units
    * - zci_lite_port
      - 4
      - ACE-Lite channel buffers, checker and decode, ID compression, slot
-       tables, write buffer, R and B return in ID order
+       tables, write buffer, R and B return in ID order, barrier halves
    * - zci_arb
      - 1
      - per-slice arbitration over 16 request sources, tracker classes and
@@ -63,8 +63,8 @@ Units
        the line buffers, snoop timeout
    * - zci_bar_dvm
      - 1
-     - barrier pairing, DVM messages and Syncs between the ACE ports through
-       the snoop engine, DVM Complete timers
+     - barrier pair answers for every port, DVM messages and Syncs between the
+       ACE ports through the snoop engine, DVM Complete timers
    * - zci_resp
      - 1
      - completion routing to the ports, line buffer beat reads for R
@@ -165,7 +165,9 @@ Port write buffer read
 
 ``i_wbuf_rd_valid`` with line and beat returns ``o_wbuf_rd_data`` and
 ``o_wbuf_rd_strb`` in the next cycle. There is no ready, because the port serves
-one read every cycle.
+one read every cycle. The data comes straight from the write buffer's
+register-file macro, about 220 ps after the clock edge, and crosses the
+mover's eight-way port select into its beat queue register in the same cycle.
 
 Tracker to response return to port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -235,24 +237,52 @@ port completions of line-holding types also get one RACK or WACK pulse. Other
 ACE port types get a RACK or WACK from the master too, which the port consumes
 without a pulse.
 
+The write side of a port is split into ``zci_port_wr`` (checker, slot fields
+and state, W data and buffer accounting through ``zci_port_wdata``, and the
+barrier AW half in ``zci_port_wr_bar``), ``zci_port_wr_req`` (the normal and
+memory-update queues and the offer register towards the arbiter) and
+``zci_port_wr_resp`` (the B queue, tracker done pulses, WACK order, the B
+acceptance timeout and the notices of pending, cancelled and finished
+memory-update writes).
+
 A barrier AW half takes a write slot in its same-ID chain and no buffer line,
 and it never enters the fabric. The port keeps at most one pending, and AWREADY
 stays low for the next barrier AW until it completes. A normal write taken
 after it waits at the head of the normal write queue, except an Evict, while
-WriteBack, WriteClean and WriteEvict go on through their own queue.
-``o_bar_ready`` is registered and rises once every slot that was open when the
-barrier was taken has all its completions, was answered by the port, or was
-cancelled. On ``i_bar_done`` the barrier slot completes and its B (OKAY) goes
-out in same-ID order. A quarantine completes the pending half at once.
+WriteBack, WriteClean and WriteEvict go on through their own queue. When the
+half is taken, ``zci_port_wr_bar`` notes every slot open at that moment and
+forgets each one as it frees. Its ready is registered and rises once every
+noted slot has all its completions, was answered by the port, or was
+cancelled. A slot still collecting W data, or with line pieces not yet sent,
+is not complete, so a barrier never passes a write that has not entered the
+fabric. On the done pulse the barrier slot completes and its B goes out in
+same-ID order, with the response the pairing gives (OKAY, or DECERR for a
+failed pair). A quarantine completes the pending half at once.
 
 A barrier AR half takes a normal read slot in its same-ID chain and a place in
 the presentation order, but it never reaches the output register. Barrier
 halves on AR queue in order. At the head of the order the half holds every
-later read, and ``o_bar_ready`` of the read side rises once every fabric read
-taken before it has its completion and the output register is empty. On
-``i_bar_done`` the half leaves the order, its slot completes with one R beat
-(OKAY) in same-ID order, and the reads behind it go on. Both levels are
-registered and fall in the cycle after the pulse.
+later read, and the read side's ready rises once every fabric read taken
+before it has its completion and the output register is empty. On the done
+pulse the half leaves the order, its slot completes with one R beat (OKAY, or
+DECERR for a failed pair) in same-ID order, and the reads behind it go on.
+Both readies are registered and fall in the cycle after the pulse. The ACE-Lite
+read side has the same barrier logic, built without the DVM queue.
+
+``zci_port_bar`` pairs the halves of a port. It keeps a queue of up to four
+halves per channel in the order they were taken, each with its ID, AxBAR[1]
+and whether it failed a check, and a pointer to the oldest half not yet judged
+on each channel. In every cycle it judges at most one pair: two matching
+oldest halves, two differing ones (both faulted), or one oldest half that has
+waited ``ACK_TIMEOUT`` cycles while the other channel has none. A fault waits
+until the port's event queue for that channel has room. Judged halves leave
+the queue in order: a failed half at once (the checker already answered it),
+a good half of a failed or faulted pair when its own side is ready, with a
+DECERR done pulse to that side, and a good pair when the barrier and DVM unit
+pulses ``i_bar_done``. ``o_bar_ready`` to that unit is high while both heads
+are a good pair and both sides are ready. The queues also set AR and AW
+readiness, through the checker event room inputs of the two sides, so that no
+fifth half is taken on a channel. A quarantine empties both queues.
 
 DVM messages also take normal read slots, but they wait in a queue of their own
 beside the presentation order, so no read waits behind them. Each message
@@ -399,15 +429,14 @@ after the open snoop has ended, which the quarantine walk ensures.
 Barrier and DVM unit
 ~~~~~~~~~~~~~~~~~~~~
 
-``zci_bar_dvm`` pairs the two halves of every barrier and carries DVM messages
-between the ACE ports through the snoop engine.
+``zci_bar_dvm`` answers the barrier pairs of every port and carries DVM
+messages between the ACE ports through the snoop engine.
 
-Each ACE port holds ``o_bar_rd_ready`` high while its oldest barrier AR half
-may complete and ``o_bar_wr_ready`` high while its pending AW half may. The
-unit pulses ``o_bar_done`` of the port in the cycle after it sees both levels
-high, and the port answers both halves. The port drops its levels in the cycle
-after the pulse, and the unit does not pulse it again until it has seen each
-level low.
+Each port, ACE and ACE-Lite, holds ``o_bar_ready`` high while its oldest
+barrier pair may complete. The unit pulses ``o_bar_done`` of the port in the
+cycle after it sees the level high, and the port answers both halves. The port
+drops its level in the cycle after the pulse, and the unit does not pulse it
+again until it has seen the level low.
 
 A port offers one DVM request at a time (``dvm_req_t``, both parts of a
 two-part message), and the unit keeps one DVM snoop open at the engine. It
@@ -625,7 +654,8 @@ interface reads dirty data for its writes.
 RAMs and flops
 --------------
 
-All arrays over 4,096 bits sit behind ``zci_ram_1p`` or ``zci_ram_1r1w``.
+All arrays over 4,096 bits, and the port write buffers, sit behind ``zci_ram_1p`` or
+``zci_ram_1r1w``.
 
 .. list-table::
    :header-rows: 1
@@ -647,6 +677,11 @@ All arrays over 4,096 bits sit behind ``zci_ram_1p`` or ``zci_ram_1r1w``.
      - 2 banks of 128 x 128 bits, bank ``beat[0]``, address ``{trk, beat[1]}``
      - 4 ``fakeregfile_128x64``, two per bank
      - one read and one masked write per bank per cycle
+   * - Port write buffer data (per port, not per slice)
+     - 64 x 128 bits, address ``{line, beat}``, 20 words used on an ACE port
+       and 32 on an ACE-Lite port
+     - 2 ``fakeregfile_64x64``
+     - one read for the write data mover, one write per W beat masked by WSTRB
 
 .. list-table:: Filter way word
    :header-rows: 1
@@ -695,8 +730,8 @@ The init engine writes one set of every way and side word per cycle after reset,
 2,048 cycles in all, and the filter takes no lookup or update until it has
 finished.
 
-The following state sits in flops: the port write buffers (five lines on an ACE
-port, eight on an ACE-Lite port), the slot tables, the tracker state, the line
+The following state sits in flops: the port write buffer strobes, the slot
+tables, the tracker state, the line
 buffer strobes (256 x 16 bits), beat valid bits and error flags, the snoop
 engine's request table and two-beat CD queue per ACE port, a one-line CD buffer
 in each ACE port, the memory interface's two staged lines, the 16-entry

@@ -211,9 +211,11 @@ Flows and interface rules
      - Barriers, DVM messages and Sync, and exclusives
      - ``BarrierBasicTest`` (both barrier kinds and AxDOMAIN values on every
        ACE port, same-ID order, a second barrier AW held while the first is
-       pending, halves of different kinds, halves sent 100 cycles apart in
-       either order), ``LiteBarrierTest`` (DECERR and TYPE_NOT_ALLOWED on
-       every ACE-Lite port), ``BarrierQuarantineTest`` (a port quarantined
+       pending, halves of different kinds answered DECERR and logged, halves
+       sent 100 cycles apart in either order), ``LiteBarrierTest`` (both kinds on every ACE-Lite port
+       behind a split write burst still collecting W data and a split read),
+       ``BarrierPairingTest`` (pairing faults answered DECERR and logged, later
+       pairs in order), ``BarrierQuarantineTest`` (a port quarantined
        with a barrier pending, or with one half sent alone, drains, is
        released and pairs a new barrier afresh), ``BarrierDvmTest`` (a DVM
        Complete passes a pending barrier, a DVM message taken after it waits),
@@ -469,6 +471,24 @@ failing case and its fix.
        all sixteen normal read slots are open
      - ``DvmCompleteOrderTest``
      - covered
+   * - DR-28
+     - A malformed barrier half, halves of different IDs or kinds, a lone AR
+       half, and a lone half through a quarantine and release, each followed by
+       good barriers
+     - ``BarrierPairingTest``, ``BarrierBasicTest``, ``BarrierQuarantineTest``
+     - covered
+   * - DR-29
+     - A WriteUnique whose W beats still arrive when both barrier halves are
+       taken, on an ACE port and an ACE-Lite port, and split bursts in front of
+       ACE-Lite barriers
+     - ``BarrierCollectingWriteTest``, ``LiteBarrierTest``,
+       ``tb_lite_port.test_barrier``
+     - covered
+   * - DR-30
+     - A synchronization barrier after a ReadNoSnoop that misses, answered only
+       after the read's last beat
+     - ``LiteReadBarrierTest`` for the ACE-Lite port
+     - see the results of the last run
    * - SR-1
      - A dirty line shared while memory writes are held, then a read of memory
      - ``HeldMemoryWriteTest``

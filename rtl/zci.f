@@ -27,6 +27,7 @@ rtl/zci_port_flt.sv
 rtl/zci_port_rd.sv
 rtl/zci_port_wait.sv
 rtl/zci_port_wdata.sv
+rtl/zci_port_bar.sv
 rtl/zci_port_wr_bar.sv
 rtl/zci_port_wr_req.sv
 rtl/zci_port_wr_resp.sv

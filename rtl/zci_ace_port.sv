@@ -137,8 +137,7 @@ module zci_ace_port
     output logic     o_flt_valid,
     output flt_t     o_flt,
 
-    output logic     o_bar_rd_ready,
-    output logic     o_bar_wr_ready,
+    output logic     o_bar_ready,
     input  logic     i_bar_done,
     output logic     o_dvm_valid,
     output dvm_req_t o_dvm,
@@ -148,20 +147,58 @@ module zci_ace_port
 );
   // Only the checker sources wait for room, because a timeout fires once per wait
   /* verilator lint_off UNUSEDSIGNAL */
-  logic       [6:0] flt_room;
+  logic       [8:0]             flt_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic       [2:0] rd_flt_valid;
-  flt_t       [2:0] rd_flt;
-  logic       [3:0] wr_flt_valid;
-  flt_t       [3:0] wr_flt;
-  logic             wr_drained;
-  logic             rd_drained;
-  line_addr_t       snp_line;
-  logic             snp_open;
-  logic             wpend;
-  logic             snp_idle;
-  logic             drained_r;
+  logic       [2:0]             rd_flt_valid;
+  flt_t       [2:0]             rd_flt;
+  logic       [3:0]             wr_flt_valid;
+  flt_t       [3:0]             wr_flt;
+  logic                         wr_drained;
+  logic                         rd_drained;
+  line_addr_t                   snp_line;
+  logic                         snp_open;
+  logic                         wpend;
+  logic                         snp_idle;
+  logic                         drained_r;
+
+  // Barrier pairing
+  logic       [1:0]             bar_take;
+  logic       [1:0]             bar_room;
+  logic       [1:0]             bar_side_ready;
+  logic       [1:0]             bar_side_done;
+  logic       [1:0][RESP_W-1:0] bar_side_resp;
+  logic       [1:0]             bar_flt_valid;
+  flt_t       [1:0]             bar_flt;
+  logic                         ar_local;
+  logic                         aw_local;
+
+  // Take a half on its handshake; a quarantined port answers it alone
+  assign bar_take[0] = i_arvalid && o_arready && i_arbar[0] && !i_quar;
+  assign bar_take[1] = i_awvalid && o_awready && i_awbar[0] && !i_quar;
+
+  zci_port_bar #(
+      .PORT   (PORT),
+      .ID_BITS(ACE_ID_W)
+  ) u_bar (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_quar      (i_quar),
+      .i_timeout   (i_ack_timeout),
+      .i_take      (bar_take),
+      .i_take_id   ({i_awid, i_arid}),
+      .i_take_sync ({i_awbar[1], i_arbar[1]}),
+      .i_take_fail ({aw_local, ar_local}),
+      .o_room      (bar_room),
+      .i_side_ready(bar_side_ready),
+      .o_side_done (bar_side_done),
+      .o_side_resp (bar_side_resp),
+      .o_pair_ready(o_bar_ready),
+      .i_pair_done (i_bar_done),
+      .o_flt_valid (bar_flt_valid),
+      .o_flt       (bar_flt),
+      .i_flt_room  (flt_room[8:7])
+  );
 
   // Read channel
   zci_port_rd #(
@@ -177,7 +214,7 @@ module zci_ace_port
       .i_enable           (i_enable),
       .i_ack_timeout      (i_ack_timeout),
       .i_resp_timeout     (i_resp_timeout),
-      .i_flt_room         (flt_room[0]),
+      .i_flt_room         (flt_room[0] && bar_room[0]),
       .i_arvalid          (i_arvalid),
       .o_arready          (o_arready),
       .i_arid             (i_arid),
@@ -217,8 +254,10 @@ module zci_ace_port
       .o_rdone            (o_rdone),
       .o_rack_valid       (o_rack_valid),
       .o_rack             (o_rack),
-      .o_bar_ready        (o_bar_rd_ready),
-      .i_bar_done         (i_bar_done),
+      .o_ar_local         (ar_local),
+      .o_bar_ready        (bar_side_ready[0]),
+      .i_bar_done         (bar_side_done[0]),
+      .i_bar_resp         (bar_side_resp[0]),
       .o_dvm_valid        (o_dvm_valid),
       .o_dvm              (o_dvm),
       .i_dvm_ready        (i_dvm_ready),
@@ -245,7 +284,7 @@ module zci_ace_port
       .i_resp_timeout   (i_resp_timeout),
       .i_quar           (i_quar),
       .i_wdata_timeout  (i_wdata_timeout),
-      .i_flt_room       (flt_room[3]),
+      .i_flt_room       (flt_room[3] && bar_room[1]),
       .i_wdata_flt_room (flt_room[6]),
       .i_awvalid        (i_awvalid),
       .o_awready        (o_awready),
@@ -293,8 +332,10 @@ module zci_ace_port
       .o_mu_bdone_valid (o_mu_bdone_valid),
       .o_mu_bdone       (o_mu_bdone),
       .o_drained        (wr_drained),
-      .o_bar_ready      (o_bar_wr_ready),
-      .i_bar_done       (i_bar_done),
+      .o_aw_local       (aw_local),
+      .o_bar_ready      (bar_side_ready[1]),
+      .i_bar_done       (bar_side_done[1]),
+      .i_bar_resp       (bar_side_resp[1]),
       .o_flt_valid      (wr_flt_valid),
       .o_flt            (wr_flt)
   );
@@ -341,12 +382,12 @@ module zci_ace_port
 
   // Fault events
   zci_port_flt #(
-      .SRCS(7)
+      .SRCS(9)
   ) u_flt (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_valid    ({wr_flt_valid, rd_flt_valid}),
-      .i_flt      ({wr_flt, rd_flt}),
+      .i_valid    ({bar_flt_valid, wr_flt_valid, rd_flt_valid}),
+      .i_flt      ({bar_flt, wr_flt, rd_flt}),
       .o_room     (flt_room),
       .o_flt_valid(o_flt_valid),
       .o_flt      (o_flt)

@@ -6,10 +6,9 @@ module zci_bar_dvm
     input logic i_clk,
     input logic i_rst_n,
 
-    // Barrier halves, per ACE port
-    input  logic [NUM_ACE-1:0] i_bar_rd_ready,
-    input  logic [NUM_ACE-1:0] i_bar_wr_ready,
-    output logic [NUM_ACE-1:0] o_bar_done,
+    // Barrier pairs, per port
+    input  logic [NUM_PORTS-1:0] i_bar_ready,
+    output logic [NUM_PORTS-1:0] o_bar_done,
 
     // DVM requests, per ACE port
     input  logic     [NUM_ACE-1:0] i_dvm_valid,
@@ -40,104 +39,101 @@ module zci_bar_dvm
 
   typedef logic [ACE_W-1:0] ace_t;
 
-  // Barrier pairing
-  logic      [NUM_ACE-1:0]              rd_low_r;
-  logic      [NUM_ACE-1:0]              rd_low_nxt;
-  logic      [NUM_ACE-1:0]              wr_low_r;
-  logic      [NUM_ACE-1:0]              wr_low_nxt;
-  logic      [NUM_ACE-1:0]              bar_fire;
-  logic      [NUM_ACE-1:0]              bar_done_r;
+  // Barrier pairs
+  logic      [NUM_PORTS-1:0]              low_r;
+  logic      [NUM_PORTS-1:0]              low_nxt;
+  logic      [NUM_PORTS-1:0]              bar_fire;
+  logic      [NUM_PORTS-1:0]              bar_done_r;
 
   // Snoop slot
-  logic                                 snp_valid_r;
-  logic                                 snp_valid_nxt;
-  logic                                 snp_open_r;
-  logic                                 snp_open_nxt;
-  dvm_snp_t                             snp_r;
-  dvm_snp_t                             snp_nxt;
-  ace_t                                 slot_port_r;
-  ace_t                                 slot_port_nxt;
-  logic                                 slot_cpl_r;
-  logic                                 slot_cpl_nxt;
-  logic                                 slot_sync_r;
-  logic                                 slot_sync_nxt;
-  logic                                 slot_drop_r;
-  logic                                 slot_drop_nxt;
-  logic                                 slot_free;
-  logic                                 snp_handshake;
-  logic                                 snp_finish;
-  logic                                 load_cpl;
-  logic                                 load_msg;
-  logic      [NUM_ACE-1:0]              req_seen_r;
-  logic      [NUM_ACE-1:0]              req_sync_r;
-  logic      [NUM_ACE-1:0]              msg_req;
-  logic      [NUM_ACE-1:0]              msg_grant;
-  logic      [NUM_ACE-1:0]              cpl_due;
-  logic      [NUM_ACE-1:0]              cpl_grant;
-  ace_t                                 msg_port;
-  ace_t                                 cpl_port;
-  logic      [NUM_ACE-1:0]              dvm_done_r;
-  logic      [NUM_ACE-1:0]              dvm_done_nxt;
+  logic                                   snp_valid_r;
+  logic                                   snp_valid_nxt;
+  logic                                   snp_open_r;
+  logic                                   snp_open_nxt;
+  dvm_snp_t                               snp_r;
+  dvm_snp_t                               snp_nxt;
+  ace_t                                   slot_port_r;
+  ace_t                                   slot_port_nxt;
+  logic                                   slot_cpl_r;
+  logic                                   slot_cpl_nxt;
+  logic                                   slot_sync_r;
+  logic                                   slot_sync_nxt;
+  logic                                   slot_drop_r;
+  logic                                   slot_drop_nxt;
+  logic                                   slot_free;
+  logic                                   snp_handshake;
+  logic                                   snp_finish;
+  logic                                   load_cpl;
+  logic                                   load_msg;
+  logic      [  NUM_ACE-1:0]              req_seen_r;
+  logic      [  NUM_ACE-1:0]              req_sync_r;
+  logic      [  NUM_ACE-1:0]              msg_req;
+  logic      [  NUM_ACE-1:0]              msg_grant;
+  logic      [  NUM_ACE-1:0]              cpl_due;
+  logic      [  NUM_ACE-1:0]              cpl_grant;
+  ace_t                                   msg_port;
+  ace_t                                   cpl_port;
+  logic      [  NUM_ACE-1:0]              dvm_done_r;
+  logic      [  NUM_ACE-1:0]              dvm_done_nxt;
 
   // Open Syncs, per originator
-  logic      [NUM_ACE-1:0]              sync_open_r;
-  logic      [NUM_ACE-1:0]              sync_open_nxt;
-  logic      [NUM_ACE-1:0]              sync_snooped_r;
-  logic      [NUM_ACE-1:0]              sync_snooped_nxt;
-  logic      [NUM_ACE-1:0]              sync_drop_r;
-  logic      [NUM_ACE-1:0]              sync_drop_nxt;
-  logic      [NUM_ACE-1:0]              sync_cpl_r;
-  logic      [NUM_ACE-1:0]              sync_cpl_nxt;
-  logic      [NUM_ACE-1:0]              sync_close;
-  addr_t     [NUM_ACE-1:0]              sync_addr_r;
-  addr_t     [NUM_ACE-1:0]              sync_addr_nxt;
-  logic      [NUM_ACE-1:0][ PROT_W-1:0] sync_prot_r;
-  logic      [NUM_ACE-1:0][ PROT_W-1:0] sync_prot_nxt;
-  logic      [NUM_ACE-1:0]              install;
+  logic      [  NUM_ACE-1:0]              sync_open_r;
+  logic      [  NUM_ACE-1:0]              sync_open_nxt;
+  logic      [  NUM_ACE-1:0]              sync_snooped_r;
+  logic      [  NUM_ACE-1:0]              sync_snooped_nxt;
+  logic      [  NUM_ACE-1:0]              sync_drop_r;
+  logic      [  NUM_ACE-1:0]              sync_drop_nxt;
+  logic      [  NUM_ACE-1:0]              sync_cpl_r;
+  logic      [  NUM_ACE-1:0]              sync_cpl_nxt;
+  logic      [  NUM_ACE-1:0]              sync_close;
+  addr_t     [  NUM_ACE-1:0]              sync_addr_r;
+  addr_t     [  NUM_ACE-1:0]              sync_addr_nxt;
+  logic      [  NUM_ACE-1:0][ PROT_W-1:0] sync_prot_r;
+  logic      [  NUM_ACE-1:0][ PROT_W-1:0] sync_prot_nxt;
+  logic      [  NUM_ACE-1:0]              install;
 
   // Owed DVM Completes, one entry per originator and target
-  ace_mask_t [NUM_ACE-1:0]              owed_r;
-  ace_mask_t [NUM_ACE-1:0]              owed_nxt;
-  logic      [NUM_ACE-1:0][NUM_ACE-1:0] older_r;
-  logic      [NUM_ACE-1:0][NUM_ACE-1:0] older_nxt;
-  ace_mask_t [NUM_ACE-1:0]              owed_by_target;
-  ace_mask_t [NUM_ACE-1:0]              oldest;
-  ace_mask_t [NUM_ACE-1:0]              popped;
-  ace_mask_t [NUM_ACE-1:0]              counting;
-  ace_mask_t [NUM_ACE-1:0]              pausing;
-  ace_mask_t [NUM_ACE-1:0]              expired;
-  timeout_t  [NUM_ACE-1:0][NUM_ACE-1:0] count_r;
-  timeout_t  [NUM_ACE-1:0][NUM_ACE-1:0] count_nxt;
-  timeout_t  [NUM_ACE-1:0][NUM_ACE-1:0] paused_r;
-  timeout_t  [NUM_ACE-1:0][NUM_ACE-1:0] paused_nxt;
-  logic                                 timeout_on;
-  timeout_t                             count_limit;
+  ace_mask_t [  NUM_ACE-1:0]              owed_r;
+  ace_mask_t [  NUM_ACE-1:0]              owed_nxt;
+  logic      [  NUM_ACE-1:0][NUM_ACE-1:0] older_r;
+  logic      [  NUM_ACE-1:0][NUM_ACE-1:0] older_nxt;
+  ace_mask_t [  NUM_ACE-1:0]              owed_by_target;
+  ace_mask_t [  NUM_ACE-1:0]              oldest;
+  ace_mask_t [  NUM_ACE-1:0]              popped;
+  ace_mask_t [  NUM_ACE-1:0]              counting;
+  ace_mask_t [  NUM_ACE-1:0]              pausing;
+  ace_mask_t [  NUM_ACE-1:0]              expired;
+  timeout_t  [  NUM_ACE-1:0][NUM_ACE-1:0] count_r;
+  timeout_t  [  NUM_ACE-1:0][NUM_ACE-1:0] count_nxt;
+  timeout_t  [  NUM_ACE-1:0][NUM_ACE-1:0] paused_r;
+  timeout_t  [  NUM_ACE-1:0][NUM_ACE-1:0] paused_nxt;
+  logic                                   timeout_on;
+  timeout_t                               count_limit;
 
   // Fault events
-  logic      [ENTRIES-1:0]              flt_pend_r;
-  logic      [ENTRIES-1:0]              flt_pend_nxt;
-  logic      [ENTRIES-1:0]              flt_grant;
-  logic                                 flt_valid_r;
-  flt_t                                 flt_r;
-  flt_t                                 flt_nxt;
+  logic      [  ENTRIES-1:0]              flt_pend_r;
+  logic      [  ENTRIES-1:0]              flt_pend_nxt;
+  logic      [  ENTRIES-1:0]              flt_grant;
+  logic                                   flt_valid_r;
+  flt_t                                   flt_r;
+  flt_t                                   flt_nxt;
 
-  // Pair the barrier halves of each port
+  // Answer each port's ready pair once
+  // A port lowers its ready in the cycle after the done pulse, so the ready
+  // must be seen low before the next pair fires.
   always_comb begin
-    for (int p = 0; p < NUM_ACE; p++) begin
-      bar_fire[p]   = rd_low_r[p] && wr_low_r[p] && i_bar_rd_ready[p] && i_bar_wr_ready[p];
-      rd_low_nxt[p] = !bar_fire[p] && (rd_low_r[p] || !i_bar_rd_ready[p]);
-      wr_low_nxt[p] = !bar_fire[p] && (wr_low_r[p] || !i_bar_wr_ready[p]);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      bar_fire[p] = low_r[p] && i_bar_ready[p];
+      low_nxt[p]  = !bar_fire[p] && (low_r[p] || !i_bar_ready[p]);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_low_r   <= '1;
-      wr_low_r   <= '1;
+      low_r      <= '1;
       bar_done_r <= '0;
     end else begin
-      rd_low_r   <= rd_low_nxt;
-      wr_low_r   <= wr_low_nxt;
+      low_r      <= low_nxt;
       bar_done_r <= bar_fire;
     end
   end
@@ -485,13 +481,16 @@ module zci_bar_dvm
       i_rst_n
   ) |-> count_r == '0 && paused_r == '0);
 
-  for (genvar p = 0; p < NUM_ACE; p++) begin : g_port_checks
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_bar_checks
     a_bar_pulse :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bar_done[p] |=> !o_bar_done[p]);
-    a_bar_both_ready :
+    a_bar_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bar_done[p] |-> $past(
-        i_bar_rd_ready[p] && i_bar_wr_ready[p]
+        i_bar_ready[p]
     ));
+  end
+
+  for (genvar p = 0; p < NUM_ACE; p++) begin : g_port_checks
     a_one_sync :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_dvm_valid[p] && o_dvm_ready[p] && dvm_is_sync(

@@ -96,51 +96,91 @@ module zci_lite_port
 
     input  logic     i_init_done,
     input  logic     i_enable,
+    input  timeout_t i_ack_timeout,
     input  timeout_t i_resp_timeout,
     input  timeout_t i_wdata_timeout,
     input  logic     i_quar,
     input  logic     i_rd_interleave_off,
     output logic     o_drained,
     output logic     o_flt_valid,
-    output flt_t     o_flt
+    output flt_t     o_flt,
+
+    output logic o_bar_ready,
+    input  logic i_bar_done
 );
   // Only the checker sources wait for room, because a timeout fires once per wait
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [6:0] flt_room;
+  logic     [8:0]             flt_room;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  logic     [2:0] rd_flt_valid;
-  flt_t     [2:0] rd_flt;
-  logic     [3:0] wr_flt_valid;
-  flt_t     [3:0] wr_flt;
-  logic           wr_drained;
-  logic           rd_drained;
+  logic     [2:0]             rd_flt_valid;
+  flt_t     [2:0]             rd_flt;
+  logic     [3:0]             wr_flt_valid;
+  flt_t     [3:0]             wr_flt;
+  logic                       wr_drained;
+  logic                       rd_drained;
   // Nothing snoops an ACE-Lite port, so the write-pending compare is unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           wpend;
+  logic                       wpend;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           rack_valid_unused;
-  trk_ref_t       rack_unused;
-  logic           wack_valid_unused;
-  trk_ref_t       wack_unused;
-  logic           wcancel_valid_unused;
+  logic                       rack_valid_unused;
+  trk_ref_t                   rack_unused;
+  logic                       wack_valid_unused;
+  trk_ref_t                   wack_unused;
+  logic                       wcancel_valid_unused;
   // Only memory-update writes are reported cancelled, and an ACE-Lite port has none
   /* verilator lint_off UNUSEDSIGNAL */
-  wcancel_t       wcancel_unused;
+  wcancel_t                   wcancel_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           bar_rd_unused;
-  logic           mu_bdone_valid_unused;
+  logic                       mu_bdone_valid_unused;
   // An ACE-Lite port has no memory-update writes
   /* verilator lint_off UNUSEDSIGNAL */
-  wcancel_t       mu_bdone_unused;
+  wcancel_t                   mu_bdone_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic           bar_wr_unused;
-  logic           dvm_valid_unused;
-  logic           dvm_cpl_unused;
-  // Barriers and DVM are ACE only, so these stay low
+  logic                       dvm_valid_unused;
+  logic                       dvm_cpl_unused;
+  // DVM is ACE only, so these stay low
   /* verilator lint_off UNUSEDSIGNAL */
-  dvm_req_t       dvm_unused;
+  dvm_req_t                   dvm_unused;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Barrier pairing
+  logic     [1:0]             bar_take;
+  logic     [1:0]             bar_room;
+  logic     [1:0]             bar_side_ready;
+  logic     [1:0]             bar_side_done;
+  logic     [1:0][RESP_W-1:0] bar_side_resp;
+  logic     [1:0]             bar_flt_valid;
+  flt_t     [1:0]             bar_flt;
+  logic                       ar_local;
+  logic                       aw_local;
+
+  // Take a half on its handshake; a quarantined port answers it alone
+  assign bar_take[0] = i_arvalid && o_arready && i_arbar[0] && !i_quar;
+  assign bar_take[1] = i_awvalid && o_awready && i_awbar[0] && !i_quar;
+
+  zci_port_bar #(
+      .PORT   (PORT),
+      .ID_BITS(LITE_ID_W)
+  ) u_bar (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_quar      (i_quar),
+      .i_timeout   (i_ack_timeout),
+      .i_take      (bar_take),
+      .i_take_id   ({i_awid, i_arid}),
+      .i_take_sync ({i_awbar[1], i_arbar[1]}),
+      .i_take_fail ({aw_local, ar_local}),
+      .o_room      (bar_room),
+      .i_side_ready(bar_side_ready),
+      .o_side_done (bar_side_done),
+      .o_side_resp (bar_side_resp),
+      .o_pair_ready(o_bar_ready),
+      .i_pair_done (i_bar_done),
+      .o_flt_valid (bar_flt_valid),
+      .o_flt       (bar_flt),
+      .i_flt_room  (flt_room[8:7])
+  );
 
   // Read channel
   zci_port_rd #(
@@ -156,7 +196,7 @@ module zci_lite_port
       .i_enable           (i_enable),
       .i_ack_timeout      ('0),
       .i_resp_timeout     (i_resp_timeout),
-      .i_flt_room         (flt_room[0]),
+      .i_flt_room         (flt_room[0] && bar_room[0]),
       .i_arvalid          (i_arvalid),
       .o_arready          (o_arready),
       .i_arid             (i_arid),
@@ -196,8 +236,10 @@ module zci_lite_port
       .o_rdone            (o_rdone),
       .o_rack_valid       (rack_valid_unused),
       .o_rack             (rack_unused),
-      .o_bar_ready        (bar_rd_unused),
-      .i_bar_done         (1'b0),
+      .o_ar_local         (ar_local),
+      .o_bar_ready        (bar_side_ready[0]),
+      .i_bar_done         (bar_side_done[0]),
+      .i_bar_resp         (bar_side_resp[0]),
       .o_dvm_valid        (dvm_valid_unused),
       .o_dvm              (dvm_unused),
       .i_dvm_ready        (1'b0),
@@ -224,7 +266,7 @@ module zci_lite_port
       .i_resp_timeout   (i_resp_timeout),
       .i_quar           (i_quar),
       .i_wdata_timeout  (i_wdata_timeout),
-      .i_flt_room       (flt_room[3]),
+      .i_flt_room       (flt_room[3] && bar_room[1]),
       .i_wdata_flt_room (flt_room[6]),
       .i_awvalid        (i_awvalid),
       .o_awready        (o_awready),
@@ -272,8 +314,10 @@ module zci_lite_port
       .o_mu_bdone_valid (mu_bdone_valid_unused),
       .o_mu_bdone       (mu_bdone_unused),
       .o_drained        (wr_drained),
-      .o_bar_ready      (bar_wr_unused),
-      .i_bar_done       (1'b0),
+      .o_aw_local       (aw_local),
+      .o_bar_ready      (bar_side_ready[1]),
+      .i_bar_done       (bar_side_done[1]),
+      .i_bar_resp       (bar_side_resp[1]),
       .o_flt_valid      (wr_flt_valid),
       .o_flt            (wr_flt)
   );
@@ -283,12 +327,12 @@ module zci_lite_port
 
   // Fault events
   zci_port_flt #(
-      .SRCS(7)
+      .SRCS(9)
   ) u_flt (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_valid    ({wr_flt_valid, rd_flt_valid}),
-      .i_flt      ({wr_flt, rd_flt}),
+      .i_valid    ({bar_flt_valid, wr_flt_valid, rd_flt_valid}),
+      .i_flt      ({bar_flt, wr_flt, rd_flt}),
       .o_room     (flt_room),
       .o_flt_valid(o_flt_valid),
       .o_flt      (o_flt)
@@ -305,9 +349,8 @@ module zci_lite_port
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !rack_valid_unused && !wack_valid_unused && !wcancel_valid_unused &&
                    !mu_bdone_valid_unused);
-  a_no_barrier_dvm :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !bar_rd_unused && !bar_wr_unused && !dvm_valid_unused && !dvm_cpl_unused);
+  a_no_dvm :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !dvm_valid_unused && !dvm_cpl_unused);
   a_flt_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_flt_valid |-> o_flt.port == port_t'(PORT));

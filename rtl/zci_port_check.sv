@@ -125,7 +125,8 @@ module zci_port_check
   assign allowed = !LITE || o_txn inside {TXN_READ_NO_SNOOP, TXN_READ_ONCE, TXN_CLEAN_SHARED,
                                           TXN_CLEAN_INVALID, TXN_MAKE_INVALID,
                                           TXN_WRITE_NO_SNOOP, TXN_WRITE_UNIQUE,
-                                          TXN_WRITE_LINE_UNIQUE};
+                                          TXN_WRITE_LINE_UNIQUE, TXN_READ_BARRIER,
+                                          TXN_WRITE_BARRIER};
 
   // Measure the burst against the line
   assign total_bytes = BYTES_W'({1'b0, i_len} + 9'd1) << i_size;

@@ -66,10 +66,13 @@ module zci_port_rd
     output trk_ref_t o_rack,
     output logic     o_drained,
 
-    // An ACE-Lite port takes no barriers or DVM messages
+    output logic              o_ar_local,
+    output logic              o_bar_ready,
+    input  logic              i_bar_done,
+    input  logic [RESP_W-1:0] i_bar_resp,
+
+    // An ACE-Lite port takes no DVM messages
     /* verilator lint_off UNUSEDSIGNAL */
-    output logic     o_bar_ready,
-    input  logic     i_bar_done,
     output logic     o_dvm_valid,
     output dvm_req_t o_dvm,
     input  logic     i_dvm_ready,
@@ -187,6 +190,7 @@ module zci_port_rd
   logic  [     SLOTS-1:0]            split_open_r;
   logic  [     SLOTS-1:0]            slice_vec;
   logic  [        SW-1:0]            head_slot;
+  logic                              bar_pop;
 
   // New slot, from the AR or from the read split
   logic                              al_valid;
@@ -409,6 +413,7 @@ module zci_port_rd
       final_r[free_slot] <= al_final;
       keep_r[free_slot]  <= ar_hs && i_quar;
     end
+    if (bar_pop) lresp_r[head_slot] <= i_bar_resp;
     for (int s = 0; s < NUM_SLICES; s++) begin
       if (i_cpl_valid[s] && !i_cpl[s].is_write) begin
         trk_r[i_cpl[s].slot[SW-1:0]]      <= i_cpl[s].trk;
@@ -456,7 +461,6 @@ module zci_port_rd
   logic              bypass;
   logic              head_bar;
   logic              head_send;
-  logic              bar_pop;
   logic              req_valid_r;
   req_t              req_r;
 
@@ -654,46 +658,43 @@ module zci_port_rd
   end
 
   // Barriers and DVM messages
-  if (!LITE) begin : g_dvm
-    logic [   SW-1:0] dvm_head_slot;
-    logic [SLOTS-1:0] dvm_done_set;
-    logic             fabric_idle;
+  logic [   SW-1:0] dvm_head_slot;
+  logic [SLOTS-1:0] dvm_done_set;
+  logic             fabric_idle;
 
-    assign fabric_idle = !req_valid_r && !(|(busy & sent_r & ~cdone_r & ~local_r));
+  assign fabric_idle = !req_valid_r && !(|(busy & sent_r & ~cdone_r & ~local_r));
 
-    zci_port_dvm #(
-        .SLOTS(SLOTS),
-        .DEPTH(NORMAL_SLOTS)
-    ) u_dvm (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_quar       (i_quar),
-        .i_bar_push   (al_bar),
-        .i_bar_head   (pf_valid && head_bar),
-        .i_fabric_idle(fabric_idle),
-        .o_bar_ready  (o_bar_ready),
-        .i_bar_done   (i_bar_done),
-        .o_bar_pop    (bar_pop),
-        .i_push       (al_held && !al_bar),
-        .i_push_slot  (free_slot),
-        .o_head_slot  (dvm_head_slot),
-        .i_head_addr  (addr_r[dvm_head_slot]),
-        .i_head_prot  (prot_r[dvm_head_slot]),
-        .o_dvm_valid  (o_dvm_valid),
-        .o_dvm        (o_dvm),
-        .i_dvm_ready  (i_dvm_ready),
-        .i_dvm_done   (i_dvm_done),
-        .o_done_set   (dvm_done_set)
-    );
+  zci_port_dvm #(
+      .SLOTS(SLOTS),
+      .DEPTH(NORMAL_SLOTS),
+      .DVM  (!LITE)
+  ) u_dvm (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_quar       (i_quar),
+      .i_bar_push   (al_bar),
+      .i_bar_head   (pf_valid && head_bar),
+      .i_fabric_idle(fabric_idle),
+      .o_bar_ready  (o_bar_ready),
+      .i_bar_done   (i_bar_done),
+      .o_bar_pop    (bar_pop),
+      .i_push       (al_held && !al_bar),
+      .i_push_slot  (free_slot),
+      .o_head_slot  (dvm_head_slot),
+      .i_head_addr  (addr_r[dvm_head_slot]),
+      .i_head_prot  (prot_r[dvm_head_slot]),
+      .o_dvm_valid  (o_dvm_valid),
+      .o_dvm        (o_dvm),
+      .i_dvm_ready  (i_dvm_ready),
+      .i_dvm_done   (i_dvm_done),
+      .o_done_set   (dvm_done_set)
+  );
 
-    assign held_done_set = dvm_done_set | (bar_pop ? SLOTS'(1) << head_slot : '0);
-  end else begin : g_no_dvm
-    assign o_bar_ready = 1'b0;
-    assign bar_pop = 1'b0;
-    assign o_dvm_valid = 1'b0;
-    assign o_dvm = '0;
-    assign held_done_set = '0;
+  always_comb begin
+    held_done_set = dvm_done_set;
+    if (bar_pop) held_done_set[head_slot] = 1'b1;
   end
+  assign o_ar_local = chk_local;
 
   // Report a DVM Complete in the cycle its AR is taken
   assign o_dvm_cpl = !LITE && ar_hs && !chk_local && !i_quar && chk_txn == TXN_DVM_COMPLETE;

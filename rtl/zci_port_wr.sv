@@ -77,11 +77,10 @@ module zci_port_wr
     output wcancel_t o_mu_bdone,
     output logic     o_drained,
 
-    output logic o_bar_ready,
-    // An ACE-Lite port takes no barriers
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic i_bar_done = 1'b0,
-    /* verilator lint_on UNUSEDSIGNAL */
+    output logic              o_aw_local,
+    output logic              o_bar_ready,
+    input  logic              i_bar_done,
+    input  logic [RESP_W-1:0] i_bar_resp,
 
     output logic [3:0] o_flt_valid,
     output flt_t [3:0] o_flt
@@ -144,7 +143,8 @@ module zci_port_wr
   assign in_resp = i_quar ? RESP_SLVERR : chk_resp;
   assign in_event = chk_local && !i_quar;
   assign in_mu = !LITE && txn_is_mem_update(chk_txn) && !in_local;
-  assign in_bar = !LITE && chk_txn == TXN_WRITE_BARRIER && !in_local;
+  assign in_bar = chk_txn == TXN_WRITE_BARRIER && !in_local;
+  assign o_aw_local = chk_local;
   assign in_revisit = i_awburst == BURST_WRAP && chk_pieces > PIECE_W'(1) &&
                       i_awaddr[LINE_OFS_W-1:0] != '0;
   assign in_lines = in_local || chk_no_wdata ? '0 :
@@ -441,7 +441,8 @@ module zci_port_wr
         pieces_r[i] <= chk_pieces;
       end else begin
         cresp_r[i] <= cpl_worst[i];
-        left_r[i]  <= left_r[i] - PIECE_W'(cpl_hits[i][0]) - PIECE_W'(cpl_hits[i][1]);
+        if (i_bar_done && bar_wait[i]) cresp_r[i] <= i_bar_resp;
+        left_r[i] <= left_r[i] - PIECE_W'(cpl_hits[i][0]) - PIECE_W'(cpl_hits[i][1]);
         if (cancel && LITE && !head_drain && head_slot == SW'(i)) begin
           left_r[i]   <= left_r[i] - PIECE_W'(cpl_hits[i][0]) - PIECE_W'(cpl_hits[i][1]) -
                          (pieces_r[i] - closed_cnt);
@@ -495,36 +496,32 @@ module zci_port_wr
   end
 
   // Barrier AW half
-  if (!LITE) begin : g_bar
-    logic [SLOTS-1:0] bar_complete;
+  // A write counts as complete once its fabric completions are in, or when
+  // the port answered it. A cancelled write never needs the fabric, and a
+  // write still collecting W data is not complete.
+  logic [SLOTS-1:0] bar_complete;
+  logic [SLOTS-1:0] free_vec;
 
-    // A write counts as complete once its fabric completions are in, or when
-    // the port answered it. A cancelled write never needs the fabric.
-    assign bar_complete = done_set | local_r | cancel_r;
+  assign bar_complete = done_set | local_r | cancel_r;
+  assign free_vec = free_valid_in ? SLOTS'(1) << free_slot_in : '0;
 
-    zci_port_wr_bar #(
-        .SLOTS(SLOTS)
-    ) u_bar (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_quar     (i_quar),
-        .i_take     (alloc && in_bar),
-        .i_take_slot(free_slot),
-        .i_busy     (busy),
-        .i_older    (older),
-        .i_complete (bar_complete),
-        .o_pend_nxt (bar_pend_nxt),
-        .o_wait     (bar_wait),
-        .o_hold     (bar_hold),
-        .o_bar_ready(o_bar_ready),
-        .i_bar_done (i_bar_done)
-    );
-  end else begin : g_no_bar
-    assign bar_pend_nxt = 1'b0;
-    assign bar_wait = '0;
-    assign bar_hold = '0;
-    assign o_bar_ready = 1'b0;
-  end
+  zci_port_wr_bar #(
+      .SLOTS(SLOTS)
+  ) u_bar (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_quar     (i_quar),
+      .i_take     (alloc && in_bar),
+      .i_take_slot(free_slot),
+      .i_busy     (busy),
+      .i_free     (free_vec),
+      .i_complete (bar_complete),
+      .o_pend_nxt (bar_pend_nxt),
+      .o_wait     (bar_wait),
+      .o_hold     (bar_hold),
+      .o_bar_ready(o_bar_ready),
+      .i_bar_done (i_bar_done)
+  );
 
   // Take no barrier while one is pending. The AW after a handshake is not
   // known yet, so it could be a barrier as well.
@@ -639,9 +636,6 @@ module zci_port_wr
   a_cancel_not_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    cancel && !head_drain && !LITE |-> !sent_any_r[head_slot]);
-  a_lite_no_barrier :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   alloc && LITE |-> !(chk_txn == TXN_WRITE_BARRIER && !in_local));
 `endif
 
 `ifndef SYNTHESIS

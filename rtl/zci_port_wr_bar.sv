@@ -13,9 +13,9 @@ module zci_port_wr_bar
     input logic          i_take,
     input logic [SW-1:0] i_take_slot,
 
-    input logic [SLOTS-1:0]            i_busy,
-    input logic [SLOTS-1:0][SLOTS-1:0] i_older,
-    input logic [SLOTS-1:0]            i_complete,
+    input logic [SLOTS-1:0] i_busy,
+    input logic [SLOTS-1:0] i_free,
+    input logic [SLOTS-1:0] i_complete,
 
     output logic             o_pend_nxt,
     output logic [SLOTS-1:0] o_wait,
@@ -46,19 +46,28 @@ module zci_port_wr_bar
     end
   end
 
+  // Note the writes taken before the barrier, and forget each as its slot frees
+  logic [SLOTS-1:0] earlier_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) earlier_r <= '0;
+    else if (i_take) earlier_r <= i_busy & ~i_free;
+    else earlier_r <= earlier_r & ~i_free;
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_take) slot_r <= i_take_slot;
   end
 
   // Check every write taken before the barrier
-  assign earlier_done = &(~(i_older[slot_r] & i_busy) | i_complete);
+  assign earlier_done = &(~earlier_r | i_complete);
   assign ready_nxt = pend_r && !i_bar_done && !i_quar && earlier_done;
 
   // Mark the barrier slot and the writes taken after it
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
       o_wait[i] = pend_r && slot_r == SW'(i);
-      o_hold[i] = pend_r && i_older[i][slot_r];
+      o_hold[i] = pend_r && i_busy[i] && !earlier_r[i] && slot_r != SW'(i);
     end
   end
 
@@ -71,9 +80,9 @@ module zci_port_wr_bar
   a_slot_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r |-> i_busy[slot_r]);
   a_done_when_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bar_done |-> !pend_r || $past(
-      ready_r
-  ));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bar_done |-> !pend_r || ready_r);
+  a_earlier_not_self :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r |-> !earlier_r[slot_r]);
   a_ready_drops :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bar_done |=> !o_bar_ready);
 `endif

@@ -329,9 +329,8 @@ module zci_top
   wcancel_t [NUM_ACE-1:0]               wcancel;
 
   // Barriers and DVM
-  logic [NUM_ACE-1:0]                   bar_rd_ready;
-  logic [NUM_ACE-1:0]                   bar_wr_ready;
-  logic [NUM_ACE-1:0]                   bar_done;
+  logic [NUM_PORTS-1:0]                 bar_ready;
+  logic [NUM_PORTS-1:0]                 bar_done;
   logic [NUM_ACE-1:0]                   dvm_valid;
   dvm_req_t [NUM_ACE-1:0]               dvm;
   logic [NUM_ACE-1:0]                   dvm_ready;
@@ -463,8 +462,7 @@ module zci_top
       .o_drained          (port_drained[p]),
       .o_wcancel_valid    (wcancel_valid[p]),
       .o_wcancel          (wcancel[p]),
-      .o_bar_rd_ready     (bar_rd_ready[p]),
-      .o_bar_wr_ready     (bar_wr_ready[p]),
+      .o_bar_ready        (bar_ready[p]),
       .i_bar_done         (bar_done[p]),
       .o_dvm_valid        (dvm_valid[p]),
       .o_dvm              (dvm[p]),
@@ -559,12 +557,15 @@ module zci_top
       .o_bdone            (bdone[P]),
       .i_init_done        (init_done),
       .i_enable           (port_enable[P]),
+      .i_ack_timeout      (ack_timeout),
       .i_resp_timeout     (resp_timeout),
       .i_wdata_timeout    (wdata_timeout),
       .i_quar             (quar[P]),
       .o_drained          (port_drained[P]),
       .o_flt_valid        (flt_valid[P]),
-      .o_flt              (flt[P])
+      .o_flt              (flt[P]),
+      .o_bar_ready        (bar_ready[P]),
+      .i_bar_done         (bar_done[P])
     );
   end
 
@@ -804,8 +805,7 @@ module zci_top
   zci_bar_dvm u_bar_dvm (
     .i_clk                (i_clk),
     .i_rst_n              (i_rst_n),
-    .i_bar_rd_ready       (bar_rd_ready),
-    .i_bar_wr_ready       (bar_wr_ready),
+    .i_bar_ready          (bar_ready),
     .o_bar_done           (bar_done),
     .i_dvm_valid          (dvm_valid),
     .i_dvm                (dvm),

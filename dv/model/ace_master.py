@@ -226,6 +226,7 @@ class AceMaster:
         self.next_read_id = 0
         self.next_write_id = 0
         self.issue_lock = Lock()
+        self.barrier_lock = Lock()
         self.line_locks = {}
         self.rack_pending = collections.deque()
         self.wack_pending = collections.deque()
@@ -307,7 +308,7 @@ class AceMaster:
 
     # Raw transactions
     async def read(self, addr, txn, arid=None, length=3, size=4, burst=BURST_INCR, lock=0, encoding=None,
-                   on_complete=None, prot=0, qos=0, cache_attr=0b0011):
+                   on_complete=None, prot=0, qos=0, cache_attr=0b0011, sent=None):
         """Issue one read and wait for its last R beat."""
         bar, snoop, domain = encoding or READ_ENCODING[txn]
         await self._slot("r")
@@ -321,6 +322,8 @@ class AceMaster:
             await self.ar.send(AceArTransaction(
                 arid=arid, araddr=addr, arlen=length, arsize=size, arburst=burst, arlock=lock,
                 arcache=cache_attr, arprot=prot, arqos=qos, arsnoop=snoop, ardomain=domain, arbar=bar))
+        if sent is not None:
+            sent.set()
         await op.done.wait()
         if not op.flushed:
             self._free("r")
@@ -328,7 +331,7 @@ class AceMaster:
 
     async def write(self, addr, txn, data=None, strb=None, awid=None, length=3, size=4, burst=BURST_INCR,
                     lock=0, encoding=None, on_complete=None, prot=0, qos=0, cache_attr=0b0011, wbeats=None,
-                    accepted=None):
+                    accepted=None, sent=None):
         """Issue one write with its W beats and wait for B."""
         bar, snoop, domain = encoding or WRITE_ENCODING[txn]
         await self._slot("w")
@@ -354,6 +357,8 @@ class AceMaster:
                 value = int.from_bytes(data[offset:offset + BEAT_BYTES].ljust(BEAT_BYTES, b"\0"), "little")
                 beat_strb = (1 << BEAT_BYTES) - 1 if strb is None else (strb >> offset) & 0xFFFF
                 await self.w.send(AceWTransaction(wdata=value, wstrb=beat_strb, wlast=int(beat == wbeats - 1)))
+        if sent is not None:
+            sent.set()
         await op.done.wait()
         if not op.flushed:
             self._free("w")
@@ -521,11 +526,24 @@ class AceMaster:
         return await self._write_line(addr, txn, awid)
 
     async def barrier(self, sync=False, arid=None, awid=None, domain=0b01):
-        """Issue both halves of a memory or synchronization barrier and return (read, write) once both answered."""
+        """Issue both halves of a memory or synchronization barrier and return (read, write) once both answered.
+
+        The halves share one ID unless told otherwise, and a barrier's halves are sent on both channels
+        before the next barrier's, because the fabric pairs the k-th AR half with the k-th AW half.
+        """
         bar = 0b11 if sync else 0b01
-        read = cocotb.start_soon(self.read(0, Txn.READ_BARRIER, arid=arid, length=0, encoding=(bar, 0, domain)))
-        write = cocotb.start_soon(self.write(0, Txn.WRITE_BARRIER, awid=awid, length=0, wbeats=0,
-                                             encoding=(bar, 0, domain)))
+        if arid is None:
+            arid = self.next_read_id
+            self.next_read_id = (self.next_read_id + 1) % self.read_ids
+        awid = arid % self.write_ids if awid is None else awid
+        async with self.barrier_lock:
+            sent = (Event(), Event())
+            read = cocotb.start_soon(self.read(0, Txn.READ_BARRIER, arid=arid, length=0, encoding=(bar, 0, domain),
+                                               sent=sent[0]))
+            write = cocotb.start_soon(self.write(0, Txn.WRITE_BARRIER, awid=awid, length=0, wbeats=0,
+                                                 encoding=(bar, 0, domain), sent=sent[1]))
+            for event in sent:
+                await First(event.wait(), read.complete, write.complete)
         return await read, await write
 
     # Exclusive sequences

@@ -18,8 +18,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from ace_cache import DIRTY, SnoopPolicy  # noqa: E402
 from ace_defs import (  # noqa: E402
-    CHAN_AR, CHAN_AW, LINE_BYTES, NUM_ACE, NUM_SLICES, REG_QUARANTINE, RESP_DECERR, RESP_OKAY, RESP_SLVERR,
-    SYN_ILLEGAL_ENCODING, SYN_TYPE_NOT_ALLOWED, Txn, line_address, line_of,
+    CHAN_AR, CHAN_AW, LINE_BYTES, NUM_ACE, NUM_LITE, NUM_SLICES, REG_ACK_TIMEOUT, REG_QUARANTINE, RESP_DECERR,
+    RESP_OKAY, RESP_SLVERR, SYN_BAR_PROTOCOL, SYN_ILLEGAL_ENCODING, Txn, line_address, line_of,
 )
 from ace_master import beat_addresses  # noqa: E402
 from tb_top import FULL_STRB, RandomTraffic, ZciTest, random_delays  # noqa: E402
@@ -71,6 +71,7 @@ class Request:
     done: int | None = None
     dropped: bool = False
     quarantined: bool = False
+    faulted: bool = False
 
     def lines(self):
         return sorted({line_of(a) for a in beat_addresses(self.addr, self.length, self.size, self.burst)})
@@ -80,15 +81,22 @@ class Request:
         return f"M{self.port} {name} 0x{self.addr:x} ID {self.ident} taken at cycle {self.cycle}"
 
 
+NUM_PORTS = NUM_ACE + NUM_LITE
+PORT_NAMES = ("arvalid", "arready", "arid", "araddr", "arlen", "arsize", "arburst", "arlock", "rvalid", "rready",
+              "rid", "rresp", "rlast", "awvalid", "awready", "awid", "awaddr", "awlen", "awsize", "awburst", "awlock",
+              "wvalid", "wready", "bvalid", "bready", "bid", "bresp")
+
+
 class HandshakeLog:
-    """Requests and responses of the ACE ports and the memory ports, sampled after every rising edge."""
+    """Requests and responses of every port and of the memory ports, sampled after every rising edge."""
 
     def __init__(self, dut):
         self.dut = dut
-        self.reads = [[] for _ in range(NUM_ACE)]
-        self.writes = [[] for _ in range(NUM_ACE)]
-        self.open_reads = [collections.defaultdict(collections.deque) for _ in range(NUM_ACE)]
-        self.open_writes = [collections.defaultdict(collections.deque) for _ in range(NUM_ACE)]
+        self.reads = [[] for _ in range(NUM_PORTS)]
+        self.writes = [[] for _ in range(NUM_PORTS)]
+        self.open_reads = [collections.defaultdict(collections.deque) for _ in range(NUM_PORTS)]
+        self.open_writes = [collections.defaultdict(collections.deque) for _ in range(NUM_PORTS)]
+        self.w_last = [0] * NUM_PORTS
         self.mem_ar = []
         self.mem_aw = []
         self.mem_r = []
@@ -112,11 +120,10 @@ class HandshakeLog:
 
     async def run(self):
         dut = self.dut
-        names = ("arvalid", "arready", "arid", "araddr", "arlen", "arsize", "arburst", "arlock", "arsnoop",
-                 "ardomain", "arbar", "rvalid", "rready", "rid", "rresp", "rlast", "awvalid", "awready", "awid",
-                 "awaddr", "awlen", "awsize", "awburst", "awlock", "awsnoop", "awdomain", "awbar", "bvalid",
-                 "bready", "bid", "bresp")
-        ports = [{name: getattr(dut, f"ace{port}_{name}") for name in names} for port in range(NUM_ACE)]
+        ace_names = PORT_NAMES + ("arsnoop", "ardomain", "arbar", "awsnoop", "awdomain", "awbar")
+        ports = [{name: getattr(dut, f"ace{port}_{name}") for name in ace_names} for port in range(NUM_ACE)]
+        ports += [{name: getattr(dut, f"lite{index}_{name}") for name in PORT_NAMES + ("aruser", "awuser")}
+                  for index in range(NUM_LITE)]
         memories = [{name: getattr(dut, f"mem{s}_{name}") for name in (
             "awvalid", "awready", "awid", "awaddr", "bvalid", "bready", "bid", "bresp", "rvalid", "rready",
             "rid", "rlast")} for s in range(NUM_SLICES)]
@@ -143,12 +150,21 @@ class HandshakeLog:
                         self.mem_ar.append((cycle, s, line))
                         self.mem_reads[s][ids >> (6 * s) & 0x3F] = line
 
+    @staticmethod
+    def _encoding(sig, channel):
+        """AxBAR, AxSNOOP and AxDOMAIN, from their own signals or from the ACE-Lite AxUSER."""
+        if f"{channel}user" not in sig:
+            return tuple(int(sig[f"{channel}{field}"].value) for field in ("bar", "snoop", "domain"))
+        user = int(sig[f"{channel}user"].value)
+        if channel == "ar":
+            return user >> 6 & 3, user & 0xF, user >> 4 & 3
+        return user >> 5 & 3, user & 7, user >> 3 & 3
+
     def _sample_port(self, port, sig, cycle):
         if int(sig["arvalid"].value) and int(sig["arready"].value):
             request = Request(port, cycle, int(sig["arid"].value), int(sig["araddr"].value),
                               int(sig["arlen"].value), int(sig["arsize"].value), int(sig["arburst"].value),
-                              read_type(int(sig["arbar"].value), int(sig["arsnoop"].value),
-                                        int(sig["ardomain"].value)), int(sig["arlock"].value))
+                              read_type(*self._encoding(sig, "ar")), int(sig["arlock"].value))
             self.reads[port].append(request)
             self.open_reads[port][request.ident].append(request)
         if int(sig["rvalid"].value) and int(sig["rready"].value):
@@ -164,10 +180,11 @@ class HandshakeLog:
         if int(sig["awvalid"].value) and int(sig["awready"].value):
             request = Request(port, cycle, int(sig["awid"].value), int(sig["awaddr"].value),
                               int(sig["awlen"].value), int(sig["awsize"].value), int(sig["awburst"].value),
-                              write_type(int(sig["awbar"].value), int(sig["awsnoop"].value),
-                                         int(sig["awdomain"].value)), int(sig["awlock"].value))
+                              write_type(*self._encoding(sig, "aw")), int(sig["awlock"].value))
             self.writes[port].append(request)
             self.open_writes[port][request.ident].append(request)
+        if int(sig["wvalid"].value) and int(sig["wready"].value):
+            self.w_last[port] = cycle
         if int(sig["bvalid"].value) and int(sig["bready"].value):
             queue = self.open_writes[port].get(int(sig["bid"].value))
             if queue:
@@ -210,11 +227,21 @@ class HandshakeLog:
         """Latest write of a port to addr taken before cycle."""
         return [w for w in self.writes[port] if w.addr == addr and w.cycle < cycle][-1]
 
+    @staticmethod
+    def counted(request):
+        """A half that takes part in a good pair: not dropped, not answered in quarantine, not a fault case."""
+        return not (request.dropped or request.quarantined or request.faulted)
+
     def pairs(self, port):
         """Barrier pairs of a port, leaving out halves dropped by a reset or answered under quarantine."""
-        reads = [r for r in self.reads[port] if r.txn == Txn.READ_BARRIER and not (r.dropped or r.quarantined)]
-        writes = [w for w in self.writes[port] if w.txn == Txn.WRITE_BARRIER and not (w.dropped or w.quarantined)]
+        reads = [r for r in self.reads[port] if r.txn == Txn.READ_BARRIER and self.counted(r)]
+        writes = [w for w in self.writes[port] if w.txn == Txn.WRITE_BARRIER and self.counted(w)]
         return list(zip(reads, writes))
+
+    def halves(self, port, count):
+        """The last count barrier AR halves and AW halves of a port, as taken."""
+        return ([r for r in self.reads[port] if r.txn == Txn.READ_BARRIER][-count:],
+                [w for w in self.writes[port] if w.txn == Txn.WRITE_BARRIER][-count:])
 
     def completion_bound(self, port, read_half, write_half, expect):
         """Latest memory B or memory read data that the pair must wait for, from the earlier requests of the port."""
@@ -242,8 +269,8 @@ class HandshakeLog:
         checked = 0
         for port in ports:
             pairs = self.pairs(port)
-            halves = (sum(r.txn == Txn.READ_BARRIER and not (r.dropped or r.quarantined) for r in self.reads[port]),
-                      sum(w.txn == Txn.WRITE_BARRIER and not (w.dropped or w.quarantined) for w in self.writes[port]))
+            halves = (sum(r.txn == Txn.READ_BARRIER and self.counted(r) for r in self.reads[port]),
+                      sum(w.txn == Txn.WRITE_BARRIER and self.counted(w) for w in self.writes[port]))
             expect(halves[0] == halves[1], f"M{port}: {halves[0]} barrier AR halves and {halves[1]} AW halves")
             for read_half, write_half in pairs:
                 what = f"M{port} barrier AR at {read_half.cycle} ID {read_half.ident}, AW at {write_half.cycle} " \
@@ -254,6 +281,7 @@ class HandshakeLog:
                 checked += 1
                 expect(read_half.resps == [0], f"{what}: R beats {read_half.resps}, expected one beat RRESP 0")
                 expect(write_half.resps == [RESP_OKAY], f"{what}: BRESP {write_half.resps}")
+                expect(read_half.ident == write_half.ident, f"{what}: paired halves of different IDs")
                 taken = max(read_half.cycle, write_half.cycle)
                 expect(read_half.done > taken and write_half.done > taken,
                        f"{what}: R at {read_half.done} or B at {write_half.done} before both halves were taken")
@@ -350,7 +378,7 @@ class BarrierBasicTest(BarrierTest):
                 tasks = [await self.issue(self.write_line(master, written, awid=9)),
                          await self.issue(self.read_line(master, earlier, arid=9)),
                          await self.issue(self.barrier(master, sync, arid=9, awid=9, domain=domain)),
-                         await self.issue(self.barrier(master, not sync, arid=10, awid=11, domain=domain)),
+                         await self.issue(self.barrier(master, not sync, arid=10, awid=10, domain=domain)),
                          await self.issue(self.read_line(master, later, arid=9))]
                 for task in tasks:
                     await task
@@ -358,7 +386,7 @@ class BarrierBasicTest(BarrierTest):
 
                 # Check the IDs and the same-ID order
                 first, second = log.pairs(port)[-2:]
-                self.expect((first[0].ident, first[1].ident, second[0].ident, second[1].ident) == (9, 9, 10, 11),
+                self.expect((first[0].ident, first[1].ident, second[0].ident, second[1].ident) == (9, 9, 10, 10),
                             f"M{port}: barrier IDs {first[0].ident}, {first[1].ident}, {second[0].ident}, "
                             f"{second[1].ident}")
                 self.expect(second[1].cycle > log.completion_bound(port, first[0], first[1], self.expect),
@@ -372,13 +400,19 @@ class BarrierBasicTest(BarrierTest):
                 self.log(f"M{port} {kind} barrier, then a {'memory' if sync else 'synchronization'} barrier: "
                          f"R at {first[0].done}, B at {first[1].done}")
 
-            # Pair a synchronization AR half with a memory AW half
+            # Halves of different kinds do not pair, so both are answered as a protocol fault
             halves = [await self.issue(master.read(0, Txn.READ_BARRIER, arid=12, length=0, encoding=(0b11, 0, domain))),
                       await self.issue(master.write(0, Txn.WRITE_BARRIER, awid=12, length=0, wbeats=0,
                                                     encoding=(0b01, 0, domain)))]
             read, write = [await task for task in halves]
-            self.expect(read.beats == [(0, 0)] and write.bresp == RESP_OKAY,
+            self.expect([resp & 3 for _, resp in read.beats] == [RESP_DECERR] and write.bresp == RESP_DECERR,
                         f"M{port} barrier with halves of both kinds: R {read.beats}, BRESP {write.bresp}")
+            for half in sum(log.halves(port, 1), []):
+                half.faulted = True
+            entries = await env.regs.syndromes()
+            got = sorted((e["code"], e["port"], e["chan"], e["id"]) for e in entries)
+            self.expect(got == [(SYN_BAR_PROTOCOL, port, CHAN_AR, 12), (SYN_BAR_PROTOCOL, port, CHAN_AW, 12)],
+                        f"M{port} barrier with halves of both kinds: log holds {entries}")
 
             # Send the two halves of a barrier 100 cycles apart, in both orders
             for first_kind in ("AR", "AW"):
@@ -420,7 +454,7 @@ class BarrierDecodeTest(BarrierTest):
             halves = [await self.issue(master.read(addr, Txn.READ_BARRIER, arid=24, length=3,
                                                    encoding=(0b11, 0, 0b10))),
                       await self.issue(master.write(addr, Txn.WRITE_BARRIER, awid=24, length=3, wbeats=0,
-                                                    encoding=(0b01, 0, 0b00)))]
+                                                    encoding=(0b11, 0, 0b00)))]
             read, write = [await task for task in halves]
             self.expect(read.beats == [(0, 0)] and write.bresp == RESP_OKAY,
                         f"M{port} barrier with ARLEN 3 and AWLEN 3: R {read.beats}, BRESP {write.bresp}")
@@ -483,7 +517,7 @@ class BarrierHeldMemoryTest(BarrierTest):
         earlier = [await self.issue(self.write_line(m0, held_line, awid=1)),
                    await self.issue(self.write_line(m0, free_line, awid=2)),
                    await self.issue(self.read_line(m0, read_line, arid=3))]
-        barrier = await self.issue(self.barrier(m0, True, arid=4, awid=5))
+        barrier = await self.issue(self.barrier(m0, True, arid=4, awid=4))
         later = [await self.issue(self.read_line(m0, later_read, arid=6)),
                  await self.issue(self.read_line(m0, later_same, arid=4)),
                  await self.issue(self.write_line(m0, later_write, awid=7))]
@@ -633,7 +667,7 @@ class BarrierReservedTrackerTest(BarrierTest):
             first = await self.issue(self.unique_write(m0, y, awid=1))
 
         # Send the barrier, a WriteUnique held by it and four WriteBacks on the same AWID
-        barrier = await self.issue(self.barrier(m0, number // 2 % 2 == 1, arid=2, awid=3))
+        barrier = await self.issue(self.barrier(m0, number // 2 % 2 == 1, arid=3, awid=3))
         held = await self.issue(self.unique_write(m0, z, awid=2))
         backs = [await self.issue(m0.write_back(addr, Txn.WRITE_BACK, awid=2)) for addr in lines]
         await ClockCycles(env.dut.clk, 400)
@@ -762,70 +796,393 @@ class BarrierFlagTest(BarrierTest):
 
 
 # Barriers on ACE-Lite ports
+async def lite_raw_write(clock, lite, awid, user, limit=2000):
+    """Send one AW without W beats and return its BRESP, or None when no B came within limit cycles."""
+    write_if = lite.master.write_if
+    done = Event()
+    result = {}
+
+    async def route():
+        while True:
+            response = await write_if.b_channel.recv()
+            if int(response.bid) == awid and not done.is_set():
+                result["bresp"] = int(response.bresp)
+                done.set()
+                continue
+            write_if.tag_context_manager.put_resp(int(response.bid), response)
+
+    # Take the B of this ID around the AXI master until the answer arrives
+    write_if._process_write_resp_cr.cancel()
+    write_if._process_write_resp_cr = cocotb.start_soon(route())
+    await write_if.aw_channel.send(AxiAWTransaction(
+        awid=awid, awaddr=0, awlen=0, awsize=4, awburst=1, awlock=0, awcache=0b0011, awprot=0, awqos=0,
+        awregion=0, awuser=user))
+    finished = await wait_until(clock, done.is_set, limit)
+    write_if._process_write_resp_cr.cancel()
+    write_if._process_write_resp_cr = cocotb.start_soon(write_if._process_write_resp())
+    return result.get("bresp") if finished else None
+
+
+class LiteBarrierBase(BarrierTest):
+    """Barrier halves and split bursts on the ACE-Lite ports."""
+
+    def lite_halves(self, lite, ident, bar, read_encoding=None, write_encoding=None, write=True):
+        """Start the AR half and, unless told otherwise, the AW half of a barrier; return the two tasks."""
+        env = self.env
+        read = cocotb.start_soon(lite.raw_read(0, Txn.READ_BARRIER, arid=ident, length=0,
+                                               encoding=read_encoding or (bar, 0, 0b01)))
+        if not write:
+            return read, None
+        user = lite.write_user(write_encoding or (bar, 0, 0b01))
+        return read, cocotb.start_soon(lite_raw_write(env.dut.clk, lite, ident, user))
+
+    async def taken(self, port, count, limit=500):
+        """Wait until the port has taken count barrier halves on each channel since the last call."""
+        log = self.handshakes
+        reads = sum(r.txn == Txn.READ_BARRIER for r in log.reads[port])
+        writes = sum(w.txn == Txn.WRITE_BARRIER for w in log.writes[port])
+        ok = await wait_until(self.env.dut.clk, lambda: (
+            sum(r.txn == Txn.READ_BARRIER for r in log.reads[port]) >= reads + count[0]
+            and sum(w.txn == Txn.WRITE_BARRIER for w in log.writes[port]) >= writes + count[1]), limit)
+        return ok
+
+    async def lite_line_write(self, lite, addr, payload, awid, txn=Txn.WRITE_NO_SNOOP):
+        """WriteNoSnoop of any length, or WriteUnique of a line, recorded in the model line by line."""
+        ref = self.env.ref
+        if txn == Txn.WRITE_UNIQUE:
+            write = ref.begin_unique_write(lite.port, addr, txn, payload, FULL_STRB, now())
+            resp, _, _ = await lite.write(addr, payload, txn=txn, awid=awid)
+            ref.end_unique_write(addr, write, resp, now())
+        else:
+            resp, start, end = await lite.write(addr, payload, txn=txn, awid=awid)
+            if resp == RESP_OKAY:
+                for line, low, high in line_spans(addr, len(payload)):
+                    data = bytes(low - line) + payload[low - addr:high - addr]
+                    ref.lite_write(line, data.ljust(LINE_BYTES, b"\0"),
+                                   ((1 << (high - low)) - 1) << (low - line), start, end)
+        self.expect(resp == RESP_OKAY, f"port {lite.port} {txn.value} 0x{addr:x} BRESP {resp}")
+        return resp
+
+    async def lite_checked_read(self, lite, addr, length, arid):
+        """ReadNoSnoop of any length, each line checked against the model."""
+        resp, data, start, end = await lite.read(addr, length, Txn.READ_NO_SNOOP, arid=arid)
+        self.expect(resp == RESP_OKAY, f"port {lite.port} ReadNoSnoop 0x{addr:x} RRESP {resp}")
+        if resp == RESP_OKAY:
+            for line, low, high in line_spans(addr, length):
+                self.expect(self.env.ref.read_window(low, data[low - addr:high - addr], start, end),
+                            f"port {lite.port} ReadNoSnoop 0x{addr:x}: line 0x{line:x} returned a value it did "
+                            f"not hold")
+        return resp
+
+
+def line_spans(addr, length):
+    """(line, first byte, end byte) of every line a byte range touches."""
+    spans = []
+    low = addr
+    while low < addr + length:
+        line = line_of(low)
+        high = min(line + LINE_BYTES, addr + length)
+        spans.append((line, low, high))
+        low = high
+    return spans
+
+
 @pyuvm.test()
-class LiteBarrierTest(BarrierTest):
-    """A barrier on an ACE-Lite port is answered DECERR and logs TYPE_NOT_ALLOWED."""
+class LiteBarrierTest(LiteBarrierBase):
+    """Both barrier kinds on every ACE-Lite port, behind a split write burst whose W beats are still arriving
+    and a split read burst."""
 
-    async def raw_write(self, lite, awid, user):
-        """Send one AW without W beats and return its BRESP."""
-        write_if = lite.master.write_if
-        done = Event()
-        result = {}
-
-        async def route():
-            while True:
-                response = await write_if.b_channel.recv()
-                if int(response.bid) == awid and not done.is_set():
-                    result["bresp"] = int(response.bresp)
-                    done.set()
-                    continue
-                write_if.tag_context_manager.put_resp(int(response.bid), response)
-
-        # Take B beats of this ID around the AXI master until the answer arrives
-        write_if._process_write_resp_cr.cancel()
-        write_if._process_write_resp_cr = cocotb.start_soon(route())
-        await write_if.aw_channel.send(AxiAWTransaction(
-            awid=awid, awaddr=0, awlen=0, awsize=4, awburst=1, awlock=0, awcache=0b0011, awprot=0, awqos=0,
-            awregion=0, awuser=user))
-        finished = await wait_until(self.env.dut.clk, done.is_set, 500)
-        write_if._process_write_resp_cr.cancel()
-        write_if._process_write_resp_cr = cocotb.start_soon(write_if._process_write_resp())
-        return result.get("bresp") if finished else None
+    timeout_us = 4000
 
     async def body(self):
         env = self.env
+        log = self.start_log()
         await env.regs.syndromes()
         for lite in env.lite:
+            port = lite.port
             for bar in (0b01, 0b11):
                 kind = "synchronization" if bar == 0b11 else "memory"
-                ident = 0x80 + bar
+                ident = 0x80 + lite.index * 4 + bar
+                number = lite.index * 4 + bar
+                # Five line pieces for the write, three for the read, all in one 4 KB page
+                written = self.line(number % 2, number, set_index=0x0A8) + 0x20
+                payload = self.rng.randbytes(4 * LINE_BYTES)
+                read_addr = self.line(1 - number % 2, number, set_index=0x0A9) + 0x10
+                later = self.line(number % 2, number, set_index=0x0AA)
+                for k in range(5):
+                    env.ref.value(line_of(written) + k * LINE_BYTES)
 
-                # Send the AR half
-                beats, _, _ = await lite.raw_read(0, Txn.READ_BARRIER, arid=ident, length=0,
-                                                  encoding=(bar, 0, 0b01))
-                self.expect(len(beats) == 1 and beats[0][1] == RESP_DECERR and beats[0][2] == 1,
-                            f"port {lite.port} {kind} barrier AR: beats {beats}, expected one DECERR beat")
+                # Hold the W beats, so that both halves are taken while the burst still collects its data
+                write_if = lite.master.write_if
+                write_if.w_channel.pause = True
+                write = cocotb.start_soon(self.lite_line_write(lite, written, payload, awid=0x10 + number))
+                read = cocotb.start_soon(self.lite_checked_read(lite, read_addr, 3 * LINE_BYTES - 0x20,
+                                                                arid=0x10 + number))
+                await wait_until(env.dut.clk, lambda: any(w.addr == written for w in log.writes[port]), 500)
+                await ClockCycles(env.dut.clk, 4)
+                halves = self.lite_halves(lite, ident, bar)
+                took = await self.taken(port, (1, 1))
+                self.expect(took, f"port {port} {kind} barrier: halves not taken while W beats were held")
+                await ClockCycles(env.dut.clk, 100)
+                self.expect(not any(h.done() for h in halves),
+                            f"port {port} {kind} barrier answered while the split write collected its data")
+                last_half = max(r.cycle for r in log.halves(port, 1)[0] + log.halves(port, 1)[1])
+                write_if.w_channel.pause = False
 
-                # Send the AW half, which takes no W beat
-                bresp = await self.raw_write(lite, ident, lite.write_user((bar, 0, 0b01)))
-                self.expect(bresp == RESP_DECERR, f"port {lite.port} {kind} barrier AW: BRESP {bresp}")
-                entries = await env.regs.syndromes()
-                for chan in (CHAN_AR, CHAN_AW):
-                    match = [e for e in entries if e["code"] == SYN_TYPE_NOT_ALLOWED and e["port"] == lite.port
-                             and e["chan"] == chan and e["id"] == ident and e["addr"] == 0]
-                    self.expect(len(match) == 1, f"port {lite.port} {kind} barrier: expected one TYPE_NOT_ALLOWED "
-                                f"on channel {chan}, log holds {entries}")
-                self.expect(len(entries) == 2, f"port {lite.port} {kind} barrier: log holds {entries}")
+                # Send a later write, which the barrier holds
+                after = cocotb.start_soon(self.lite_line_write(lite, later, self.rng.randbytes(LINE_BYTES),
+                                                               awid=0x40 + number))
+                beats, _, _ = await halves[0]
+                bresp = await halves[1]
+                await write
+                await read
+                await after
+                self.expect(len(beats) == 1 and beats[0][1] == RESP_OKAY and bresp == RESP_OKAY,
+                            f"port {port} {kind} barrier: R {beats}, BRESP {bresp}")
+                w_last = log.w_last[port]
+                self.expect(w_last > last_half, f"port {port} {kind} barrier: last W beat at {w_last}, before "
+                            f"the halves were taken at {last_half}")
+                read_half, write_half = log.pairs(port)[-1]
+                bound = log.completion_bound(port, read_half, write_half, self.expect)
+                later_aw = log.mem_aw_after(line_of(later), write_half.cycle)
+                self.expect(later_aw is not None and later_aw > bound,
+                            f"port {port} {kind} barrier: later write reached memory at {later_aw}, before the "
+                            f"barrier's earlier requests completed at {bound}")
+                self.log(f"port {port} {kind} barrier: halves taken by {last_half}, last W beat at {w_last}, "
+                         f"earlier requests complete at {bound}, R at {read_half.done}, B at {write_half.done}")
+        entries = await env.regs.syndromes()
+        self.expect(not entries, f"well-formed ACE-Lite barriers logged {entries}")
+        await env.quiesce()
+        checked = log.check_pairs(self.expect, ports=range(NUM_ACE, NUM_PORTS))
+        log.stop()
+        self.expect(checked == 2 * NUM_LITE, f"{checked} ACE-Lite barrier pairs checked, expected {2 * NUM_LITE}")
+        self.log(f"{checked} ACE-Lite barrier pairs checked against the earlier traffic of their ports")
 
-                # Check that the port still works
-                addr = self.line(lite.index % 2, lite.index * 2 + (bar >> 1), set_index=0x0A8)
-                payload = self.rng.randbytes(LINE_BYTES)
-                resp, start, end = await lite.write(addr, payload)
-                env.ref.lite_write(addr, payload, FULL_STRB, start, end)
-                resp, data, _, _ = await lite.read(addr, LINE_BYTES, Txn.READ_NO_SNOOP)
-                self.expect(resp == RESP_OKAY and data == payload, f"port {lite.port}: write and read back after "
-                            f"the barrier returned {resp} or other data")
-            self.log(f"ACE-Lite port {lite.port}: both barrier kinds answered DECERR")
+
+# Pairing of barrier halves
+@pyuvm.test()
+class BarrierPairingTest(LiteBarrierBase):
+    """A malformed half, halves of different IDs and a lone AR half are answered DECERR and later pairs still
+    pair in order, on an ACE port and an ACE-Lite port."""
+
+    timeout_us = 4000
+    lone_timeout = 400
+
+    def ace_halves(self, master, ident, bar, read_encoding=None, write_encoding=None, write_ident=None,
+                   write=True):
+        read = cocotb.start_soon(master.read(0, Txn.READ_BARRIER, arid=ident, length=0,
+                                             encoding=read_encoding or (bar, 0, 0b01)))
+        if not write:
+            return read, None
+        return read, cocotb.start_soon(master.write(0, Txn.WRITE_BARRIER,
+                                                    awid=ident if write_ident is None else write_ident,
+                                                    length=0, wbeats=0, encoding=write_encoding or (bar, 0, 0b01)))
+
+    def halves(self, agent, *args, **kwargs):
+        if hasattr(agent, "raw_read"):
+            return self.lite_halves(agent, *args, **kwargs)
+        return self.ace_halves(agent, *args, **kwargs)
+
+    @staticmethod
+    async def answers(tasks):
+        """R responses and BRESP of started halves, as (list of RRESP, BRESP)."""
+        read, write = tasks
+        result = await read
+        if isinstance(result, tuple):
+            rresps = [resp & 3 for _, resp, _ in result[0]]
+        else:
+            rresps = [resp & 3 for _, resp in result.beats]
+        if write is None:
+            return rresps, None
+        result = await write
+        return rresps, result if isinstance(result, int) or result is None else result.bresp
+
+    async def good_pairs(self, agent, port, first_ident, count):
+        """Send count well-formed barriers back to back and check that they complete in order, all OKAY."""
+        log = self.handshakes
+        started = [self.halves(agent, first_ident + k, 0b11 if k % 2 else 0b01) for k in range(count)]
+        for k, tasks in enumerate(started):
+            rresps, bresp = await self.answers(tasks)
+            self.expect(rresps == [RESP_OKAY] and bresp == RESP_OKAY,
+                        f"port {port} barrier {k} after the fault: R {rresps}, BRESP {bresp}")
+        reads, writes = log.halves(port, count)
+        self.expect([r.ident for r in reads] == [w.ident for w in writes] == list(range(first_ident,
+                                                                                         first_ident + count)),
+                    f"port {port}: later halves taken with IDs {[r.ident for r in reads]} and "
+                    f"{[w.ident for w in writes]}")
+        for kind, done in (("R", [r.done for r in reads]), ("B", [w.done for w in writes])):
+            self.expect(None not in done and done == sorted(done),
+                        f"port {port}: barrier {kind} answers at {done}, not in order")
+
+    async def check_log(self, port, wanted, what):
+        entries = await self.env.regs.syndromes()
+        got = sorted((e["code"], e["chan"], e["id"]) for e in entries if e["port"] == port)
+        self.expect(got == sorted(wanted) and len(entries) == len(wanted),
+                    f"port {port} {what}: log holds {entries}, expected {sorted(wanted)}")
+
+    async def round(self, agent, port, base):
+        env = self.env
+        log = self.handshakes
+
+        # A malformed AR half pairs with its AW half, and both are answered DECERR
+        tasks = self.halves(agent, base, 0b01, read_encoding=(0b01, 0b0001, 0b01))
+        rresps, bresp = await self.answers(tasks)
+        self.expect(rresps == [RESP_DECERR] and bresp == RESP_DECERR,
+                    f"port {port} malformed AR half: R {rresps}, BRESP {bresp}, expected DECERR for both")
+        for half in sum(log.halves(port, 1), []):
+            half.faulted = True
+        await self.check_log(port, [(SYN_ILLEGAL_ENCODING, CHAN_AR, base)], "malformed AR half")
+        await self.good_pairs(agent, port, base + 1, 3)
+
+        # Halves of different IDs are both a protocol fault
+        read = self.halves(agent, base + 4, 0b01, write=False)[0]
+        took = await self.taken(port, (1, 0))
+        self.expect(took, f"port {port}: AR half of ID {base + 4} not taken")
+        write = self.halves(agent, base + 5, 0b01)[1] if hasattr(agent, "raw_read") else \
+            cocotb.start_soon(agent.write(0, Txn.WRITE_BARRIER, awid=base + 5, length=0, wbeats=0,
+                                          encoding=(0b01, 0, 0b01)))
+        rresps, bresp = await self.answers((read, write))
+        self.expect(rresps == [RESP_DECERR] and bresp == RESP_DECERR,
+                    f"port {port} halves of IDs {base + 4} and {base + 5}: R {rresps}, BRESP {bresp}")
+        for half in sum(log.halves(port, 1), []):
+            half.faulted = True
+        await self.check_log(port, [(SYN_BAR_PROTOCOL, CHAN_AR, base + 4), (SYN_BAR_PROTOCOL, CHAN_AW, base + 5)],
+                             "halves of different IDs")
+        await self.good_pairs(agent, port, base + 6, 2)
+
+        # A lone AR half, sent as a ReadNoSnoop of four beats with ARBAR = 01, times out
+        await env.regs.write(REG_ACK_TIMEOUT, self.lone_timeout)
+        if hasattr(agent, "raw_read"):
+            lone = cocotb.start_soon(agent.raw_read(0x40, Txn.READ_BARRIER, arid=base + 8, length=3,
+                                                    encoding=(0b01, 0, 0b00)))
+        else:
+            lone = cocotb.start_soon(agent.read(0x40, Txn.READ_BARRIER, arid=base + 8, length=3,
+                                                encoding=(0b01, 0, 0b00)))
+        took = await self.taken(port, (1, 0))
+        self.expect(took, f"port {port}: lone AR half not taken")
+        rresps, _ = await self.answers((lone, None))
+        lone_half = log.halves(port, 1)[0][0]
+        lone_half.faulted = True
+        waited = lone_half.done - lone_half.cycle
+        self.expect(rresps == [RESP_DECERR] and waited >= self.lone_timeout,
+                    f"port {port} lone AR half: R {rresps} after {waited} cycles, expected one DECERR beat after "
+                    f"at least {self.lone_timeout}")
+        await self.check_log(port, [(SYN_BAR_PROTOCOL, CHAN_AR, base + 8)], "lone AR half")
+        await env.regs.write(REG_ACK_TIMEOUT, 4096)
+        await self.good_pairs(agent, port, base + 9, 3)
+        self.log(f"port {port}: malformed half, halves of different IDs and a lone AR half (answered after "
+                 f"{waited} cycles) answered DECERR, later pairs complete in order")
+
+    async def body(self):
+        env = self.env
+        self.start_log()
+        await env.regs.syndromes()
+        await self.round(self.masters[1], 1, 16)
+        await self.round(env.lite[2], env.lite[2].port, 0x90)
+        await env.quiesce()
+        checked = self.handshakes.check_pairs(self.expect, ports=(1, env.lite[2].port))
+        self.handshakes.stop()
+        self.log(f"{checked} good barrier pairs checked against the earlier traffic of their ports")
+
+
+# Barriers against writes still collecting data and reads still returning
+@pyuvm.test()
+class BarrierCollectingWriteTest(LiteBarrierBase):
+    """A WriteUnique whose W beats still arrive when both barrier halves are taken completes at memory before
+    the barrier is answered, on an ACE port and an ACE-Lite port."""
+
+    timeout_us = 4000
+
+    async def body(self):
+        env = self.env
+        log = self.start_log()
+        await env.regs.syndromes()
+        for number, agent in enumerate((self.masters[2], env.lite[3])):
+            port = agent.port
+            lite = hasattr(agent, "raw_read")
+            line = self.line(number, 40 + number, set_index=0x0AB)
+            payload = self.rng.randbytes(LINE_BYTES)
+            env.ref.value(line)
+            ident = 0x21 if not lite else 0x84
+
+            # Hold the W beats of the WriteUnique and take both halves meanwhile
+            w_channel = agent.master.write_if.w_channel if lite else agent.w
+            w_channel.pause = True
+            if lite:
+                write = cocotb.start_soon(self.lite_line_write(agent, line, payload, awid=0x22,
+                                                               txn=Txn.WRITE_UNIQUE))
+            else:
+                write = cocotb.start_soon(self.unique_write(agent, line, awid=0x22, payload=payload))
+            await wait_until(env.dut.clk, lambda: any(w.addr == line for w in log.writes[port]), 500)
+            if lite:
+                halves = self.lite_halves(agent, ident, 0b11)
+            else:
+                halves = [cocotb.start_soon(self.barrier(agent, True, arid=ident, awid=ident))]
+            took = await self.taken(port, (1, 1))
+            self.expect(took, f"port {port}: barrier halves not taken while the WriteUnique collected its data")
+            await ClockCycles(env.dut.clk, 150)
+            self.expect(not any(h.done() for h in halves),
+                        f"port {port}: barrier answered while the WriteUnique still collected its W beats")
+            taken = max(h.cycle for h in sum(log.halves(port, 1), []))
+            w_channel.pause = False
+            for task in halves:
+                await task
+            await write
+            read_half, write_half = log.pairs(port)[-1]
+            memory_b = log.mem_b_after(line, taken - 200)
+            answered = min(read_half.done or 0, write_half.done or 0)
+            self.expect(memory_b is not None and answered > memory_b and log.w_last[port] > taken,
+                        f"port {port}: barrier taken by {taken} answered at {answered}, WriteUnique memory B at "
+                        f"{memory_b}, last W beat at {log.w_last[port]}")
+            self.log(f"port {port}: halves taken by {taken}, last W beat at {log.w_last[port]}, memory B at "
+                     f"{memory_b}, barrier answered at {answered}")
+        entries = await env.regs.syndromes()
+        self.expect(not entries, f"barriers behind a collecting write logged {entries}")
+        await env.quiesce()
+        self.handshakes.check_pairs(self.expect, ports=(2, env.lite[3].port))
+        self.handshakes.stop()
+
+
+@pyuvm.test()
+class LiteReadBarrierTest(LiteBarrierBase):
+    """A synchronization barrier on an ACE-Lite port after a ReadNoSnoop that misses is answered only after the
+    read's last beat was returned."""
+
+    timeout_us = 4000
+
+    async def body(self):
+        env = self.env
+        log = self.start_log()
+        lite = env.lite[1]
+        port = lite.port
+        for number in range(2):
+            addr = self.line(number, 60 + number, set_index=0x0AC)
+            env.ref.value(addr)
+
+            # Hold the R channel, so that the read's beats wait in the fabric after its completion
+            r_channel = lite.master.read_if.r_channel
+            r_channel.pause = True
+            read = cocotb.start_soon(self.lite_checked_read(lite, addr, LINE_BYTES, arid=0x30 + number))
+            await wait_until(env.dut.clk, lambda: any(r.addr == addr for r in log.reads[port]), 500)
+            halves = self.lite_halves(lite, 0x88 + number, 0b11)
+            took = await self.taken(port, (1, 1))
+            self.expect(took, f"port {port}: barrier halves not taken")
+            await ClockCycles(env.dut.clk, 200)
+            r_channel.pause = False
+            await halves[0]
+            await halves[1]
+            await read
+            request = [r for r in log.reads[port] if r.addr == addr][-1]
+            read_half, write_half = log.pairs(port)[-1]
+            self.expect(request.done is not None and read_half.done > request.done
+                        and write_half.done > request.done,
+                        f"port {port}: barrier R at {read_half.done} and B at {write_half.done}, but the earlier "
+                        f"ReadNoSnoop returned its last beat at {request.done}")
+            self.log(f"port {port}: ReadNoSnoop last beat at {request.done}, barrier R at {read_half.done}, "
+                     f"B at {write_half.done}")
+        await env.quiesce()
+        self.handshakes.check_pairs(self.expect, ports=(port,))
+        self.handshakes.stop()
 
 
 # Barrier pending at a quarantine
@@ -859,7 +1216,7 @@ class BarrierQuarantineTest(BarrierTest):
             return [lone, later], lone
         env.mem.hold_writes(case, True)
         earlier = await self.issue(self.write_line(m0, held_line, awid=1, payload=payload))
-        barrier = await self.issue(self.barrier(m0, True, arid=2, awid=3))
+        barrier = await self.issue(self.barrier(m0, True, arid=2, awid=2))
         later = await self.issue(self.read_line(m0, later_line, arid=2))
         return [earlier, barrier, later], barrier
 
@@ -908,7 +1265,7 @@ class BarrierQuarantineTest(BarrierTest):
         env.ref.value(later_line)
 
         # Run the released port again, with a full barrier that must pair afresh
-        await self.barrier(m0, number % 2 == 0, arid=2, awid=3)
+        await self.barrier(m0, number % 2 == 0, arid=2, awid=2)
         await self.write_line(m0, later_line, awid=1)
         await self.read_line(m0, later_line, arid=2)
         self.log(f"{what}: quarantined at {entered}, released at {released}, barrier and traffic after release "

@@ -51,6 +51,18 @@ def test_lite_barrier():
     run("LiteBarrierTest")
 
 
+def test_barrier_pairing():
+    run("BarrierPairingTest")
+
+
+def test_barrier_collecting_write():
+    run("BarrierCollectingWriteTest")
+
+
+def test_lite_read_barrier():
+    run("LiteReadBarrierTest")
+
+
 def test_barrier_quarantine():
     run("BarrierQuarantineTest")
 

@@ -232,8 +232,8 @@ class Bench:
 
     def drive(self):
         dut = self.dut
-        dut.i_bar_rd_ready.value = sum(port.rd << p for p, port in enumerate(self.ports))
-        dut.i_bar_wr_ready.value = sum(port.wr << p for p, port in enumerate(self.ports))
+        # A port offers its pair once both halves are ready; the ACE-Lite ports stay idle here
+        dut.i_bar_ready.value = sum((port.rd & port.wr) << p for p, port in enumerate(self.ports))
         valid = 0
         word = 0
         for p, port in enumerate(self.ports):
@@ -380,6 +380,8 @@ class Bench:
         self.match_faults(final=False)
 
     def check_barriers(self, pulses):
+        if pulses >> len(self.ports):
+            self.fail(f"o_bar_done {pulses:#x} pulses a port that offered no pair")
         for p, port in enumerate(self.ports):
             pulse = bit(pulses, p)
 

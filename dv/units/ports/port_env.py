@@ -26,7 +26,7 @@ DROP_GRACE = 16
 DATALESS = {CU, MU, CS, CI, MI, DVMC, DVMM, RBAR}
 LINE_SIZED = {RC, RNSD, RS, RU, CU, MU, CS, CI, MI, WLU, WB, WC, WE, EV}
 LOCK_OK = {RNS, RO, RC, RS, CU, WNS, WU}
-LITE_ALLOWED = {RNS, RO, CS, CI, MI, WNS, WU, WLU}
+LITE_ALLOWED = {RNS, RO, CS, CI, MI, WNS, WU, WLU, RBAR, WBAR}
 
 # Snoop encodings by domain class
 READ_SNOOP = {0b0000: RO, 0b0001: RS, 0b0010: RC, 0b0011: RNSD, 0b0111: RU, 0b1011: CU,
@@ -320,7 +320,7 @@ class PortEnv:
         self.bar_pulse = False
         self.bar_hold = False
         self.bar_log = []
-        self.has_bar = ace and hasattr(dut, "i_bar_done")
+        self.has_bar = hasattr(dut, "i_bar_done")
         self.has_mu_bdone = ace and hasattr(dut, "o_mu_bdone_valid")
         self.mu_bdone_log = []
         # DVM messages taken and not yet sent, the open request, and DVM Complete pulses
@@ -373,13 +373,14 @@ class PortEnv:
         dut.i_rd_interleave_off.value = 0
         dut.i_lbr_err.value = 0
         dut.i_lb_beat_valid.value = (1 << len(dut.i_lb_beat_valid)) - 1
+        if self.has_bar:
+            dut.i_bar_done.value = 0
+            dut.i_ack_timeout.value = 0
         if self.ace:
             for name in ("i_rack", "i_wack", "i_acready", "i_crvalid", "i_crresp", "i_cdvalid",
                          "i_cddata", "i_cdlast", "i_snp_valid", "i_snp", "i_cd_ready",
                          "i_ack_timeout"):
                 getattr(dut, name).value = 0
-            if self.has_bar:
-                dut.i_bar_done.value = 0
             if self.has_dvm:
                 dut.i_dvm_ready.value = 0
                 dut.i_dvm_done.value = 0
@@ -579,7 +580,7 @@ class PortEnv:
         dut.i_resp_timeout.value = self.resp_timeout
         dut.i_wdata_timeout.value = self.wdata_timeout
         dut.i_quar.value = self.quar
-        if self.ace:
+        if self.ace or self.has_bar:
             dut.i_ack_timeout.value = self.ack_timeout
 
     def check_events(self):
@@ -1204,11 +1205,11 @@ class PortEnv:
     def check_bar_rd_ready(self):
         """Every read taken before the pending barrier has its completion or was answered."""
         if not self.bar_ar_open:
-            self.error("o_bar_rd_ready high with no barrier pending on AR")
+            self.error("o_bar_ready high with no barrier pending on AR")
             return
         for rec in self.bar_ar_open[0].earlier:
             if rec.carried and not rec.cpl_sent:
-                self.error(f"o_bar_rd_ready high before read {rec.txn} ID {rec.id} "
+                self.error(f"o_bar_ready high before read {rec.txn} ID {rec.id} "
                            f"at {rec.addr:#x} completed")
 
     def dvm_unit(self):
@@ -1300,13 +1301,11 @@ class PortEnv:
         return 0
 
     def bar_unit(self):
-        """Central barrier unit: a registered done pulse once both halves of a port are ready."""
+        """Central barrier unit: a registered done pulse once the port's pair is ready."""
         dut = self.dut
-        rd = int(dut.o_bar_rd_ready.value)
-        if rd:
+        ready = int(dut.o_bar_ready.value)
+        if ready:
             self.check_bar_rd_ready()
-        wr = int(dut.o_bar_wr_ready.value)
-        if wr:
             self.check_bar_wr_ready()
         dut.i_bar_done.value = int(self.bar_pulse)
         if self.bar_pulse:
@@ -1326,23 +1325,23 @@ class PortEnv:
                     rec = queue.popleft()
                     rec.bar_released = True
                     rec.release_cycle = self.cycle
-        if not rd and not wr:
+        if not ready:
             self.bar_armed = True
-        elif rd and wr and self.bar_armed and not self.bar_hold:
+        elif self.bar_armed and not self.bar_hold:
             self.bar_pulse = True
             self.bar_armed = False
 
     def check_bar_wr_ready(self):
         """Every write taken before the pending barrier has its completion or was answered."""
         if not self.bar_aw_open:
-            self.error("o_bar_wr_ready high with no barrier pending on AW")
+            self.error("o_bar_ready high with no barrier pending on AW")
             return
         bar = self.bar_aw_open[0]
         for rec in bar.earlier:
             if not rec.carried or rec.cancel_expected or rec.txn == WBAR:
                 continue
             if not all(part.cpl_sent for part in rec.parts):
-                self.error(f"o_bar_wr_ready high before write {rec.txn} ID {rec.id} "
+                self.error(f"o_bar_ready high before write {rec.txn} ID {rec.id} "
                            f"at {rec.addr:#x} completed")
 
     def snoop_side(self):

@@ -722,7 +722,7 @@ async def test_write_barrier(dut):
     slow = env.write(WNS, addr=addr_in(0, 340), wid=1, cpl_delay=60)
     slow_wb = env.write(WB, addr=addr_in(1, 341), wid=2, cpl_delay=70)
     local = env.write(snoop=0b110, domain=0b01, addr=addr_in(0, 342), wid=3)
-    rbar = read_barrier(env, rid=4)
+    rbar = read_barrier(env, rid=1, sync=True)
     wbar = write_barrier(env, wid=1, sync=True)
     evict = env.write(EV, addr=addr_in(0, 343), wid=5)
     wb = env.write(WB, addr=addr_in(1, 344), wid=6)
@@ -752,8 +752,8 @@ async def test_write_barrier(dut):
     await env.run(80, until_idle=False)
     if not getattr(first[1], "aw_done", False) or getattr(second[1], "aw_done", False):
         env.error("second barrier AW was taken while the first was pending")
-    if not int(dut.o_bar_wr_ready.value):
-        env.error("o_bar_wr_ready low for a barrier with nothing before it")
+    if not int(dut.o_bar_ready.value):
+        env.error("o_bar_ready low for a barrier pair with nothing before it")
     env.bar_hold = False
     await env.run()
     if not second[1].accept_cycle > first[1].release_cycle:
@@ -776,13 +776,14 @@ async def test_barrier_quarantine(dut):
     await env.run(60, until_idle=False)
     if not getattr(wbar, "aw_done", False) or held.presented:
         env.error("barrier not pending or later write not held")
-    if not int(dut.o_bar_wr_ready.value):
-        env.error("o_bar_wr_ready low for a barrier with nothing before it")
+    # The AW half has no partner, so only the write side is ready
+    if not int(dut.u_wr.o_bar_ready.value) or int(dut.o_bar_ready.value):
+        env.error("write side not ready, or a pair ready, for a lone barrier AW half")
     env.quar = 1
     env.resp_drop = True
     await env.run(150, until_idle=False)
-    if int(dut.o_bar_wr_ready.value):
-        env.error("o_bar_wr_ready still high in quarantine")
+    if int(dut.u_wr.o_bar_ready.value):
+        env.error("write side barrier ready still high in quarantine")
     if not held.presented:
         env.error("held write with complete data did not enter the fabric after the quarantine")
     if wbar not in env.dropped:
@@ -832,8 +833,9 @@ async def test_random_write_barrier(dut):
                       length=rng.randrange(12), lock=lock,
                       cpl_resp=rng.choice([OKAY, EXOKAY]) if lock else OKAY)
         elif choice < 0.9:
-            read_barrier(env, rid=rng.randrange(4), sync=bool(rng.randrange(2)))
-            write_barrier(env, wid=wid, sync=bool(rng.randrange(2)))
+            sync = bool(rng.randrange(2))
+            read_barrier(env, rid=wid, sync=sync)
+            write_barrier(env, wid=wid, sync=sync)
             pairs += 1
         else:
             env.snoop(addr_in(slice_, line), snoop=rng.choice([0b0001, 0b0111]),

@@ -41,7 +41,7 @@ async def test_barrier_holds_reads(dut):
                env.read(RNS, addr=addr_in(1, 11), rid=2, length=0, cpl_delay=60),
                env.read(RNS, addr=addr_in(0, 12), rid=7, length=0, cpl_delay=2)]
     bar = read_barrier(env, rid=3, sync=1)
-    wbar = write_barrier(env, wid=3)
+    wbar = write_barrier(env, wid=3, sync=1)
     later = [env.read(RS, addr=addr_in(1, 13), rid=4, cpl_delay=1),
              env.read(RS, addr=addr_in(0, 14), rid=1, cpl_delay=1),
              env.read(RNS, addr=addr_in(1, 15), rid=3, length=1, cpl_delay=1)]
@@ -85,7 +85,7 @@ async def test_barrier_queue(dut):
         groups.append([env.read(RNS, addr=addr_in(n % 2, 20 + 4 * n + i), rid=i, length=0,
                                 cpl_delay=10 + 15 * i) for i in range(3)])
         bars.append(read_barrier(env, rid=8 + n, sync=n % 2))
-        write_barrier(env, wid=8 + n, sync=(n + 1) % 2)
+        write_barrier(env, wid=8 + n, sync=n % 2)
         env.write(WNS, addr=addr_in(n % 2, 40 + n), wid=n, length=0)
     tail = env.read(RS, addr=addr_in(1, 50), rid=0, cpl_delay=1)
     await env.run()
@@ -171,7 +171,7 @@ async def test_barriers_pass_waiting_dvm(dut):
     bars = []
     for n in range(50):
         bars.append(read_barrier(env, rid=3 + n % 4))
-        write_barrier(env, wid=n % 4)
+        write_barrier(env, wid=3 + n % 4)
     await env.run(100, until_idle=False)
     env.dvm_delay = (1, 5)
     await env.run(limit=5000)
@@ -284,8 +284,8 @@ async def test_quarantine_barrier_dvm(dut):
     await env.run(100, until_idle=False)
     if env.dvm_open != [opened] or parked.delivered or behind.presented or bar.delivered:
         env.error("barrier and DVM messages not pending before the quarantine")
-    if int(dut.o_bar_rd_ready.value) != 1:
-        env.error("o_bar_rd_ready low with the barrier at the head and earlier reads complete")
+    if int(dut.u_rd.o_bar_ready.value) != 1:
+        env.error("read side barrier ready low with the barrier at the head and earlier reads complete")
 
     env.quar = 1
     env.resp_drop = True
@@ -300,7 +300,7 @@ async def test_quarantine_barrier_dvm(dut):
             env.error(f"{rec.txn} ID {rec.id} taken in quarantine not answered SLVERR")
     if not int(dut.o_drained.value):
         env.error("the port did not drain")
-    if int(dut.o_dvm_valid.value) or int(dut.o_bar_rd_ready.value):
+    if int(dut.o_dvm_valid.value) or int(dut.u_rd.o_bar_ready.value):
         env.error("DVM request or barrier level left high in quarantine")
 
     env.quar = 0
@@ -347,8 +347,9 @@ async def test_random_barrier_dvm(dut):
             env.write(rng.choice([WB, WNS]), addr=addr_in(rng.randrange(2), 20 + rng.randrange(8)),
                       wid=rng.randrange(4))
         elif choice < 0.7:
-            read_barrier(env, rid=rid, sync=rng.randrange(2))
-            write_barrier(env, wid=rng.randrange(4), sync=rng.randrange(2))
+            sync = rng.randrange(2)
+            read_barrier(env, rid=rid, sync=sync)
+            write_barrier(env, wid=rid, sync=sync)
             counts["bar"] += 1
         elif choice < 0.88:
             two = rng.random() < 0.4 and not open_first

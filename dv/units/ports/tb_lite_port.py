@@ -72,21 +72,22 @@ async def test_many_outstanding(dut):
 
 @cocotb.test()
 async def test_checker(dut):
-    """Types an ACE-Lite master may not send get DECERR; exclusives over two lines get SLVERR."""
+    """Types an ACE-Lite master may not send get DECERR; exclusives over two lines get SLVERR.
+
+    Legal barrier halves are carried on an ACE-Lite port, so only an illegal one is among the cases.
+    """
     env = await make_env(dut, seed=24)
     base = addr_in(0, 50)
     reads = [dict(txn=RS), dict(txn=RU), dict(txn=RC), dict(txn=CU), dict(txn=MU),
              dict(txn=RO, size=2, length=1), dict(txn=RO, addr=base + 0x30, length=1),
              dict(txn=RNS, addr=0x2FF0, length=1), dict(txn=RNS, burst=FIXED, length=1),
              dict(txn=RNS, lock=1, addr=base + 0x30, length=1), dict(snoop=0b0100, domain=0b10),
-             dict(snoop=0, domain=0b11, bar=1, length=0), dict(snoop=0, domain=0b01, bar=1, length=0),
+             dict(snoop=0, domain=0b11, bar=1, length=0),
              dict(txn=DVMM, length=0), dict(txn=DVMC, length=0)]
     writes = [dict(txn=WB), dict(txn=EV), dict(txn=WU, addr=base + 0x20, length=3),
               dict(txn=WNS, addr=0x2F00, length=255),
               dict(txn=WNS, lock=1, addr=base + 0x30, length=1),
-              dict(snoop=0, domain=0b10, bar=1, length=0),
-              dict(txn=WNS, burst=FIXED, length=1), dict(snoop=0b111, domain=0b01),
-              dict(snoop=0, domain=0b00, bar=1, length=0)]
+              dict(txn=WNS, burst=FIXED, length=1), dict(snoop=0b111, domain=0b01)]
     recs = []
     for i, kw in enumerate(reads):
         kw.setdefault("addr", base)
@@ -344,4 +345,43 @@ async def test_write_exclusive(dut):
             env.error(f"exclusive write ID {rec.id:#x} at {rec.addr:#x} was not carried")
     dut._log.info("exclusive writes: %d carried with excl set, B responses %s", len(recs),
                   [r.cpl_resp for r in recs])
+    env.finish()
+
+
+def read_barrier(env, rid, sync=False):
+    """AR half of a barrier; its address, length and burst are ignored."""
+    return env.read(snoop=0, domain=0b01, bar=3 if sync else 1, length=0, rid=rid, addr=addr_in(1, 300))
+
+
+def write_barrier(env, wid, sync=False):
+    return env.write(snoop=0, domain=0b10, bar=3 if sync else 1, length=0, wid=wid, addr=addr_in(0, 301))
+
+
+@cocotb.test()
+async def test_barrier(dut):
+    """A barrier pair waits for every piece of earlier split bursts, W data still arriving included."""
+    env = await make_env(dut, seed=36)
+    env.p_w_gap = 0.6
+    split = env.write(WNS, addr=addr_in(0, 310, 0x10), wid=0x11, length=15, cpl_delay=40)
+    unique = env.write(WU, addr=addr_in(1, 312), wid=0x12, cpl_delay=5)
+    read = env.read(RNS, addr=addr_in(1, 313, 0x20), rid=0x21, length=11, cpl_delay=50)
+    rbar = read_barrier(env, rid=0x30, sync=True)
+    wbar = write_barrier(env, wid=0x30, sync=True)
+    later_write = env.write(WNS, addr=addr_in(0, 315), wid=0x13, length=3, cpl_delay=1)
+    later_read = env.read(RNS, addr=addr_in(0, 316), rid=0x22, length=3, cpl_delay=1)
+    await env.run()
+    release = getattr(wbar, "release_cycle", None)
+    if release is None or len(env.bar_log) != 1:
+        env.error(f"barrier pair released {len(env.bar_log)} times, expected once")
+    else:
+        if not release > max(split.cpl_cycle, unique.cpl_cycle, read.cpl_cycle):
+            env.error("barrier released before every piece of the earlier requests completed")
+        if not later_write.present_cycle > release or not later_read.present_cycle > release:
+            env.error("a later request entered the fabric before the barrier completed")
+    if not (rbar.delivered and wbar.delivered):
+        env.error("barrier halves not answered")
+    if env.seen_flt:
+        env.error(f"fault events {env.seen_flt} for a well-formed barrier")
+    dut._log.info("ACE-Lite barrier: released at %s after the split write completed at %d",
+                  env.bar_log, split.cpl_cycle)
     env.finish()
