@@ -762,9 +762,9 @@ responses are given in the cycle range after the pair completes, and never
 before both halves have been taken.
 
 A pair completes when every read taken before its AR half and every write
-taken before its AW half has its completion from the fabric. A read has it
-when its data is in the line buffer (or, for a dataless type, its result is
-decided), and a write when its memory B has arrived, so a synchronization
+taken before its AW half is complete. A read is complete when its last R
+beat has been returned to the master, never at an earlier point in the
+fabric, and a write when its memory B has arrived, so a synchronization
 barrier waits for the memory B of every earlier write. Every line piece of a
 split burst counts, and so does a write whose W beats are still arriving when
 the half is taken. A locally answered request counts as complete. A memory

@@ -245,15 +245,7 @@ class HandshakeLog:
 
     def completion_bound(self, port, read_half, write_half, expect):
         """Latest memory B or memory read data that the pair must wait for, from the earlier requests of the port."""
-        bound = max(read_half.cycle, write_half.cycle)
-        for request in self.writes[port]:
-            if request.cycle >= write_half.cycle or request.txn not in MEMORY_WRITES or request.lock \
-                    or request.dropped or request.resps != [RESP_OKAY]:
-                continue
-            for line in request.lines():
-                cycle = self.mem_b_after(line, request.cycle)
-                expect(cycle is not None, f"{request.describe()}: no memory write of line 0x{line:x}")
-                bound = max(bound, cycle or 0)
+        bound = max(read_half.cycle, write_half.cycle, self.write_bound(port, write_half, expect))
         for request in self.reads[port]:
             if request.cycle >= read_half.cycle or request.txn != Txn.READ_NO_SNOOP or request.lock \
                     or request.dropped or any(resp & 3 != RESP_OKAY for resp in request.resps):
@@ -261,6 +253,19 @@ class HandshakeLog:
             for line in request.lines():
                 cycle = self.mem_r_after(line, request.cycle)
                 expect(cycle is not None, f"{request.describe()}: no memory read of line 0x{line:x}")
+                bound = max(bound, cycle or 0)
+        return bound
+
+    def write_bound(self, port, write_half, expect):
+        """Latest memory B of the writes that the port took before a barrier AW half."""
+        bound = write_half.cycle
+        for request in self.writes[port]:
+            if request.cycle >= write_half.cycle or request.txn not in MEMORY_WRITES or request.lock \
+                    or request.dropped or request.resps != [RESP_OKAY]:
+                continue
+            for line in request.lines():
+                cycle = self.mem_b_after(line, request.cycle)
+                expect(cycle is not None, f"{request.describe()}: no memory write of line 0x{line:x}")
                 bound = max(bound, cycle or 0)
         return bound
 
@@ -904,11 +909,12 @@ class LiteBarrierTest(LiteBarrierBase):
                 kind = "synchronization" if bar == 0b11 else "memory"
                 ident = 0x80 + lite.index * 4 + bar
                 number = lite.index * 4 + bar
-                # Five line pieces for the write, three for the read, all in one 4 KB page
-                written = self.line(number % 2, number, set_index=0x0A8) + 0x20
+                # Five line pieces for the write (sets A0 to A2), three for the read (sets A4 and A5), and a
+                # later line in set A7, all in one 4 KB page
+                written = self.line(number % 2, number, set_index=0x0A0) + 0x20
                 payload = self.rng.randbytes(4 * LINE_BYTES)
-                read_addr = self.line(1 - number % 2, number, set_index=0x0A9) + 0x10
-                later = self.line(number % 2, number, set_index=0x0AA)
+                read_addr = self.line(1 - number % 2, number, set_index=0x0A4) + 0x10
+                later = self.line(number % 2, number, set_index=0x0A7)
                 for k in range(5):
                     env.ref.value(line_of(written) + k * LINE_BYTES)
 
@@ -942,12 +948,15 @@ class LiteBarrierTest(LiteBarrierBase):
                 w_last = log.w_last[port]
                 self.expect(w_last > last_half, f"port {port} {kind} barrier: last W beat at {w_last}, before "
                             f"the halves were taken at {last_half}")
+                # The later write is held until the earlier writes have their memory B. The read side's
+                # rule, a read complete only at its last beat, is checked by LiteReadBarrierTest.
                 read_half, write_half = log.pairs(port)[-1]
                 bound = log.completion_bound(port, read_half, write_half, self.expect)
+                writes_done = log.write_bound(port, write_half, self.expect)
                 later_aw = log.mem_aw_after(line_of(later), write_half.cycle)
-                self.expect(later_aw is not None and later_aw > bound,
+                self.expect(later_aw is not None and later_aw > writes_done,
                             f"port {port} {kind} barrier: later write reached memory at {later_aw}, before the "
-                            f"barrier's earlier requests completed at {bound}")
+                            f"barrier's earlier writes had their memory B at {writes_done}")
                 self.log(f"port {port} {kind} barrier: halves taken by {last_half}, last W beat at {w_last}, "
                          f"earlier requests complete at {bound}, R at {read_half.done}, B at {write_half.done}")
         entries = await env.regs.syndromes()
@@ -998,11 +1007,28 @@ class BarrierPairingTest(LiteBarrierBase):
         return rresps, result if isinstance(result, int) or result is None else result.bresp
 
     async def good_pairs(self, agent, port, first_ident, count):
-        """Send count well-formed barriers back to back and check that they complete in order, all OKAY."""
+        """Send count well-formed barriers and check that they complete in order, all OKAY.
+
+        An ACE master sends them back to back. The ACE-Lite agent routes one raw B at a time, so its
+        barriers follow one another.
+        """
         log = self.handshakes
-        started = [self.halves(agent, first_ident + k, 0b11 if k % 2 else 0b01) for k in range(count)]
+        lite = hasattr(agent, "raw_read")
+        started = []
+        for k in range(count):
+            bar = 0b11 if k % 2 else 0b01
+            if lite:
+                started.append(self.lite_halves(agent, first_ident + k, bar))
+                await self.answers(started[-1])
+            else:
+                started.append(await self.issue(agent.barrier(sync=bar == 0b11, arid=first_ident + k,
+                                                              awid=first_ident + k)))
         for k, tasks in enumerate(started):
-            rresps, bresp = await self.answers(tasks)
+            if lite:
+                rresps, bresp = await self.answers(tasks)
+            else:
+                read, write = await tasks
+                rresps, bresp = [resp & 3 for _, resp in read.beats], write.bresp
             self.expect(rresps == [RESP_OKAY] and bresp == RESP_OKAY,
                         f"port {port} barrier {k} after the fault: R {rresps}, BRESP {bresp}")
         reads, writes = log.halves(port, count)
@@ -1038,9 +1064,12 @@ class BarrierPairingTest(LiteBarrierBase):
         read = self.halves(agent, base + 4, 0b01, write=False)[0]
         took = await self.taken(port, (1, 0))
         self.expect(took, f"port {port}: AR half of ID {base + 4} not taken")
-        write = self.halves(agent, base + 5, 0b01)[1] if hasattr(agent, "raw_read") else \
-            cocotb.start_soon(agent.write(0, Txn.WRITE_BARRIER, awid=base + 5, length=0, wbeats=0,
-                                          encoding=(0b01, 0, 0b01)))
+        if hasattr(agent, "raw_read"):
+            write = cocotb.start_soon(lite_raw_write(env.dut.clk, agent, base + 5,
+                                                     agent.write_user((0b01, 0, 0b01))))
+        else:
+            write = cocotb.start_soon(agent.write(0, Txn.WRITE_BARRIER, awid=base + 5, length=0, wbeats=0,
+                                                  encoding=(0b01, 0, 0b01)))
         rresps, bresp = await self.answers((read, write))
         self.expect(rresps == [RESP_DECERR] and bresp == RESP_DECERR,
                     f"port {port} halves of IDs {base + 4} and {base + 5}: R {rresps}, BRESP {bresp}")
@@ -1129,7 +1158,8 @@ class BarrierCollectingWriteTest(LiteBarrierBase):
                 await task
             await write
             read_half, write_half = log.pairs(port)[-1]
-            memory_b = log.mem_b_after(line, taken - 200)
+            request = [w for w in log.writes[port] if w.addr == line][-1]
+            memory_b = log.mem_b_after(line, request.cycle)
             answered = min(read_half.done or 0, write_half.done or 0)
             self.expect(memory_b is not None and answered > memory_b and log.w_last[port] > taken,
                         f"port {port}: barrier taken by {taken} answered at {answered}, WriteUnique memory B at "
