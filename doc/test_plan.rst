@@ -488,7 +488,8 @@ failing case and its fix.
      - A synchronization barrier after a ReadNoSnoop that misses, answered only
        after the read's last beat
      - ``LiteReadBarrierTest`` for the ACE-Lite port
-     - see the results of the last run
+     - fails, listed in the README's known issues: the read side still counts a
+       read complete at its completion message
    * - SR-1
      - A dirty line shared while memory writes are held, then a read of memory
      - ``HeldMemoryWriteTest``
