@@ -334,7 +334,8 @@ The filter takes the quarantined ACE ports on ``i_quar``. The hit, free and
 victim choice of a lookup answered in cycle N+1 or later sees every entry
 through the mask of cycle N. The mask clears the presence bit of each
 quarantined port, and poisons and clears owner-unique an entry that names such a
-port owner-unique. An entry left with neither presence nor poison is invalid.
+port owner-unique. An entry left with no presence bit, no poison and no
+owner-unique bit is invalid.
 Every update and repair write passes through the same mask, and so does the
 poison copy written with it. The filter pulses ``o_flt_valid`` with the ECC
 event of a lookup in the cycle of its answer.
@@ -669,7 +670,9 @@ All arrays over 4,096 bits sit behind ``zci_ram_1p`` or ``zci_ram_1r1w``.
    * - [38:35]
      - zero
 
-An entry is valid when any presence bit or its poison bit is set.
+An entry is valid when any presence bit, its poison bit or its owner-unique bit
+is set. Owner-unique with no presence bit marks a clean line that no cache
+holds (see Degraded sets).
 
 .. list-table:: Filter side word
    :header-rows: 1
@@ -792,6 +795,16 @@ line. The ``lost_poison`` flag of the answer poisons the rebuilt entry as well.
 When the broadcast takes a victim, the decision first writes the new tag with no
 presence bit, which removes the victim from the array before its eviction
 tracker can retire.
+
+A lost poisoned way poisons every later rebuild in its set, so an entry of that
+set must not be dropped when a full-line write clears its poison. When a
+full-line WriteUnique or WriteLineUnique, or a full-line WriteNoSnoop that hits
+a poisoned entry, leaves no holder in such a set, the update writes the entry
+with owner-unique set and no presence bit. A MakeUnique always leaves its
+requester in the entry. The decision
+passes ``lost_poison`` on to the snoop decision of a full-line unique write in
+its ``hit_poison`` field, which such a write does not otherwise read. A failed
+memory write of the clearing write poisons that entry again.
 
 Write cancel
 ~~~~~~~~~~~~

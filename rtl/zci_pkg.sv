@@ -445,8 +445,9 @@ package zci_pkg;
     logic      poison;
   } sf_entry_t;
 
+  // Owner-unique with no presence bit names a clean line that no cache holds
   function automatic logic sf_entry_valid(sf_entry_t entry);
-    return (|entry.presence) || entry.poison;
+    return (|entry.presence) || entry.poison || entry.owner_unique;
   endfunction
 
   // Filter view of an entry with quarantined ports removed; an owner-unique copy in one is poisoned

@@ -81,6 +81,7 @@ module zci_trk_decide
     logic      writes_memory;
     logic      rebuild;
     logic      whole_line;
+    logic      keep_clean;
     logic      poisoned_hit;
     logic      rebuild_miss;
     logic      excl_fail;
@@ -98,6 +99,10 @@ module zci_trk_decide
     dropped = i_dropped;
     locks_now = i_locks | note_mask(note_lkp_r, set) | note_mask(note_victim_r, set);
     whole_line = i_lkp.full_line || txn == TXN_WRITE_LINE_UNIQUE;
+
+    // Keep a clean entry with no holder for a line that a full-line write leaves unheld in a set
+    // with a lost poisoned way, because a later miss there would poison the line again.
+    keep_clean = whole_line && i_lkp_rsp.lost_poison;
     rebuild_miss = i_lkp_rsp.degraded && !i_lkp_rsp.hit;
     rebuild = rebuild_miss && txn_rebuilds(txn);
 
@@ -257,7 +262,9 @@ module zci_trk_decide
               o_lkp_cmd.targets          = others;
               o_lkp_cmd.hit_presence     = hit_presence;
               o_lkp_cmd.hit_owner_unique = hit_owner_unique;
-              o_lkp_cmd.hit_poison       = hit_poison;
+
+              // A full-line write clears poison, so it carries the lost poison for its result
+              o_lkp_cmd.hit_poison       = whole_line ? i_lkp_rsp.lost_poison : hit_poison;
             end else if (txn_is_write(txn)) begin
               // Write memory, and clear owner-unique, and poison for a whole line
               if (i_lkp_rsp.hit) begin
@@ -268,6 +275,9 @@ module zci_trk_decide
                 o_lkp_cmd.presence     = hit_presence;
                 o_lkp_cmd.owner_unique = txn == TXN_WRITE_LINE_UNIQUE && hit_owner_unique;
                 o_lkp_cmd.poison       = hit_poison && !whole_line;
+                if (hit_presence == '0) begin
+                  o_lkp_cmd.owner_unique = (hit_owner_unique && !hit_poison) || keep_clean;
+                end
               end
               o_lkp_cmd.mem_wr      = 1'b1;
               o_lkp_cmd.cpl         = 1'b1;
@@ -320,7 +330,7 @@ module zci_trk_decide
               o_lkp_cmd.upd          = 1'b1;
               o_lkp_cmd.upd_after_wr = 1'b1;
               o_lkp_cmd.presence     = hit_presence;
-              o_lkp_cmd.owner_unique = hit_owner_unique;
+              o_lkp_cmd.owner_unique = hit_presence == '0 ? keep_clean : hit_owner_unique;
             end
             o_lkp_cmd.mem_wr      = 1'b1;
             o_lkp_cmd.cpl         = 1'b1;

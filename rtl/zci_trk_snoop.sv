@@ -165,11 +165,15 @@ module zci_trk_snoop
       o_cmd.upd    = 1'b1;
       o_cmd.presence = stays;
       o_cmd.poison = !replaces && (lost || entry.hit_poison);
+
+      // Keep a clean entry with no holder when the set has a lost poisoned way
+      o_cmd.owner_unique = replaces && entry.hit_poison && stays == '0;
     end else if (once_shared) begin
       // Leave the holders that keep a copy shared, with memory made current above
       o_cmd.upd = 1'b1;
       o_cmd.presence = kept | (entry.rebuild ? requester : entry.hit_presence & requester);
-      o_cmd.owner_unique = !poison && !entry.rebuild && entry.hit_owner_unique && kept == '0;
+      o_cmd.owner_unique = !poison && !entry.rebuild && entry.hit_owner_unique && kept == '0 &&
+          (entry.hit_presence & requester) != '0;
     end else if (entry.txn == TXN_READ_ONCE && (poison || entry.rebuild)) begin
       o_cmd.upd = 1'b1;
       o_cmd.presence = entry.rebuild ? kept | requester : entry.hit_presence & ~timed_out;

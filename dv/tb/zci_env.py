@@ -489,7 +489,7 @@ class ZciEnv(uvm_env):
             poison = bool(word & 1)
             owner_unique = bool(word >> 1 & 1)
             presence = {port for port in range(NUM_ACE) if word >> (2 + port) & 1}
-            if (presence or poison) and (word >> 6) & 0x3FFFFF == tag:
+            if (presence or poison or owner_unique) and (word >> 6) & 0x3FFFFF == tag:
                 if found:
                     self.scoreboard.error(f"line 0x{line_of(addr):x} in two ways of set {set_index}")
                 found = FilterEntry(presence, owner_unique, poison)

@@ -60,7 +60,7 @@ def line_of(set_index, tag, slice_bit=0):
 
 
 def entry_valid(entry):
-    return entry["presence"] != 0 or entry["poison"] != 0
+    return entry["presence"] != 0 or entry["poison"] != 0 or entry["owner_unique"] != 0
 
 
 def mask_entry(data, quar):

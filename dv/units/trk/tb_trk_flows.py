@@ -12,7 +12,7 @@ from trk_model import (  # noqa: E402
     CLEAN_INVALID, CLEAN_SHARED, CLEAN_UNIQUE, MAKE_INVALID, MAKE_UNIQUE, OKAY, READ_NO_SNOOP,
     READ_ONCE, READ_SHARED, READ_UNIQUE, SLVERR, SNP_CLEAN_INVALID, SNP_CLEAN_SHARED,
     SNP_MAKE_INVALID, SYN_MEM_WRITE_ERROR, WRITE_BACK, WRITE_CLEAN, WRITE_EVICT,
-    WRITE_LINE_UNIQUE, WRITE_UNIQUE, EVICT,
+    WRITE_LINE_UNIQUE, WRITE_NO_SNOOP, WRITE_UNIQUE, EVICT,
     line_data, line_of, set_of,
 )
 
@@ -485,6 +485,177 @@ async def degraded_rebuild(dut):
     await h.wait_for([wu])
     expect(h, wu.cpl["resp"] & 3 == OKAY and h.mem_value(LINE_D) == wu.value, f"write {wu.cpl}")
     expect(h, snoops_of(h, LINE_D) == [(SNP_CLEAN_INVALID, 0b1111)], f"snoops {snoops_of(h, LINE_D)}")
+    h.finish()
+
+
+async def rebuild_poisoned(h, line, holders=None):
+    """Lose a poisoned way in the line's set, then rebuild the line poisoned through a ReadOnce miss."""
+    h.preload(holders or {}, line)
+    h.filter.lose(line, lost_poison=1)
+    rd = h.issue(4, READ_ONCE, line)
+    await h.wait_for([rd])
+    expect(h, rd.cpl is not None and rd.cpl["resp"] & 3 == SLVERR, f"rebuilding ReadOnce {rd.cpl}")
+    entry = entry_of(h, line)
+    kept = sum(1 << p for p in (holders or {}) if h.cache_state(p, line) != "I")
+    expect(h, entry is not None and entry["poison"] == 1 and entry["presence"] == kept,
+           f"rebuilt entry of {line:#x} is {entry}, expected poisoned with presence {kept:04b}")
+
+
+async def expect_cleared(h, line, what, presence=0):
+    """The entry is kept unpoisoned, and a ReadOnce returns the latest data with OKAY."""
+    entry = entry_of(h, line)
+    expect(h, entry is not None and entry["poison"] == 0 and entry["presence"] == presence,
+           f"{what}: entry {entry}, expected a clean entry with presence {presence:04b}")
+    rd = h.issue(5, READ_ONCE, line)
+    await h.wait_for([rd])
+    expect(h, rd.cpl is not None and rd.cpl["resp"] & 3 == OKAY
+           and rd.data == h.history.latest(line), f"{what}: ReadOnce afterwards {rd.cpl}")
+
+
+async def expect_still_lost(h, line, what):
+    """Another line of the set still misses into the lost poisoned way and reads SLVERR."""
+    rd = h.issue(6, READ_ONCE, line)
+    await h.wait_for([rd])
+    expect(h, rd.cpl is not None and rd.cpl["resp"] & 3 == SLVERR,
+           f"{what}: ReadOnce of another line of the set {rd.cpl}, expected SLVERR")
+
+
+async def full_write(h, port, txn, line, what):
+    tx = h.issue(port, txn, line)
+    if txn == WRITE_NO_SNOOP:
+        h.history.store(line, h.cycle, tx.value)
+    await h.wait_for([tx])
+    expect(h, tx.cpl is not None and tx.cpl["resp"] & 3 == OKAY, f"{what}: write {tx.cpl}")
+    expect(h, h.mem_value(line) == tx.value, f"{what}: memory does not hold the written line")
+    return tx
+
+
+@cocotb.test()
+async def degraded_clear_write_line_unique(dut):
+    """WriteLineUnique clears a poisoned line in a set with a lost poisoned way, on every path."""
+    h = await start(dut)
+    base = 40
+    dut._log.info("Hit on a rebuilt poisoned entry with no holder")
+    line = line_of(base, 0x6100)
+    await rebuild_poisoned(h, line)
+    await full_write(h, 5, WRITE_LINE_UNIQUE, line, "WriteLineUnique hit")
+    await expect_cleared(h, line, "WriteLineUnique hit")
+    await expect_still_lost(h, line_of(base, 0x6101), "WriteLineUnique hit")
+
+    dut._log.info("Hit on a rebuilt poisoned entry with a holder, which is snooped")
+    line = line_of(base + 1, 0x6200)
+    await rebuild_poisoned(h, line, {2: "SC"})
+    mark = len(h.snoops)
+    await full_write(h, 6, WRITE_LINE_UNIQUE, line, "WriteLineUnique over a holder")
+    expect(h, [(s[3], s[4]) for s in h.snoops[mark:]] == [(SNP_MAKE_INVALID, 0b0100)],
+           f"snoops {h.snoops[mark:]}")
+    await expect_cleared(h, line, "WriteLineUnique over a holder")
+
+    dut._log.info("Miss in the degraded set, rebuilt by the write's own broadcast")
+    line = line_of(base + 2, 0x6300)
+    h.filter.lose(line, lost_poison=1)
+    mark = len(h.snoops)
+    await full_write(h, 7, WRITE_LINE_UNIQUE, line, "WriteLineUnique miss")
+    expect(h, [(s[3], s[4]) for s in h.snoops[mark:]] == [(SNP_MAKE_INVALID, 0b1111)],
+           f"snoops {h.snoops[mark:]}")
+    await expect_cleared(h, line, "WriteLineUnique miss")
+
+    dut._log.info("WriteLineUnique from an ACE port that does not hold the line")
+    line = line_of(base + 3, 0x6400)
+    await rebuild_poisoned(h, line)
+    await full_write(h, 1, WRITE_LINE_UNIQUE, line, "ACE WriteLineUnique")
+    await expect_cleared(h, line, "ACE WriteLineUnique")
+    h.finish()
+
+
+@cocotb.test()
+async def degraded_clear_write_unique(dut):
+    """A full-strobe WriteUnique clears a rebuilt poisoned line; a partial one leaves it poisoned."""
+    h = await start(dut)
+    base = 48
+    dut._log.info("Partial WriteUnique on a rebuilt poisoned entry")
+    line = line_of(base, 0x7100)
+    await rebuild_poisoned(h, line)
+    part = h.issue(5, WRITE_UNIQUE, line, strobes=[FULL_STRB, 0x00FF, 0, 0])
+    await h.wait_for([part])
+    entry = entry_of(h, line)
+    expect(h, entry is not None and entry["poison"] == 1, f"partial WriteUnique left entry {entry}")
+    rd = h.issue(4, READ_ONCE, line)
+    await h.wait_for([rd])
+    expect(h, rd.cpl["resp"] & 3 == SLVERR, f"ReadOnce after a partial write {rd.cpl}")
+
+    dut._log.info("Full-strobe WriteUnique on the same entry")
+    await full_write(h, 6, WRITE_UNIQUE, line, "WriteUnique hit")
+    await expect_cleared(h, line, "WriteUnique hit")
+    await expect_still_lost(h, line_of(base, 0x7101), "WriteUnique hit")
+
+    dut._log.info("Full-strobe WriteUnique over a holder of a rebuilt poisoned entry")
+    line = line_of(base + 1, 0x7200)
+    await rebuild_poisoned(h, line, {3: "SC"})
+    await full_write(h, 7, WRITE_UNIQUE, line, "WriteUnique over a holder")
+    await expect_cleared(h, line, "WriteUnique over a holder")
+
+    dut._log.info("Full-strobe WriteUnique miss in the degraded set")
+    line = line_of(base + 2, 0x7300)
+    h.filter.lose(line, lost_poison=1)
+    await full_write(h, 5, WRITE_UNIQUE, line, "WriteUnique miss")
+    await expect_cleared(h, line, "WriteUnique miss")
+    h.finish()
+
+
+@cocotb.test()
+async def degraded_clear_make_unique(dut):
+    """MakeUnique clears a rebuilt poisoned line and leaves its requester owner-unique."""
+    h = await start(dut)
+    base = 56
+    dut._log.info("MakeUnique hit on a rebuilt poisoned entry")
+    line = line_of(base, 0x8100)
+    await rebuild_poisoned(h, line)
+    mu = h.issue(0, MAKE_UNIQUE, line)
+    await h.wait_for([mu])
+    expect(h, mu.cpl["resp"] & 3 == OKAY, f"MakeUnique {mu.cpl}")
+    await expect_cleared(h, line, "MakeUnique hit", presence=0b0001)
+    await expect_still_lost(h, line_of(base, 0x8101), "MakeUnique hit")
+
+    dut._log.info("MakeUnique over a holder of a rebuilt poisoned entry")
+    line = line_of(base + 1, 0x8200)
+    await rebuild_poisoned(h, line, {2: "SC"})
+    mu = h.issue(1, MAKE_UNIQUE, line)
+    await h.wait_for([mu])
+    expect(h, mu.cpl["resp"] & 3 == OKAY, f"MakeUnique {mu.cpl}")
+    expect(h, h.cache_state(2, line) == "I", "holder kept its copy")
+    await expect_cleared(h, line, "MakeUnique over a holder", presence=0b0010)
+
+    dut._log.info("MakeUnique miss in the degraded set")
+    line = line_of(base + 2, 0x8300)
+    h.filter.lose(line, lost_poison=1)
+    mu = h.issue(3, MAKE_UNIQUE, line)
+    await h.wait_for([mu])
+    expect(h, mu.cpl["resp"] & 3 == OKAY, f"MakeUnique {mu.cpl}")
+    await expect_cleared(h, line, "MakeUnique miss", presence=0b1000)
+    h.finish()
+
+
+@cocotb.test()
+async def degraded_clear_write_no_snoop(dut):
+    """A full-line WriteNoSnoop clears a rebuilt poisoned line; a partial one leaves it poisoned."""
+    h = await start(dut)
+    base = 64
+    line = line_of(base, 0x9100)
+    await rebuild_poisoned(h, line)
+    dut._log.info("Partial WriteNoSnoop on a rebuilt poisoned entry")
+    strobes = [0, 0, FULL_STRB, 0x0F0F]
+    part = h.issue(7, WRITE_NO_SNOOP, line, strobes=strobes)
+    old = h.history.latest(line)
+    h.history.store(line, h.cycle, tuple(merge(old[b], part.value[b], strobes[b]) for b in range(4)))
+    await h.wait_for([part])
+    entry = entry_of(h, line)
+    expect(h, entry is not None and entry["poison"] == 1, f"partial WriteNoSnoop left entry {entry}")
+
+    dut._log.info("Full-line WriteNoSnoop on the same entry")
+    await full_write(h, 7, WRITE_NO_SNOOP, line, "WriteNoSnoop hit")
+    await expect_cleared(h, line, "WriteNoSnoop hit")
+    await expect_still_lost(h, line_of(base, 0x9101), "WriteNoSnoop hit")
     h.finish()
 
 

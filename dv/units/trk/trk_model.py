@@ -153,7 +153,8 @@ class FilterModel:
 
     @staticmethod
     def valid(entry):
-        return entry["presence"] != 0 or entry["poison"] != 0
+        # Owner-unique with no presence bit is a clean line that no cache holds
+        return entry["presence"] != 0 or entry["poison"] != 0 or entry["owner_unique"] != 0
 
     def find(self, line):
         ways = self.ways(set_of(line))
