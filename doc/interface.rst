@@ -502,13 +502,16 @@ state its write produces, whatever the type of the snooping request. A WriteBack
 or WriteEvict leaves it invalid. A WriteClean leaves it holding a clean copy,
 not owner-unique, unless the snoop invalidates. If the pending write gets a
 memory error, the snooping request is answered SLVERR and the line is poisoned.
-The same happens when the port cancels the pending write before it has entered
-the fabric (its W data timed out or the port was quarantined). The slice then
-logs ``MEM_WRITE_ERROR`` with channel W, naming the writer's port, with the
-slice in bit 6 and the tracker index in bits [5:0] of the ID field and the line
-as the address. A partial WriteUnique that waits for a pending write is merged
-over that write's data in memory, because it is written after the write's
-memory B.
+The memory error is logged once, by the write itself, as ``MEM_WRITE_ERROR`` on
+channel AW with the writer's port, its AWID and the line, and the waiting
+request logs no event of its own. The snooping request is also answered SLVERR
+and the line poisoned when the port cancels the pending write before it has
+entered the fabric (its W data timed out or the port was quarantined). The
+slice then logs ``MEM_WRITE_ERROR`` with channel W, naming the writer's port,
+with the slice in bit 6 and the tracker index in bits [5:0] of the ID field and
+the line as the address. A partial WriteUnique that waits for a pending write is
+merged over that write's data in memory, because it is written after the
+write's memory B.
 
 Only one pending write per port is taken ahead in this way. A second WriteBack
 of the same line from the same port is serialized behind the snooping request
@@ -967,6 +970,22 @@ event (SNOOP_TIMEOUT, CR_ERROR, SNOOP_PROTOCOL) names the snooped port, not the
 requester. Its ID field holds the slice in bit 6 and the tracker index in bits
 [5:0], and its address is the snooped line. Any other event names the port and
 ID of the request and its address.
+
+A back-invalidation has no request of its own. When the memory write of its
+victim's dirty data fails, ``MEM_WRITE_ERROR`` names the port that passed the
+dirty data, holds the slice in bit 6 and the tracker index in bits [5:0] of the
+ID field, and has the victim line as its address. Every ``MEM_WRITE_ERROR`` is
+logged on channel AW, except that of a cancelled write, which is logged on W.
+
+A write whose memory write fails is answered SLVERR. A WriteNoSnoop, or one
+line piece of a WriteNoSnoop burst, never poisons its line when it fails,
+because no cached data is lost. Later reads return what the failed write left
+in memory, with OKAY. A WriteUnique or WriteLineUnique that finds no entry for
+its line behaves in the same way. One that hits an entry, or rebuilds one in a
+degraded set, poisons the line when its memory write fails, partial or not,
+because its snoop may have taken the only current copy of the line. A
+full-line write that was to clear a poisoned line leaves it poisoned when it
+fails.
 
 Filter events name no port. They never increment a port's fault counter and
 never quarantine a port, whatever POLICY holds. Each lookup that repairs its set

@@ -17,6 +17,7 @@ from trk_model import (  # noqa: E402
 )
 
 LINE_D = line_of(17, 0x3000)
+CHAN_AW = 1
 CHAN_W = 2
 
 
@@ -656,6 +657,78 @@ async def degraded_clear_write_no_snoop(dut):
     await full_write(h, 7, WRITE_NO_SNOOP, line, "WriteNoSnoop hit")
     await expect_cleared(h, line, "WriteNoSnoop hit")
     await expect_still_lost(h, line_of(base, 0x9101), "WriteNoSnoop hit")
+    h.finish()
+
+
+def write_errors(h, line):
+    return [f for f in h.faults if f["code"] == SYN_MEM_WRITE_ERROR and f["addr"] >> 6 == line]
+
+
+@cocotb.test()
+async def memory_write_error_outcomes(dut):
+    """Syndrome fields and filter outcome of failed memory writes by type."""
+    h = await start(dut)
+    dut._log.info("Dirty victim of a back-invalidation fails in memory")
+    lines = fill_set(h, 72)
+    victim = lines[0]
+    h.write_error_lines.add(victim)
+    rd = h.issue(0, READ_SHARED, line_of(72, 0x777))
+    await h.wait_for([rd])
+    h.write_error_lines.clear()
+    evictions = [trk for _, trk, line, _, _ in h.snoops if line == victim]
+    logged = write_errors(h, victim)
+    expect(h, len(logged) == 1 and evictions and logged[0]["port"] == 1 and logged[0]["chan"] == CHAN_AW
+           and logged[0]["id"] == evictions[-1], f"victim syndromes {logged}, eviction tracker {evictions}")
+    for line in lines[1:]:
+        if entry_of(h, line) is None:
+            h.cache[1].pop(line, None)
+
+    dut._log.info("WriteBack that bypasses a waiting ReadShared fails in memory")
+    line = line_of(73, 0xA100)
+    h.preload({1: "UD"}, line)
+    h.write_error_lines.add(line)
+    rd = h.issue(0, READ_SHARED, line)
+    await h.cycles(1)
+    wb = h.issue(1, WRITE_BACK, line)
+    await h.wait_for([rd, wb])
+    h.write_error_lines.clear()
+    expect(h, h.wpend_results > 0, "the snoop never found the write pending")
+    expect(h, rd.cpl["resp"] & 3 == SLVERR and wb.cpl["resp"] & 3 == SLVERR,
+           f"reader {rd.cpl}, writer {wb.cpl}")
+    logged = write_errors(h, line)
+    expect(h, len(logged) == 1 and logged[0]["port"] == 1 and logged[0]["chan"] == CHAN_AW
+           and logged[0]["id"] == wb.id, f"bypass syndromes {logged}, AWID {wb.id}")
+
+    dut._log.info("Full-line WriteNoSnoop and partial WriteUnique with no entry fail in memory")
+    for txn, port, strobes in ((WRITE_NO_SNOOP, 5, None), (WRITE_UNIQUE, 6, [FULL_STRB, 0x00FF, 0, 0])):
+        line = line_of(74, 0xA200 + port)
+        old = h.mem_value(line)
+        h.write_error_lines.add(line)
+        wr = h.issue(port, txn, line, strobes=strobes)
+        await h.wait_for([wr])
+        h.write_error_lines.clear()
+        expect(h, wr.cpl["resp"] & 3 == SLVERR, f"{wr} answered {wr.cpl}")
+        expect(h, entry_of(h, line) is None, f"{wr} left entry {entry_of(h, line)}")
+        logged = write_errors(h, line)
+        expect(h, len(logged) == 1 and logged[0]["port"] == port and logged[0]["chan"] == CHAN_AW
+               and logged[0]["id"] == wr.id, f"{wr} syndromes {logged}")
+        rd = h.issue(7, READ_ONCE, line)
+        await h.wait_for([rd])
+        expect(h, rd.cpl["resp"] & 3 == OKAY and rd.data == old, f"ReadOnce after {wr}: {rd.cpl}")
+
+    dut._log.info("Partial WriteUnique that snoops a holder fails in memory")
+    line = line_of(75, 0xA300)
+    h.preload({2: "SC"}, line)
+    h.write_error_lines.add(line)
+    wu = h.issue(5, WRITE_UNIQUE, line, strobes=[0, FULL_STRB, 0, 0])
+    await h.wait_for([wu])
+    h.write_error_lines.clear()
+    expect(h, wu.cpl["resp"] & 3 == SLVERR, f"WriteUnique {wu.cpl}")
+    entry = entry_of(h, line)
+    expect(h, entry is not None and entry["poison"] == 1, f"entry after the failed WriteUnique {entry}")
+    rd = h.issue(7, READ_ONCE, line)
+    await h.wait_for([rd])
+    expect(h, rd.cpl["resp"] & 3 == SLVERR, f"ReadOnce after the failed WriteUnique {rd.cpl}")
     h.finish()
 
 
