@@ -468,16 +468,17 @@ WriteEvict and Evict do not broadcast. A WriteBack or WriteClean that misses in
 a degraded set is written to memory and leaves the filter unchanged, so that a
 cache flush before DEGRADED_CLEAR keeps its data.
 
-While the lost way was poisoned, a line of that set that has no entry reads as
-poisoned, because the broken word may have named it. A MakeUnique, a
-WriteLineUnique or a WriteUnique with every strobe set clears the poison of a
-line in such a set, whether its lookup hits a rebuilt entry or misses and
-broadcasts. It is answered OKAY, and the line keeps an entry even when no cache
-holds it, so that later reads are answered OKAY with the written data. A
-WriteNoSnoop with every strobe set does the same for a line that has an entry.
-It never snoops, so it cannot rebuild a missing entry, and a line without one
-stays poisoned after it. An entry kept for a line that no cache holds can be
-chosen as a victim like any other, and the line then reads as poisoned again.
+While the lost way was poisoned, every line of that set that has no entry is
+rebuilt poisoned by its next snooping request, because the broken word may have
+named it. A MakeUnique, a WriteLineUnique or a WriteUnique with every strobe set
+clears the poison of a line in such a set, whether its lookup hits a rebuilt
+entry or misses and broadcasts. It is answered OKAY, and the line keeps an
+entry even when no cache holds it, so that later reads are answered OKAY with
+the written data. A WriteNoSnoop with every strobe set does the same for a line
+that has an entry. It never snoops, so it cannot rebuild a missing entry, and a
+line without one is still rebuilt poisoned after it. An entry kept for a line
+that no cache holds can be chosen as a victim like any other, and the line is
+then rebuilt poisoned again by its next snooping request.
 
 Write-pending snoops
 ~~~~~~~~~~~~~~~~~~~~
