@@ -113,9 +113,9 @@ none exists yet.
        entry is poisoned when that copy was set.
      - ``test_lost_poisoned_way`` and ``test_filter_ecc`` at the top level,
        the tracker's degraded-rebuild tests with a lost poison copy in
-       ``test_trk_flows``, and the filter's lost-poison test.
-       ``test_degraded_poison_clear`` fails: a WriteLineUnique does not clear
-       the rebuilt poison
+       ``test_trk_flows``, and the filter's lost-poison test. The clearing
+       writes are covered by ``test_degraded_poison_clear`` and by the
+       tracker's degraded-clear tests in ``test_trk_flows``
    * - DR-10
      - A faulty master drops one CR and answers the next AC with data. With
        several snoops open, the data of line Y is taken as line X.

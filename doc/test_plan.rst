@@ -126,18 +126,23 @@ Flows and interface rules
      - ``tb_trk.non_coherent_flows``, ``PoisonedPieceTest`` (16-beat
        ReadNoSnoop and WriteNoSnoop over poisoned lines from every ACE-Lite
        port, four-line ReadNoSnoop from two ACE ports),
-       ``DegradedPoisonClearTest``
-     - covered, except that ``DegradedPoisonClearTest`` fails: a WriteLineUnique
-       of a line rebuilt poisoned in a degraded set is answered OKAY and
-       written to memory, but the line stays poisoned
+       ``DegradedPoisonClearTest``, and
+       ``tb_trk_flows.degraded_clear_write_line_unique``,
+       ``degraded_clear_write_unique``, ``degraded_clear_make_unique`` and
+       ``degraded_clear_write_no_snoop`` (each clearing type on a line rebuilt
+       poisoned from a lost way, by a hit, a hit with a holder and a
+       broadcasting miss, with partial writes that leave the poison)
+     - covered
    * - F-6
      - Memory read error answers SLVERR, memory write error of a WriteBack
        poisons the line, a failed write of a back-invalidated dirty victim
        re-installs it poisoned, and a split write with a failing piece gets
        SLVERR while its other pieces are written
-     - ``tb_trk.memory_errors``, ``MemoryWriteErrorTest``,
-       ``EvictionWriteErrorSetsTest``, ``PoisonedPieceTest``,
-       ``MemoryWriteErrorChannelTest``
+     - ``tb_trk.memory_errors``, ``tb_trk_flows.memory_write_error_outcomes``
+       (syndrome port, ID and channel of a failed victim, bypassing WriteBack,
+       WriteNoSnoop and WriteUnique, and which of them poison),
+       ``MemoryWriteErrorTest``, ``EvictionWriteErrorSetsTest``,
+       ``PoisonedPieceTest``, ``MemoryWriteErrorChannelTest``
      - covered, with memory read errors at unit level only, except that
        ``MemoryWriteErrorChannelTest`` fails: MEM_WRITE_ERROR is logged with
        channel B where the interface specification gives AW
@@ -716,9 +721,11 @@ QUOTA 1, 3 and 12 143, 536 and 1,886 times, no port above its QUOTA) pass.
 and 64 to 65 cycles for its CleanShared requests among high-QoS writes, against
 79 with QOS_AGE = 64, and ``QosTest`` still passes. ``MemoryWriteErrorChannelTest``
 fails because MEM_WRITE_ERROR is logged with channel B (4) instead of AW, and
-``DegradedPoisonClearTest`` fails because a WriteLineUnique of a line rebuilt
-poisoned in a degraded set broadcasts MakeInvalid, is answered OKAY and written
-to memory, and leaves the line poisoned. Of the existing tests whose helpers
+``DegradedPoisonClearTest`` failed because a WriteLineUnique left a line rebuilt
+poisoned in a degraded set with no entry, so the next read rebuilt it poisoned
+again. With the clean entry now kept for such a line, ``DegradedPoisonClearTest``,
+``LostPoisonedWayTest``, ``FilterEccTest`` and ``MemoryWriteErrorTest`` were run
+on two workers and pass. Of the existing tests whose helpers
 changed, ``WriteBackTest``, ``HeldMemoryWriteTest``, ``RandomTest``,
 ``FixedWriteIdTest``, ``ResetTest``, ``FilterEccTest``, ``CrErrorEvictionTest``
 and ``WriteBackNoWdataTest`` were run again and pass. The rest of ``make test`` was not run.
