@@ -31,10 +31,13 @@ module zci_lbuf
     output data_t    o_mem_rd_data,
     output strb_t    o_mem_rd_strb,
 
-    // Beat state
-    output logic [NUM_TRK*LINE_BEATS-1:0] o_beat_valid,
-    input  logic                          i_clear_valid,
-    input  trk_t                          i_clear_trk
+    // Beat writes, one per bank, for the read-data notices
+    output logic     [LBUF_BANKS-1:0] o_wr_valid,
+    output lbuf_rd_t [LBUF_BANKS-1:0] o_wr,
+
+    // Line clear at tracker retirement
+    input logic i_clear_valid,
+    input trk_t i_clear_trk
 );
 
   localparam int BEATS = NUM_TRK * LINE_BEATS;
@@ -69,8 +72,6 @@ module zci_lbuf
   logic     [LBUF_BANKS-1:0]                  rsp_err_r;
   data_t    [LBUF_BANKS-1:0]                  ram_rdata;
 
-  logic     [     BEATS-1:0]                  beat_valid_r;
-  logic     [     BEATS-1:0]                  beat_valid_nxt;
   logic     [     BEATS-1:0]                  err_r;
   logic     [     BEATS-1:0]                  err_nxt;
   strb_t    [     BEATS-1:0]                  strb_r;
@@ -165,41 +166,45 @@ module zci_lbuf
     );
   end
 
-  // Update beat valid bits, strobes and error flags
+  // Update strobes and error flags
   // A clear and a write to one line in the same cycle leave the write in place.
   always_comb begin
-    beat_valid_nxt = beat_valid_r;
-    strb_nxt       = strb_r;
-    err_nxt        = err_r;
+    strb_nxt = strb_r;
+    err_nxt  = err_r;
 
     if (i_clear_valid) begin
       for (int beat = 0; beat < LINE_BEATS; beat++) begin
-        beat_valid_nxt[{i_clear_trk, BEAT_W'(beat)}] = 1'b0;
-        strb_nxt[{i_clear_trk, BEAT_W'(beat)}]       = '0;
-        err_nxt[{i_clear_trk, BEAT_W'(beat)}]        = 1'b0;
+        strb_nxt[{i_clear_trk, BEAT_W'(beat)}] = '0;
+        err_nxt[{i_clear_trk, BEAT_W'(beat)}]  = 1'b0;
       end
     end
 
     for (int b = 0; b < LBUF_BANKS; b++) begin
       if (wr_fire[b]) begin
-        beat_valid_nxt[wr_addr[b]] = 1'b1;
-        strb_nxt[wr_addr[b]]       = strb_nxt[wr_addr[b]] | wr_sel[b].strb;
-        err_nxt[wr_addr[b]]        = err_nxt[wr_addr[b]] | wr_sel[b].err;
+        strb_nxt[wr_addr[b]] = strb_nxt[wr_addr[b]] | wr_sel[b].strb;
+        err_nxt[wr_addr[b]]  = err_nxt[wr_addr[b]] | wr_sel[b].err;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_valid_r <= '0;
-      strb_r       <= '0;
-      err_r        <= '0;
-      mem_turn_r   <= '0;
+      strb_r     <= '0;
+      err_r      <= '0;
+      mem_turn_r <= '0;
     end else begin
-      beat_valid_r <= beat_valid_nxt;
-      strb_r       <= strb_nxt;
-      err_r        <= err_nxt;
-      mem_turn_r   <= mem_turn_nxt;
+      strb_r     <= strb_nxt;
+      err_r      <= err_nxt;
+      mem_turn_r <= mem_turn_nxt;
+    end
+  end
+
+  // Report every beat write to the trackers, which turn it into a notice
+  always_comb begin
+    for (int b = 0; b < LBUF_BANKS; b++) begin
+      o_wr_valid[b] = wr_fire[b];
+      o_wr[b].trk   = wr_sel[b].trk;
+      o_wr[b].beat  = wr_sel[b].beat;
     end
   end
 
@@ -222,7 +227,6 @@ module zci_lbuf
   assign o_rsp_rd_err  = rsp_err_r;
   assign o_mem_rd_data = ram_rdata[mem_bank_r];
   assign o_mem_rd_strb = mem_strb_r;
-  assign o_beat_valid  = beat_valid_r;
 
 `ifndef SYNTHESIS
   // Sources hold a request until it is taken
@@ -284,6 +288,25 @@ module zci_lbuf
   a_mem_rd_fair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_mem_rd_valid && !o_mem_rd_ready |=> o_mem_rd_ready);
+
+  // Keep beat valid bits for the checks below only, because the ports learn
+  // of written beats from notices
+  logic [BEATS-1:0] beat_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r <= '0;
+    end else begin
+      if (i_clear_valid) begin
+        for (int beat = 0; beat < LINE_BEATS; beat++) begin
+          beat_valid_r[{i_clear_trk, BEAT_W'(beat)}] <= 1'b0;
+        end
+      end
+      for (int b = 0; b < LBUF_BANKS; b++) begin
+        if (wr_fire[b]) beat_valid_r[wr_addr[b]] <= 1'b1;
+      end
+    end
+  end
 
   // Strobes and error flags are only set on a written beat
   logic [BEATS-1:0] strb_any;

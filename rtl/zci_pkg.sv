@@ -73,9 +73,10 @@ package zci_pkg;
   localparam int SF_MACRO_W = 39;
   localparam int SF_LRU_W = SF_WAYS - 1;
 
-  // Line buffer, per slice
+  // Line buffer, per slice, and its read-data notice lanes to the ports
   localparam int LBUF_ADDR_W = TRK_W + BEAT_W;
   localparam int LBUF_BANKS = 2;
+  localparam int NOTE_LANES = NUM_SLICES * LBUF_BANKS;
 
   // Timeouts and registers
   localparam int TIMEOUT_W = 16;
@@ -197,6 +198,12 @@ package zci_pkg;
                        TXN_READ_UNIQUE, TXN_CLEAN_UNIQUE, TXN_MAKE_UNIQUE,
                        TXN_CLEAN_SHARED, TXN_CLEAN_INVALID, TXN_MAKE_INVALID,
                        TXN_WRITE_UNIQUE, TXN_WRITE_LINE_UNIQUE};
+  endfunction
+
+  // Reads whose beats come back through the line buffer
+  function automatic logic txn_reads_data(txn_e txn);
+    return txn inside {TXN_READ_NO_SNOOP, TXN_READ_ONCE, TXN_READ_CLEAN,
+                       TXN_READ_NOT_SHARED_DIRTY, TXN_READ_SHARED, TXN_READ_UNIQUE};
   endfunction
 
   // Types with a one-beat response and no data
@@ -348,6 +355,13 @@ package zci_pkg;
     trk_t  trk;
     beat_t beat;
   } lbuf_rd_t;
+
+  // Line buffer beat written for a read, addressed to the read slot of its port
+  typedef struct packed {
+    port_t port;
+    slot_t slot;
+    beat_t beat;
+  } rd_note_t;
 
   // Data move from a port write buffer into a line buffer
   typedef struct packed {

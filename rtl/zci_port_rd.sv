@@ -49,16 +49,17 @@ module zci_port_rd
     input logic [NUM_SLICES-1:0] i_cpl_valid,
     input cpl_t [NUM_SLICES-1:0] i_cpl,
 
-    input  logic      [NUM_SLICES-1:0][NUM_TRK*LINE_BEATS-1:0] i_lb_beat_valid,
-    output logic                                               o_lbr_valid,
-    output lbuf_ref_t                                          o_lbr,
-    input  logic                                               i_lbr_ready,
+    input  logic      [NUM_SLICES-1:0][LBUF_BANKS-1:0] i_note_valid,
+    input  rd_note_t  [NUM_SLICES-1:0][LBUF_BANKS-1:0] i_note,
+    output logic                                       o_lbr_valid,
+    output lbuf_ref_t                                  o_lbr,
+    input  logic                                       i_lbr_ready,
     // Data always follows one cycle after the beat is accepted, so the valid is only checked
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                                               i_lbr_data_valid,
+    input  logic                                       i_lbr_data_valid,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  data_t                                              i_lbr_data,
-    input  logic                                               i_lbr_err,
+    input  data_t                                      i_lbr_data,
+    input  logic                                       i_lbr_err,
 
     output logic     o_rdone_valid,
     output trk_ref_t o_rdone,
@@ -580,25 +581,35 @@ module zci_port_rd
 
   assign o_arready = arready_r;
 
-  // Track which beats of each slot's line are in the line buffer
-  // Beat valid bits only rise while a slot reads its line, so a mask one cycle
-  // old never names a beat that is missing.
-  trk_t trk_nxt[SLOTS];
+  // Collect the line buffer beats written for each slot
+  // Notices are taken from allocation on, so one may come before or after the
+  // completion. A notice can name a new slot only in its allocation cycle, when
+  // it belongs to the slot's previous read, so allocation clears it.
+  logic [LINE_BEATS-1:0] present_set[SLOTS];
+  logic [LINE_BEATS-1:0] present_now[SLOTS];
 
   always_comb begin
     for (int i = 0; i < SLOTS; i++) begin
-      trk_nxt[i] = trk_r[i];
+      present_set[i] = '0;
       for (int s = 0; s < NUM_SLICES; s++) begin
-        if (i_cpl_valid[s] && !i_cpl[s].is_write && i_cpl[s].slot[SW-1:0] == SW'(i)) begin
-          trk_nxt[i] = i_cpl[s].trk;
+        for (int b = 0; b < LBUF_BANKS; b++) begin
+          if (i_note_valid[s][b] && i_note[s][b].port == port_t'(PORT) &&
+              i_note[s][b].slot == slot_t'(i)) begin
+            present_set[i][i_note[s][b].beat] = 1'b1;
+          end
         end
       end
+      present_now[i] = present_r[i] | present_set[i];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < SLOTS; i++) begin
-      present_r[i] <= i_lb_beat_valid[slice_vec[i]][{trk_nxt[i], BEAT_W'(0)}+:LINE_BEATS];
+    if (!i_rst_n) begin
+      for (int i = 0; i < SLOTS; i++) present_r[i] <= '0;
+    end else begin
+      for (int i = 0; i < SLOTS; i++) begin
+        present_r[i] <= (al_valid && free_slot == SW'(i)) ? '0 : present_now[i];
+      end
     end
   end
 
@@ -659,7 +670,9 @@ module zci_port_rd
     logic [SLOTS-1:0] dvm_done_set;
     logic             fabric_idle;
 
-    assign fabric_idle = !req_valid_r && !(|(busy & sent_r & ~cdone_r & ~local_r));
+    // A read counts as done for a barrier once its last beat is taken, never
+    // at its completion, which can come before its data
+    assign fabric_idle = !req_valid_r && !(|(busy & sent_r & ~delivered_r & ~local_r));
 
     zci_port_dvm #(
         .SLOTS(SLOTS),
@@ -698,25 +711,23 @@ module zci_port_rd
   // Report a DVM Complete in the cycle its AR is taken
   assign o_dvm_cpl = !LITE && ar_hs && !chk_local && !i_quar && chk_txn == TXN_DVM_COMPLETE;
 
-  // Offer a slot in its completion cycle, with the first beat checked straight
-  // against the line buffer, so the miss path gains no cycle
-  logic [NUM_SLICES-1:0][LINE_BEATS-1:0] cpl_present;
-  logic [     SLOTS-1:0]                 fast_vec;
-  logic [     SLOTS-1:0]                 fast_upper;
-  logic [     SLOTS-1:0]                 fetch_vec;
+  // Offer a slot in its completion cycle, with the first beat checked against
+  // the notices of this cycle too, so the miss path gains no cycle
+  logic [SLOTS-1:0] fast_vec;
+  logic [SLOTS-1:0] fast_upper;
+  logic [SLOTS-1:0] fetch_vec;
+  logic [SLOTS-1:0] beat_here;
 
   always_comb begin
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      cpl_present[s] = i_lb_beat_valid[s][{i_cpl[s].trk, BEAT_W'(0)}+:LINE_BEATS];
-      if (!i_cpl[s].has_data) cpl_present[s] = '1;
+    for (int i = 0; i < SLOTS; i++) begin
+      beat_here[i] = present_now[i][off_r[i][LINE_OFS_W-1-:BEAT_W]];
     end
     fast_vec   = '0;
     fast_upper = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
       for (int i = 0; i < SLOTS; i++) begin
         if (i_cpl_valid[s] && !i_cpl[s].is_write && i_cpl[s].slot[SW-1:0] == SW'(i) &&
-            pending_r[i] && !wait_r[i] && !cdone_r[i] &&
-            cpl_present[s][off_r[i][LINE_OFS_W-1-:BEAT_W]]) begin
+            pending_r[i] && !wait_r[i] && !cdone_r[i] && (!i_cpl[s].has_data || beat_here[i])) begin
           fast_vec[i]   = 1'b1;
           fast_upper[i] = s != 0;
         end
@@ -827,16 +838,11 @@ module zci_port_rd
   end
 
   // Update the slot that issued
-  logic          piece_free_r;
-  logic [SW-1:0] piece_free_slot_r;
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lock_valid_r <= 1'b0;
-      piece_free_r <= 1'b0;
     end else begin
       if (beat_go) lock_valid_r <= i_rd_interleave_off && !(|(last_pick & final_r));
-      piece_free_r <= |(last_pick & ~final_r);
     end
   end
 
@@ -851,7 +857,6 @@ module zci_port_rd
       end
     end
     if (beat_go) lock_id_r <= pick_entry.id;
-    piece_free_slot_r <= pick_entry.slot;
   end
 
   // Issue queue towards response return
@@ -943,9 +948,26 @@ module zci_port_rd
   assign r_take = rf_valid && (i_rready || drop_head);
   assign r_last_take = r_take && rf_head.rlast;
 
+  // Mark a slot delivered when its last beat is taken, the last beat of a
+  // piece before the last one of a split included
   always_comb begin
     delivered_set = '0;
-    if (r_last_take) delivered_set[rf_head.slot] = 1'b1;
+    if (r_take && (rf_head.rlast || rf_head.trk_done)) delivered_set[rf_head.slot] = 1'b1;
+  end
+
+  // Free a piece before the last one of a split when its last beat is taken.
+  // Its tracker sends notices until it hears of that beat, so the slot must not
+  // be reused any earlier.
+  logic          piece_free_r;
+  logic [SW-1:0] piece_free_slot_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) piece_free_r <= 1'b0;
+    else piece_free_r <= r_take && rf_head.trk_done && !rf_head.rlast;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (r_take) piece_free_slot_r <= rf_head.slot;
   end
 
   // Tell the tracker that the data went out
@@ -1039,8 +1061,7 @@ module zci_port_rd
   assign o_rack = rack_r;
 
   // Free slots one per cycle
-  // A piece before the last one of a split is freed once its last beat has
-  // issued, and may meet a RACK free in the same cycle.
+  // A piece before the last one of a split may meet a RACK free in the same cycle.
   always_comb begin
     free_pend_nxt = free_pend_r;
     if (ack_free) free_pend_nxt[ack_slot] = 1'b1;
@@ -1112,11 +1133,29 @@ module zci_port_rd
                    o_lbr_valid && !i_lbr_ready |=> o_lbr_valid && $stable(
       o_lbr
   ));
-  a_lbr_present :
+  a_fetch_present :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_lbr_valid |-> i_lb_beat_valid[o_lbr.slice][{
-    o_lbr.trk, o_lbr.beat
-  }]);
+                   beat_go && pick_entry.fetch |-> (beat_grant & beat_here) != '0);
+
+  // A notice names an open slot of this port whose request is in the fabric,
+  // and none comes later than the cycle after the slot's last beat was taken
+  logic [SLOTS-1:0] delivered_old_r;
+  logic [SLOTS-1:0] note_ok;
+
+  always_ff @(posedge i_clk) begin
+    delivered_old_r <= delivered_r & ~alloc_vec;
+  end
+
+  assign note_ok = busy & sent_r & ~local_r & ~delivered_old_r;
+
+  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_note_check
+    for (genvar b = 0; b < LBUF_BANKS; b++) begin : g_lane
+      a_note_open :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       i_note_valid[s][b] && i_note[s][b].port == port_t'(PORT) |->
+                       int'(i_note[s][b].slot) < SLOTS && note_ok[i_note[s][b].slot[SW-1:0]]);
+    end
+  end
   a_r_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_rvalid && !i_rready |=> drop_head || (o_rvalid && $stable(

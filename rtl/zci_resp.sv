@@ -22,15 +22,11 @@ module zci_resp
     output logic      [NUM_PORTS-1:0] o_lbr_err,
 
     // Line buffer reads, one per slice and bank
-    output logic     [NUM_SLICES-1:0][        LBUF_BANKS-1:0] o_lb_rd_valid,
-    output lbuf_rd_t [NUM_SLICES-1:0][        LBUF_BANKS-1:0] o_lb_rd,
-    input  logic     [NUM_SLICES-1:0][        LBUF_BANKS-1:0] i_lb_rd_ready,
-    input  data_t    [NUM_SLICES-1:0][        LBUF_BANKS-1:0] i_lb_rd_data,
-    input  logic     [NUM_SLICES-1:0][        LBUF_BANKS-1:0] i_lb_rd_err,
-    // Checked by assertions only
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  logic     [NUM_SLICES-1:0][NUM_TRK*LINE_BEATS-1:0] i_lb_beat_valid
-    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     [NUM_SLICES-1:0][LBUF_BANKS-1:0] o_lb_rd_valid,
+    output lbuf_rd_t [NUM_SLICES-1:0][LBUF_BANKS-1:0] o_lb_rd,
+    input  logic     [NUM_SLICES-1:0][LBUF_BANKS-1:0] i_lb_rd_ready,
+    input  data_t    [NUM_SLICES-1:0][LBUF_BANKS-1:0] i_lb_rd_data,
+    input  logic     [NUM_SLICES-1:0][LBUF_BANKS-1:0] i_lb_rd_err
 );
 
   localparam int READERS = NUM_SLICES * LBUF_BANKS;
@@ -161,11 +157,6 @@ module zci_resp
   for (genvar r = 0; r < READERS; r++) begin : g_assert_reader
     a_one_pick :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick[r]));
-    a_read_valid_beat :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     |pick[r] |-> i_lb_beat_valid[r/LBUF_BANKS][{
-      rd_sel[r].trk, rd_sel[r].beat
-    }]);
     a_read_stable :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      |pick[r] && !rd_ready[r] |=> |pick[r] && $stable(

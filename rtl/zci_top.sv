@@ -301,7 +301,12 @@ module zci_top
   logic [NUM_SLICES-1:0]                lb_mem_rd_ready;
   data_t [NUM_SLICES-1:0]               lb_mem_rd_data;
   strb_t [NUM_SLICES-1:0]               lb_mem_rd_strb;
-  logic [NUM_SLICES-1:0][NUM_TRK*LINE_BEATS-1:0] lb_beat_valid;
+  logic [NUM_SLICES-1:0][LBUF_BANKS-1:0]     lb_wr_valid;
+  lbuf_rd_t [NUM_SLICES-1:0][LBUF_BANKS-1:0] lb_wr;
+
+  // Read-data notices, two lanes per slice, to every port
+  logic [NUM_SLICES-1:0][LBUF_BANKS-1:0]     note_valid;
+  rd_note_t [NUM_SLICES-1:0][LBUF_BANKS-1:0] note;
   logic [NUM_SLICES-1:0]                lb_clear_valid;
   trk_t [NUM_SLICES-1:0]                lb_clear_trk;
 
@@ -436,7 +441,8 @@ module zci_top
       .i_lbr_data_valid   (port_lbr_data_valid[p]),
       .i_lbr_data         (port_lbr_data[p]),
       .i_lbr_err          (port_lbr_err[p]),
-      .i_lb_beat_valid    (lb_beat_valid),
+      .i_note_valid       (note_valid),
+      .i_note             (note),
       .i_rd_interleave_off(rd_interleave_off[p]),
       .o_rdone_valid      (rdone_valid[p]),
       .o_rdone            (rdone[p]),
@@ -551,7 +557,8 @@ module zci_top
       .i_lbr_data_valid   (port_lbr_data_valid[P]),
       .i_lbr_data         (port_lbr_data[P]),
       .i_lbr_err          (port_lbr_err[P]),
-      .i_lb_beat_valid    (lb_beat_valid),
+      .i_note_valid       (note_valid),
+      .i_note             (note),
       .i_rd_interleave_off(rd_interleave_off[P]),
       .o_rdone_valid      (rdone_valid[P]),
       .o_rdone            (rdone[P]),
@@ -654,6 +661,10 @@ module zci_top
       .i_wcancel          (wcancel),
       .o_lbuf_clear_valid (lb_clear_valid[s]),
       .o_lbuf_clear_trk   (lb_clear_trk[s]),
+      .i_lbuf_wr_valid    (lb_wr_valid[s]),
+      .i_lbuf_wr          (lb_wr[s]),
+      .o_note_valid       (note_valid[s]),
+      .o_note             (note[s]),
       .o_port_wait        (slice_port_wait[s]),
       .i_mu_bdone_valid   (mu_bdone_valid),
       .i_mu_bdone         (mu_bdone),
@@ -703,7 +714,8 @@ module zci_top
       .o_mem_rd_ready     (lb_mem_rd_ready[s]),
       .o_mem_rd_data      (lb_mem_rd_data[s]),
       .o_mem_rd_strb      (lb_mem_rd_strb[s]),
-      .o_beat_valid       (lb_beat_valid[s]),
+      .o_wr_valid         (lb_wr_valid[s]),
+      .o_wr               (lb_wr[s]),
       .i_clear_valid      (lb_clear_valid[s]),
       .i_clear_trk        (lb_clear_trk[s])
     );
@@ -844,8 +856,7 @@ module zci_top
     .o_lb_rd              (lb_rsp_rd),
     .i_lb_rd_ready        (lb_rsp_rd_ready),
     .i_lb_rd_data         (lb_rsp_rd_data),
-    .i_lb_rd_err          (lb_rsp_rd_err),
-    .i_lb_beat_valid      (lb_beat_valid)
+    .i_lb_rd_err          (lb_rsp_rd_err)
   );
 
   // Registers

@@ -72,11 +72,15 @@ module zci_trk
     input  logic     [  NUM_ACE-1:0] i_mu_bdone_valid,
     input  wcancel_t [  NUM_ACE-1:0] i_mu_bdone,
 
-    // Line buffer and faults
-    output logic o_lbuf_clear_valid,
-    output trk_t o_lbuf_clear_trk,
-    output logic o_flt_valid,
-    output flt_t o_flt,
+    // Line buffer, read-data notices and faults
+    output logic                      o_lbuf_clear_valid,
+    output trk_t                      o_lbuf_clear_trk,
+    input  logic     [LBUF_BANKS-1:0] i_lbuf_wr_valid,
+    input  lbuf_rd_t [LBUF_BANKS-1:0] i_lbuf_wr,
+    output logic     [LBUF_BANKS-1:0] o_note_valid,
+    output rd_note_t [LBUF_BANKS-1:0] o_note,
+    output logic                      o_flt_valid,
+    output flt_t                      o_flt,
 
     // Requesters with a snoop issued or queued and its result not yet back
     output logic [NUM_ACE-1:0] o_port_wait
@@ -879,6 +883,19 @@ module zci_trk
       .o_busy           (flt_busy),
       .o_flt_valid      (o_flt_valid),
       .o_flt            (o_flt)
+  );
+
+  // Notices of line buffer beats written for reads
+  zci_trk_note u_note (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_state     (st),
+      .i_alloc     (alloc_sel | evict_sel),
+      .i_rdone     (rdone_sel),
+      .i_wr_valid  (i_lbuf_wr_valid),
+      .i_wr        (i_lbuf_wr),
+      .o_note_valid(o_note_valid),
+      .o_note      (o_note)
   );
 
   // Events from the other units

@@ -25,3 +25,15 @@ def run(testcase):
 
 def test_late_read_error():
     run("LateReadErrorTest")
+
+
+def test_dirty_hit_notice():
+    run("DirtyHitNoticeTest")
+
+
+def test_split_both_slices():
+    run("SplitBothSlicesTest")
+
+
+def test_barrier_after_miss():
+    run("BarrierAfterMissTest")

@@ -73,12 +73,6 @@ class LineBufferModel:
     def read(self, addr):
         return self.data[addr], self.strb[addr], self.err[addr]
 
-    def valid_word(self):
-        word = 0
-        for addr, bit in enumerate(self.valid):
-            word |= int(bit) << addr
-        return word
-
 
 class Bench:
     """Drives the six sources and checks every read against the model."""
@@ -162,9 +156,6 @@ class Bench:
                 self.fail(f"{name} read {addr:#x}: data {got & mask:#x}, expected {data & mask:#x}")
             self.reads_checked += 1
         self.pending = []
-        got_valid = int(self.dut.o_beat_valid.value)
-        if got_valid != self.model.valid_word():
-            self.fail(f"beat valid {got_valid:#x}, expected {self.model.valid_word():#x}")
 
     def drive(self):
         for name in WRITERS:
@@ -210,6 +201,19 @@ class Bench:
             granted_mem = "mem" in granted_rd and self.rd_req["mem"][1] % BANKS == bank
             self.mem_turn[bank] = mem_waits and not granted_mem
         self.dual_writes += len(granted_wr) == 2
+
+        # Every write taken is reported on its bank for the read-data notices
+        wr_valid = int(self.dut.o_wr_valid.value)
+        wr_word = int(self.dut.o_wr.value)
+        for bank in range(BANKS):
+            want = [tuple(self.wr_req[name][:2]) for name in granted_wr
+                    if self.wr_req[name][1] % BANKS == bank]
+            got = None
+            if wr_valid >> bank & 1:
+                ref = wr_word >> (8 * bank) & 0xFF
+                got = (ref >> 2, ref & 3)
+            if got != (want[0] if want else None):
+                self.fail(f"bank {bank} write report {got}, expected {want}")
         self.dual_reads += len(granted_rd) == 2
 
         # Reads see the array as it was before this edge

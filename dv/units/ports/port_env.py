@@ -90,6 +90,7 @@ REQ = Packed(("txn", 5), ("addr", 40), ("port", 3), ("slot", 5), ("id", 8), ("qo
 CPL = Packed(("port", 3), ("slot", 5), ("trk", 6), ("is_write", 1), ("has_data", 1), ("resp", 4))
 LBR = Packed(("slice", 1), ("trk", 6), ("beat", 2))
 TRK_REF = Packed(("slice", 1), ("trk", 6))
+NOTE = Packed(("port", 3), ("slot", 5), ("beat", 2))
 AC = Packed(("addr", 40), ("snoop", 4), ("prot", 3))
 CR = Packed(("resp", 5), ("wpend", 1))
 CD = Packed(("data", 128), ("last", 1))
@@ -300,6 +301,13 @@ class PortEnv:
         # Fabric side
         self.trk_free = [list(range(64)), list(range(64))]
         self.line_data = {}
+        # Line buffer writes of read data and their notices
+        self.note_sched = []
+        self.note_lanes = [[deque(), deque()], [deque(), deque()]]
+        self.written = set()
+        self.trk_owner = {}
+        self.p_note_noise = 0.2
+        self.note_delay = None
         self.cpl_sched = [[], []]
         self.lbr_pending = None
         self.mover = deque()
@@ -357,7 +365,8 @@ class PortEnv:
         dut = self.dut
         for name in ("i_arvalid", "i_awvalid", "i_wvalid", "i_rready", "i_bready",
                      "i_ar_req_ready", "i_aw_req_ready", "i_wbuf_rd_valid", "i_wbuf_free_valid",
-                     "i_cpl_valid", "i_lbr_ready", "i_lbr_data_valid", "i_init_done"):
+                     "i_cpl_valid", "i_lbr_ready", "i_lbr_data_valid", "i_init_done",
+                     "i_note_valid", "i_note"):
             getattr(dut, name).value = 0
         for name in ("i_arid", "i_araddr", "i_arlen", "i_arsize", "i_arburst", "i_arlock",
                      "i_arcache", "i_arprot", "i_arqos", "i_arsnoop", "i_ardomain", "i_arbar",
@@ -372,7 +381,6 @@ class PortEnv:
         dut.i_quar.value = 0
         dut.i_rd_interleave_off.value = 0
         dut.i_lbr_err.value = 0
-        dut.i_lb_beat_valid.value = (1 << len(dut.i_lb_beat_valid)) - 1
         if self.ace:
             for name in ("i_rack", "i_wack", "i_acready", "i_crvalid", "i_crresp", "i_cdvalid",
                          "i_cddata", "i_cdlast", "i_snp_valid", "i_snp", "i_cd_ready",
@@ -570,6 +578,7 @@ class PortEnv:
         self.fabric_aw()
         self.fabric_mover()
         self.fabric_cpl()
+        self.fabric_notes()
         self.fabric_lbr()
         if self.has_bar:
             self.bar_unit()
@@ -600,6 +609,9 @@ class PortEnv:
                 self.error(f"unexpected rdone {got}, expected {list(self.expect_rdone)[:2]}")
             else:
                 self.expect_rdone.popleft()
+            owner = self.trk_owner.get(got)
+            if owner is not None:
+                owner.quiet = True
         if int(dut.o_bdone_valid.value):
             ref = TRK_REF.unpack(int(dut.o_bdone.value))
             got = (ref["slice"], ref["trk"])
@@ -945,7 +957,46 @@ class PortEnv:
         if not free:
             self.error("model ran out of trackers")
             return 0
-        return free.pop(self.rng.randrange(len(free)))
+        trk = free.pop(self.rng.randrange(len(free)))
+        self.trk_owner[(rec.slice, trk)] = rec
+        self.written -= {(rec.slice, trk, beat) for beat in range(4)}
+        return trk
+
+    def schedule_notes(self, owner, slot, span):
+        """Write the four beats of a read's line at random times around its completion."""
+        owner.quiet = False
+        low, high = self.note_delay or (1, span + 6)
+        for beat in range(4):
+            due = self.cycle + self.rng.randint(low, high)
+            self.note_sched.append((due, owner, owner.slice, owner.trk, slot, beat))
+
+    def fabric_notes(self):
+        """Write due beats, one per slice and bank a cycle, each with its notice."""
+        dut = self.dut
+        due = [item for item in self.note_sched if item[0] <= self.cycle]
+        for item in due:
+            self.note_sched.remove(item)
+            self.note_lanes[item[2]][item[5] & 1].append(item)
+        valid = 0
+        word = 0
+        for s in range(2):
+            for bank in range(2):
+                lane = s * 2 + bank
+                note = None
+                if self.note_lanes[s][bank]:
+                    _, owner, slice_, trk, slot, beat = self.note_lanes[s][bank].popleft()
+                    if self.trk_owner.get((slice_, trk)) is owner:
+                        self.written.add((slice_, trk, beat))
+                        if not owner.quiet:
+                            note = NOTE.pack(port=self.port, slot=slot, beat=beat)
+                elif self.rng.random() < self.p_note_noise:
+                    note = NOTE.pack(port=(self.port + self.rng.randrange(1, 8)) % 8,
+                                     slot=self.rng.randrange(32), beat=self.rng.randrange(2) * 2 + bank)
+                if note is not None:
+                    valid |= 1 << lane
+                    word |= note << (NOTE.width * lane)
+        dut.i_note_valid.value = valid
+        dut.i_note.value = word
 
     def schedule_cpl(self, rec, part=None):
         delay = rec.cpl_delay if rec.cpl_delay is not None else self.rng.randint(*self.cpl_delay)
@@ -1001,6 +1052,7 @@ class PortEnv:
             part.trk = self.take_trk(part)
             self.line_data[(part.slice, part.trk)] = [self.rng.getrandbits(128)
                                                       for _ in range(4)]
+            self.schedule_notes(part, part.slot, self.cpl_delay[1])
             if not rec.presented:
                 rec.present_cycle = self.cycle
                 self.ar_req_log.append(rec)
@@ -1012,6 +1064,7 @@ class PortEnv:
         rec.slot = req["slot"]
         rec.trk = self.take_trk(rec)
         self.line_data[(rec.slice, rec.trk)] = [self.rng.getrandbits(128) for _ in range(4)]
+        self.schedule_notes(rec, rec.slot, self.cpl_delay[1])
         self.ar_req_log.append(rec)
         self.schedule_cpl(rec)
 
@@ -1175,6 +1228,8 @@ class PortEnv:
             if key not in self.line_data:
                 self.error(f"line buffer read of unknown tracker {key}")
                 self.line_data[key] = [0] * 4
+            if (ref["slice"], ref["trk"], ref["beat"]) not in self.written:
+                self.error(f"line buffer read of beat {ref['beat']} of tracker {key} before it was written")
             self.lbr_pending = (ref["slice"], ref["trk"], ref["beat"])
 
     # Read side of barriers, DVM messages and DVM Complete
@@ -1202,7 +1257,7 @@ class PortEnv:
             self.error(f"R of DVM message ID {rec.id} before its message completed")
 
     def check_bar_rd_ready(self):
-        """Every read taken before the pending barrier has its completion or was answered."""
+        """Every read taken before the pending barrier has returned its last beat or was answered."""
         if not self.bar_ar_open:
             self.error("o_bar_rd_ready high with no barrier pending on AR")
             return
@@ -1210,6 +1265,9 @@ class PortEnv:
             if rec.carried and not rec.cpl_sent:
                 self.error(f"o_bar_rd_ready high before read {rec.txn} ID {rec.id} "
                            f"at {rec.addr:#x} completed")
+            elif rec.carried and not rec.delivered and not self.resp_drop:
+                self.error(f"o_bar_rd_ready high before the last beat of read {rec.txn} "
+                           f"ID {rec.id} at {rec.addr:#x} was returned")
 
     def dvm_unit(self):
         """Central DVM unit: takes one message at a time and completes it after a delay."""

@@ -472,6 +472,7 @@ async def test_latency(dut):
     env.p_rready = 1.0
     env.p_ar_req_ready = 1.0
     env.p_lbr_ready = 1.0
+    env.note_delay = (1, 2)
     for i in range(4):
         rec = env.read(RS, addr=addr_in(i % 2, 180 + i), rid=i, cpl_delay=6)
         await env.run()

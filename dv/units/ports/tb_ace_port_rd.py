@@ -57,6 +57,9 @@ async def test_barrier_holds_reads(dut):
         if not rec.cpl_cycle < release:
             env.error(f"barrier released at {release} before read ID {rec.id} completed at "
                       f"{rec.cpl_cycle}")
+        if not rec.last_cycle < release:
+            env.error(f"barrier released at {release} before read ID {rec.id} returned its "
+                      f"last beat at {rec.last_cycle}")
     for rec in later:
         if not rec.present_cycle > release:
             env.error(f"read ID {rec.id} presented at {rec.present_cycle}, before the barrier "

@@ -35,6 +35,9 @@ WRAP = 2
 
 CPL_W = 20
 FLT_W = 59
+NOTE_W = 10
+LANES = 4
+PORT = 0
 
 
 def line_data(line, beat):
@@ -66,6 +69,10 @@ def unpack_req(word):
 
 def pack_cpl(slot, trk, resp, has_data=1):
     return (((((0 << 5 | slot) << 6 | trk) << 1 | 0) << 1 | has_data) << 4) | resp
+
+
+def pack_note(port, slot, beat):
+    return (port << 5 | slot) << 2 | beat
 
 
 class Read:
@@ -113,7 +120,7 @@ class PortRdEnv:
 
     def __init__(self, dut, seed, *, rready_share=0.9, lbr_ready_share=0.8, req_ready_share=0.9,
                  mem_delay=(3, 20), beat_gap=(0, 3), err_share=0.0, rack_delay=(0, 4),
-                 cpl_resp=RESP_OKAY, quota=None, slice_delay=None):
+                 cpl_resp=RESP_OKAY, quota=None, slice_delay=None, cpl_free=False, noise=0.0):
         self.dut = dut
         self.rng = random.Random(seed)
         self.cycle = 0
@@ -128,6 +135,8 @@ class PortRdEnv:
         self.cpl_resp = cpl_resp
         self.quota = quota
         self.slice_delay = slice_delay or {}
+        self.cpl_free = cpl_free
+        self.noise = noise
         self.serial = 0
         self.ar_queue = deque()
         self.ar_cur = None
@@ -147,6 +156,10 @@ class PortRdEnv:
         self.free_trk = [list(range(NUM_TRK)) for _ in range(NUM_SLICES)]
         self.beat_valid = [0] * NUM_SLICES
         self.beat_events = []
+        self.writes = [[deque() for _ in range(2)] for _ in range(NUM_SLICES)]
+        self.notes = 0
+        self.notes_before_cpl = 0
+        self.cpl_cycle = {}
         self.cpl_events = [deque() for _ in range(NUM_SLICES)]
         self.line_errors = set()
         self.lbr_pending = None
@@ -178,7 +191,7 @@ class PortRdEnv:
         cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
         dut.i_rst_n.value = 0
         for name in ("i_arvalid", "i_rready", "i_rack", "i_req_ready", "i_cpl_valid", "i_cpl",
-                     "i_lb_beat_valid", "i_lbr_ready", "i_lbr_data_valid", "i_lbr_data", "i_lbr_err",
+                     "i_note_valid", "i_note", "i_lbr_ready", "i_lbr_data_valid", "i_lbr_data", "i_lbr_err",
                      "i_quar", "i_rd_interleave_off", "i_arid", "i_araddr", "i_arlen", "i_arsize",
                      "i_arburst", "i_arlock", "i_arprot", "i_arqos", "i_arsnoop", "i_ardomain",
                      "i_arbar", "i_bar_done", "i_dvm_ready", "i_dvm_done"):
@@ -241,27 +254,53 @@ class PortRdEnv:
             ready = sum(1 for t in self.trackers.values() if t.slice == slice_) < self.quota
         dut.i_req_ready.value = int(ready)
 
-        # Line buffer beats arrive
+        # Line buffer beats arrive, one write per slice and bank a cycle
         due = [event for event in self.beat_events if event[0] <= self.cycle]
         for event in due:
             _, slice_, trk, beat = event
             if (self.line_of.get((slice_, trk)), beat) in self.hold_beats:
                 continue
             self.beat_events.remove(event)
-            self.beat_valid[slice_] |= 1 << (trk * LINE_BEATS + beat)
-        dut.i_lb_beat_valid.value = self.beat_valid[0] | self.beat_valid[1] << (NUM_TRK * LINE_BEATS)
+            self.writes[slice_][beat & 1].append((trk, beat))
 
-        # Completions, one per slice, once a beat of the line is valid
+        # Each write sends a notice to the slot of its tracker's read, until the
+        # port has taken that read's last beat; other ports' notices are noise
+        note_valid = 0
+        note_word = 0
+        for s in range(NUM_SLICES):
+            for bank in range(2):
+                lane = s * 2 + bank
+                note = None
+                if self.writes[s][bank]:
+                    trk, beat = self.writes[s][bank].popleft()
+                    self.beat_valid[s] |= 1 << (trk * LINE_BEATS + beat)
+                    tracker = self.trackers.get((s, trk))
+                    if tracker is not None and not tracker.rdone:
+                        note = pack_note(PORT, tracker.req["slot"], beat)
+                        self.notes += 1
+                        if (s, trk) not in self.cpl_cycle:
+                            self.notes_before_cpl += 1
+                elif rng.random() < self.noise:
+                    note = pack_note(rng.randrange(1, 8), rng.randrange(32), rng.randrange(2) * 2 + bank)
+                if note is not None:
+                    note_valid |= 1 << lane
+                    note_word |= note << (NOTE_W * lane)
+        dut.i_note_valid.value = note_valid
+        dut.i_note.value = note_word
+
+        # Completions, one per slice, once a beat of the line is written, or at
+        # any time after the request when completions run free of the data
         valid = 0
         words = [0, 0]
         for s in range(NUM_SLICES):
             queue = self.cpl_events[s]
             if queue and queue[0][0] <= self.cycle:
                 _, slot, trk = queue[0]
-                if self.beat_valid[s] >> (trk * LINE_BEATS) & 0xF:
+                if self.cpl_free or self.beat_valid[s] >> (trk * LINE_BEATS) & 0xF:
                     queue.popleft()
                     valid |= 1 << s
                     words[s] = pack_cpl(slot, trk, self.cpl_resp)
+                    self.cpl_cycle[(s, trk)] = self.cycle
         dut.i_cpl_valid.value = valid
         dut.i_cpl.value = words[0] | words[1] << CPL_W
 
@@ -321,7 +360,10 @@ class PortRdEnv:
                 if rng.random() < self.err_share:
                     self.line_errors.add((line, beat))
                 time += rng.randint(*self.beat_gap)
-            self.cpl_events[slice_].append((start, req["slot"], trk))
+            cpl_at = start
+            if self.cpl_free:
+                cpl_at = self.cycle + rng.randint(1, start - self.cycle + 2 * LINE_BEATS)
+            self.cpl_events[slice_].append((cpl_at, req["slot"], trk))
 
         # Beat read accepted, data next cycle
         if int(dut.o_lbr_valid.value) and int(dut.i_lbr_ready.value):
@@ -403,6 +445,9 @@ class PortRdEnv:
             del self.trackers[(slice_, trk)]
             self.beat_valid[slice_] &= ~(0xF << (trk * LINE_BEATS))
             self.beat_events = [e for e in self.beat_events if (e[1], e[2]) != (slice_, trk)]
+            for bank in range(2):
+                self.writes[slice_][bank] = deque(w for w in self.writes[slice_][bank] if w[0] != trk)
+            self.cpl_cycle.pop((slice_, trk), None)
             self.free_trk[slice_].append(trk)
 
     def idle(self):
@@ -473,6 +518,22 @@ async def test_random_traffic(dut):
     env.finish()
     assert env.interleaved > 20, "beats of different IDs never interleaved"
     assert any(read.txn == TXN_READ_NO_SNOOP and len(read.addresses) > 4 for read in env.reads)
+
+
+@cocotb.test()
+async def test_notice_order(dut):
+    """Notices that come before and after their completion, with other ports' notices mixed in."""
+    env = PortRdEnv(dut, 21, err_share=0.05, cpl_free=True, noise=0.3, mem_delay=(3, 30))
+    await env.start()
+    rng = random.Random(22)
+    for _ in range(300):
+        random_read(env, rng, ids=[1, 2, 3, 5, 8])
+    await env.run(40000)
+    dut._log.info("%d reads, %d notices, %d of them before the completion", len(env.reads), env.notes,
+                  env.notes_before_cpl)
+    env.finish()
+    assert env.notes_before_cpl > 100, "too few notices came before their completion"
+    assert env.notes - env.notes_before_cpl > 100, "too few notices came after their completion"
 
 
 @cocotb.test()

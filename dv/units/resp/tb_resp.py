@@ -151,19 +151,12 @@ class RespEnv:
         dut.i_lbr_valid.value = lbr_valid
         dut.i_lbr.value = pack_array(LBR_W, lbr_words)
         dut.i_lb_rd_ready.value = pack_array(1, self.lb_ready)
-        beat_valid = []
-        for s in range(NUM_SLICES):
-            bits = 0
-            for trk, beat in self.present[s]:
-                bits |= 1 << (trk * LINE_BEATS + beat)
-            beat_valid.append(bits)
         data = []
         errs = []
         for r in range(READERS):
             pending = self.lb_rd_pending[r]
             data.append(self.rng.getrandbits(DATA_W) if pending is None else pending[1][0])
             errs.append(self.rng.getrandbits(1) if pending is None else pending[1][1])
-        dut.i_lb_beat_valid.value = pack_array(NUM_TRK * LINE_BEATS, beat_valid)
         dut.i_lb_rd_data.value = pack_array(DATA_W, data)
         dut.i_lb_rd_err.value = pack_array(1, errs)
 
@@ -302,7 +295,6 @@ async def reset(dut, cycles=5):
     dut.i_lb_rd_ready.value = 0
     dut.i_lb_rd_data.value = 0
     dut.i_lb_rd_err.value = 0
-    dut.i_lb_beat_valid.value = 0
     for _ in range(cycles):
         await RisingEdge(dut.i_clk)
     dut.i_rst_n.value = 1

@@ -27,6 +27,7 @@ VALID_STATES = ("UC", "UD", "SC", "SD")
 RETIRES_AT_B = MEM_UPDATES + (EVICT,)
 HOLDS_LINE = READ_SHARED_FAMILY + (READ_UNIQUE,) + DATALESS + UNIQUE_WRITES
 HOLDS_LINE_READS = READ_SHARED_FAMILY + (READ_UNIQUE,) + DATALESS
+NOTICE_READS = (READ_NO_SNOOP, READ_ONCE) + READ_SHARED_FAMILY + (READ_UNIQUE,)
 FULL_STRB = (1 << 16) - 1
 
 
@@ -64,6 +65,7 @@ class Txn:
         self.retired = None
         self.alloc_cycle = None
         self.cpl_cycle = None
+        self.rdone_cycle = None
 
     @property
     def is_write(self):
@@ -107,6 +109,9 @@ class Harness:
         self.port_events = {kind: [deque() for _ in range(NUM_PORTS)]
                             for kind in ("rdone", "bdone", "rack", "wack")}
         self.deliveries = []
+        # Notice expected for the memory beat written in the last cycle
+        self.note_expect = None
+        self.notes_seen = 0
         self.open_reads = {}
         self.faults = []
         self.errors = []
@@ -498,6 +503,7 @@ class Harness:
     def pulses(self):
         dut = self.dut
         cycle = self.cycle
+        self.check_note()
 
         # Filter lookup responses
         rsp_valid = 0
@@ -525,8 +531,12 @@ class Harness:
             self.lbuf_write(trk, beat, data, FULL_STRB)
             dut.i_mem_rbeat_valid.value = 1
             dut.i_mem_rbeat.value = RBEAT.pack(trk=trk, beat=beat, last=int(beat == 3), err=err)
+            dut.i_lbuf_wr_valid.value = 1 << (beat & 1)
+            dut.i_lbuf_wr.value = (trk << 2 | beat) << (8 * (beat & 1))
+            self.note_expect = (beat, self.by_trk.get(trk))
         else:
             dut.i_mem_rbeat_valid.value = 0
+            dut.i_lbuf_wr_valid.value = 0
 
         # Memory write responses, memory updated as B is given
         if self.mem_bs and self.mem_bs[0][0] <= cycle:
@@ -588,8 +598,29 @@ class Harness:
         dut.i_mu_bdone_valid.value = mu_valid
         dut.i_mu_bdone.value = mu_word
 
+    def check_note(self):
+        """A memory beat written for a read sends a notice to its slot until the read is delivered."""
+        valid = int(self.dut.o_note_valid.value)
+        word = int(self.dut.o_note.value)
+        want = None
+        if self.note_expect is not None:
+            beat, tx = self.note_expect
+            if tx is not None and tx.txn in NOTICE_READS and tx.rdone_cycle is None:
+                want = (tx.port, tx.slot, beat)
+                bank = beat & 1
+        self.note_expect = None
+        got = []
+        for bank_index in range(2):
+            if valid >> bank_index & 1:
+                note = word >> (10 * bank_index) & 0x3FF
+                got.append((note >> 7, note >> 2 & 0x1F, note & 3))
+        if got != ([want] if want else []) or (want and not valid >> bank & 1):
+            self.error(f"notices {got}, expected {want}")
+        self.notes_seen += len(got)
+
     def port_event(self, kind, tx):
         if kind == "rdone":
+            tx.rdone_cycle = self.cycle
             if tx.port < NUM_ACE and tx.txn in HOLDS_LINE:
                 self.schedule("rack", tx, self.rng.randint(1, 3))
             else:
@@ -759,6 +790,8 @@ async def start(dut, clock=True, **kwargs):
     dut.i_wcancel.value = 0
     dut.i_mu_bdone_valid.value = 0
     dut.i_mu_bdone.value = 0
+    dut.i_lbuf_wr_valid.value = 0
+    dut.i_lbuf_wr.value = 0
     for _ in range(5):
         await FallingEdge(dut.i_clk)
     dut.i_rst_n.value = 1

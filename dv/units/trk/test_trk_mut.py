@@ -17,6 +17,7 @@ def test_trk_mut():
         rtl / "zci_trk_decide.sv",
         rtl / "zci_trk_snoop.sv",
         rtl / "zci_trk_issue.sv",
+        rtl / "zci_trk_note.sv",
         rtl / "zci_trk_flt.sv",
         rtl / "zci_trk.sv",
     ]
