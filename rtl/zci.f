@@ -24,6 +24,9 @@ rtl/zci_port_ack.sv
 rtl/zci_port_check.sv
 rtl/zci_port_dvm.sv
 rtl/zci_port_flt.sv
+rtl/zci_port_rd_req.sv
+rtl/zci_port_rd_slots.sv
+rtl/zci_port_rd_engine.sv
 rtl/zci_port_rd.sv
 rtl/zci_port_wait.sv
 rtl/zci_port_wdata.sv

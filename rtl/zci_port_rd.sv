@@ -54,10 +54,7 @@ module zci_port_rd
     output logic                                       o_lbr_valid,
     output lbuf_ref_t                                  o_lbr,
     input  logic                                       i_lbr_ready,
-    // Data always follows one cycle after the beat is accepted, so the valid is only checked
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                                       i_lbr_data_valid,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  data_t                                      i_lbr_data,
     input  logic                                       i_lbr_err,
 
@@ -82,587 +79,258 @@ module zci_port_rd
     output flt_t [2:0] o_flt
 );
 
-  localparam int RDEPTH = 4;
-  localparam int IDEPTH = 2;
-  localparam int RCNT_W = $clog2(RDEPTH + 1);
-  localparam int ICNT_W = $clog2(IDEPTH + 1);
-  localparam int PCNT_W = $clog2(SLOTS + 1);
   localparam int LEFT_W = LEN_W + 1;
-  localparam int SPAN_W = LINE_OFS_W + 1;
-  localparam int PIECE_W = 7;
   localparam int NORMAL_SLOTS = LITE ? SLOTS : SLOTS - DVM_CPL_SLOTS;
-  localparam int NCNT_W = $clog2(SLOTS + 1);
 
-  // Beat on its way from the pick to the R channel
-  typedef struct packed {
-    logic                  fetch;
-    logic                  slice;
-    trk_t                  trk;
-    beat_t                 beat;
-    logic [ID_BITS-1:0]    id;
-    logic [RRESP_BITS-1:0] resp;
-    logic                  rlast;
-    logic                  trk_done;
-    logic [SW-1:0]         slot;
-    logic                  keep;
-  } issue_t;
-
-  typedef struct packed {
-    logic [ID_BITS-1:0]    id;
-    logic [RRESP_BITS-1:0] resp;
-    logic                  rlast;
-    logic                  trk_done;
-    logic                  slice;
-    trk_t                  trk;
-    logic [SW-1:0]         slot;
-    logic                  keep;
-    data_t                 data;
-  } r_entry_t;
-
-  // Burst span up to the end of the line, in beats
-  function automatic logic [SPAN_W-1:0] beats_to_line_end(logic [LINE_OFS_W-1:0] offset,
-                                                          logic [SIZE_W-1:0] size);
-    logic [LINE_OFS_W-1:0] aligned;
-    aligned = offset & ~LINE_OFS_W'((7'd1 << size) - 7'd1);
-    return (SPAN_W'(LINE_BYTES) - SPAN_W'(aligned)) >> size;
-  endfunction
-
-  // Request checker
-  txn_e               chk_txn;
-  logic               chk_local;
-  logic [ RESP_W-1:0] chk_resp;
-  syn_e               chk_syn;
-  logic               chk_one_beat;
-  logic [PIECE_W-1:0] chk_pieces;
-  // Reads carry no W data
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic               chk_no_wdata;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  zci_port_check #(
-      .LITE (LITE),
-      .WRITE(1'b0)
-  ) u_check (
-      .i_enable  (i_enable),
-      .i_snoop   (i_arsnoop),
-      .i_domain  (i_ardomain),
-      .i_bar     (i_arbar),
-      .i_lock    (i_arlock),
-      .i_offset  (i_araddr[LINE_OFS_W-1:0]),
-      .i_line    (i_araddr[11:LINE_OFS_W]),
-      .i_len     (i_arlen),
-      .i_size    (i_arsize),
-      .i_burst   (i_arburst),
-      .o_txn     (chk_txn),
-      .o_local   (chk_local),
-      .o_resp    (chk_resp),
-      .o_syn     (chk_syn),
-      .o_one_beat(chk_one_beat),
-      .o_no_wdata(chk_no_wdata),
-      .o_pieces  (chk_pieces)
-  );
-
-  // Slot contents
-  addr_t                             addr_r           [SLOTS];
-  logic  [   ID_BITS-1:0]            id_r             [SLOTS];
-  txn_e                              txn_r            [SLOTS];
-  logic  [     QOS_W-1:0]            qos_r            [SLOTS];
-  logic  [    PROT_W-1:0]            prot_r           [SLOTS];
-  logic  [    RESP_W-1:0]            lresp_r          [SLOTS];
-  logic  [    SIZE_W-1:0]            size_r           [SLOTS];
-  logic  [LINE_OFS_W-1:0]            off_r            [SLOTS];
-  logic  [LINE_OFS_W-1:0]            wrap_r           [SLOTS];
-  logic  [    LEFT_W-1:0]            left_r           [SLOTS];
-  trk_t                              trk_r            [SLOTS];
-  logic  [RRESP_BITS-1:0]            cresp_r          [SLOTS];
-  logic  [LINE_BEATS-1:0]            present_r        [SLOTS];
-  logic  [     SLOTS-1:0]            local_r;
-  logic  [     SLOTS-1:0]            excl_r;
-  logic  [     SLOTS-1:0]            final_r;
-  logic  [     SLOTS-1:0]            keep_r;
-  logic  [     SLOTS-1:0]            has_data_r;
-  logic  [     SLOTS-1:0]            sent_r;
-  logic  [     SLOTS-1:0]            sent_set;
-  logic  [     SLOTS-1:0]            delivered_r;
-  logic  [     SLOTS-1:0]            delivered_set;
-  logic  [     SLOTS-1:0]            split_open_r;
-  logic  [     SLOTS-1:0]            slice_vec;
-  logic  [        SW-1:0]            head_slot;
-
-  // New slot, from the AR or from the read split
-  logic                              al_valid;
-  logic                              al_local;
-  logic                              al_held;
-  logic                              al_bar;
-  logic                              al_excl;
-  addr_t                             al_addr;
-  logic  [   ID_BITS-1:0]            al_id;
-  txn_e                              al_txn;
-  logic  [     QOS_W-1:0]            al_qos;
-  logic  [    PROT_W-1:0]            al_prot;
-  logic  [    SIZE_W-1:0]            al_size;
-  logic  [LINE_OFS_W-1:0]            al_wrap;
-  logic  [    LEFT_W-1:0]            al_left;
-  logic                              al_final;
+  // New slot
+  logic                   al_valid;
+  logic                   al_local;
+  logic                   al_held;
+  logic                   al_keep;
+  logic  [   ID_BITS-1:0] al_id;
+  logic  [LINE_OFS_W-1:0] al_offset;
+  logic  [    SIZE_W-1:0] al_size;
+  logic  [LINE_OFS_W-1:0] al_wrap;
+  logic  [    LEFT_W-1:0] al_left;
+  logic  [    RESP_W-1:0] al_lresp;
 
   // Slot table
-  logic                              arready_r;
-  logic                              ar_hs;
-  logic                              ar_port_txn;
-  logic                              al_normal;
-  logic                              free_normal;
-  logic                              normal_room;
-  logic                              normal_room_nxt;
-  logic                              offer_cpl;
-  logic  [    NCNT_W-1:0]            normal_cnt_r;
-  logic  [    NCNT_W-1:0]            normal_cnt_nxt;
-  logic                              free_valid;
-  logic  [        SW-1:0]            free_slot;
-  logic                              free_next;
-  logic  [     SLOTS-1:0]            alloc_match;
-  logic  [     SLOTS-1:0]            query_match;
-  logic  [     SLOTS-1:0]            done_set;
-  logic  [     SLOTS-1:0]            cpl_set;
-  logic  [     SLOTS-1:0]            held_done_set;
-  // The read side keeps same-ID order itself, so the table's pick is unused
+  logic                   free_valid;
+  logic  [        SW-1:0] free_slot;
+  logic                   free_next;
+  logic  [     SLOTS-1:0] alloc_match;
+  logic  [   ID_BITS-1:0] query_id;
+  logic  [     SLOTS-1:0] query_match;
+  logic  [     SLOTS-1:0] busy;
+  logic                   free_go;
+  logic  [        SW-1:0] free_sel;
+
+  // Slot fields and state
+  addr_t                  slot_addr       [SLOTS];
+  logic  [   ID_BITS-1:0] slot_id         [SLOTS];
+  txn_e                   slot_txn        [SLOTS];
+  logic  [     SLOTS-1:0] slot_final;
+  logic  [     SLOTS-1:0] slot_slice;
+  trk_t                   slot_trk        [SLOTS];
+  logic  [RRESP_BITS-1:0] slot_cresp      [SLOTS];
+  logic  [     SLOTS-1:0] has_data;
+  logic  [     SLOTS-1:0] local_vec;
+  logic  [     SLOTS-1:0] cdone;
+  logic  [     SLOTS-1:0] pending;
+  logic  [     SLOTS-1:0] wait_vec;
+  logic  [     SLOTS-1:0] sent;
+  logic  [     SLOTS-1:0] sent_set;
+  logic  [     SLOTS-1:0] delivered;
+  logic  [     SLOTS-1:0] delivered_set;
+  logic  [     SLOTS-1:0] split_open;
+  logic                   split_busy;
+  logic  [     SLOTS-1:0] held_done_set;
+  logic  [     SLOTS-1:0] last_pick;
+
+  // Presentation and R progress
+  logic                   bar_pop;
+  logic                   r_done;
+  logic  [        SW-1:0] r_head_slot;
+  logic                   piece_free;
+  logic  [        SW-1:0] piece_free_slot;
+  logic                   r_drop;
+  logic                   racc_fire;
+  logic                   ack_fire;
+  logic  [        SW-1:0] ack_slot;
+  logic                   chk_flt;
+  syn_e                   chk_syn;
+
+  // Barrier and DVM fields, unused by an ACE-Lite port
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                              pick_unused;
-  logic  [        SW-1:0]            pick_slot_unused;
-  logic                              fast_unused;
-  logic  [        SW-1:0]            fast_slot_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                              free_go;
-  logic  [        SW-1:0]            free_sel;
-  logic  [     SLOTS-1:0]            free_pend_r;
-  logic  [     SLOTS-1:0]            free_pend_nxt;
-  logic  [     SLOTS-1:0]            busy;
-  // Reads are presented in order, so no age matrix is kept
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic  [     SLOTS-1:0][SLOTS-1:0] older_unused;
+  logic                   al_bar;
+  logic                   bar_head;
+  logic  [        SW-1:0] head_slot;
+  logic  [    PROT_W-1:0] slot_prot       [SLOTS];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign ar_hs = i_arvalid && arready_r;
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) slot_slice[i] = slot_addr[i][SLICE_BIT];
+  end
 
-  zci_slot_table #(
-      .SLOTS  (SLOTS),
+  // Request side
+  zci_port_rd_req #(
+      .PORT   (PORT),
+      .LITE   (LITE),
       .ID_BITS(ID_BITS),
-      .AGE    (1'b0),
-      .EARLY  (1'b0),
-      .ORDER  (1'b0)
+      .SLOTS  (SLOTS)
+  ) u_req (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_init_done  (i_init_done),
+      .i_enable     (i_enable),
+      .i_quar       (i_quar),
+      .i_flt_room   (i_flt_room),
+      .i_arvalid    (i_arvalid),
+      .o_arready    (o_arready),
+      .i_arid       (i_arid),
+      .i_araddr     (i_araddr),
+      .i_arlen      (i_arlen),
+      .i_arsize     (i_arsize),
+      .i_arburst    (i_arburst),
+      .i_arlock     (i_arlock),
+      .i_arprot     (i_arprot),
+      .i_arqos      (i_arqos),
+      .i_arsnoop    (i_arsnoop),
+      .i_ardomain   (i_ardomain),
+      .i_arbar      (i_arbar),
+      .o_req_valid  (o_req_valid),
+      .o_req        (o_req),
+      .i_req_ready  (i_req_ready),
+      .i_free_valid (free_valid),
+      .i_free_slot  (free_slot),
+      .i_free_next  (free_next),
+      .i_alloc_match(alloc_match),
+      .o_query_id   (query_id),
+      .i_query_match(query_match),
+      .i_sent       (sent),
+      .i_delivered  (delivered),
+      .i_free_go    (free_go),
+      .i_free_sel   (free_sel),
+      .o_al_valid   (al_valid),
+      .o_al_local   (al_local),
+      .o_al_held    (al_held),
+      .o_al_bar     (al_bar),
+      .o_al_keep    (al_keep),
+      .o_al_id      (al_id),
+      .o_al_offset  (al_offset),
+      .o_al_size    (al_size),
+      .o_al_wrap    (al_wrap),
+      .o_al_left    (al_left),
+      .o_al_lresp   (al_lresp),
+      .o_slot_addr  (slot_addr),
+      .o_slot_id    (slot_id),
+      .o_slot_txn   (slot_txn),
+      .o_slot_prot  (slot_prot),
+      .o_slot_final (slot_final),
+      .o_sent_set   (sent_set),
+      .o_split_open (split_open),
+      .o_split_busy (split_busy),
+      .o_bar_head   (bar_head),
+      .o_head_slot  (head_slot),
+      .i_bar_pop    (bar_pop),
+      .o_dvm_cpl    (o_dvm_cpl),
+      .o_flt_valid  (chk_flt),
+      .o_flt_syn    (chk_syn)
+  );
+
+  // Slot table, completions and order
+  zci_port_rd_slots #(
+      .LITE      (LITE),
+      .ID_BITS   (ID_BITS),
+      .SLOTS     (SLOTS),
+      .RRESP_BITS(RRESP_BITS)
   ) u_slots (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_alloc       (al_valid),
-      .i_alloc_id    (al_id),
-      .i_alloc_done  (al_local && !al_held),
-      .o_free_valid  (free_valid),
-      .o_free_slot   (free_slot),
-      .o_free_next   (free_next),
-      .o_alloc_match (alloc_match),
-      .i_query_id    (id_r[head_slot]),
-      .o_query_match (query_match),
-      .i_done_set    (done_set),
-      .o_pick_valid  (pick_unused),
-      .o_pick_slot   (pick_slot_unused),
-      .i_pick_take   (1'b0),
-      .o_fast_valid  (fast_unused),
-      .o_fast_slot   (fast_slot_unused),
-      .i_fast_take   (1'b0),
-      .i_release     (1'b0),
-      .i_release_slot('0),
-      .i_free        (free_go),
-      .i_free_slot   (free_sel),
-      .o_busy        (busy),
-      .o_older       (older_unused)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_quar           (i_quar),
+      .i_ack_timeout    (i_ack_timeout),
+      .i_al_valid       (al_valid),
+      .i_al_id          (al_id),
+      .i_al_local       (al_local),
+      .i_al_held        (al_held),
+      .o_free_valid     (free_valid),
+      .o_free_slot      (free_slot),
+      .o_free_next      (free_next),
+      .o_alloc_match    (alloc_match),
+      .i_query_id       (query_id),
+      .o_query_match    (query_match),
+      .o_busy           (busy),
+      .i_slot_addr      (slot_addr),
+      .i_slot_txn       (slot_txn),
+      .i_slot_id        (slot_id),
+      .i_cpl_valid      (i_cpl_valid),
+      .i_cpl            (i_cpl),
+      .i_held_done_set  (held_done_set),
+      .o_trk            (slot_trk),
+      .o_cresp          (slot_cresp),
+      .o_has_data       (has_data),
+      .o_local          (local_vec),
+      .o_cdone          (cdone),
+      .i_last_pick      (last_pick),
+      .o_pending        (pending),
+      .o_wait           (wait_vec),
+      .i_sent_set       (sent_set),
+      .o_sent           (sent),
+      .i_delivered_set  (delivered_set),
+      .o_delivered      (delivered),
+      .i_done           (r_done),
+      .i_done_slot      (r_head_slot),
+      .i_piece_free     (piece_free),
+      .i_piece_free_slot(piece_free_slot),
+      .i_rack           (i_rack),
+      .i_r_drop         (r_drop),
+      .o_free_go        (free_go),
+      .o_free_sel       (free_sel),
+      .o_rack_valid     (o_rack_valid),
+      .o_rack           (o_rack),
+      .o_ack_fire       (ack_fire),
+      .o_ack_slot       (ack_slot)
   );
 
-  // Read split
-  // A ReadNoSnoop over several lines becomes one slot per line piece, each a
-  // fabric request of its own. The pieces share the ID, so the slot chain
-  // returns them in address order.
-  logic                        sp_busy_r;
-  logic       [   ID_BITS-1:0] sp_id_r;
-  txn_e                        sp_txn_r;
-  logic       [     QOS_W-1:0] sp_qos_r;
-  logic       [    PROT_W-1:0] sp_prot_r;
-  logic       [    SIZE_W-1:0] sp_size_r;
-  line_addr_t                  sp_line_r;
-  logic       [    LEFT_W-1:0] sp_left_r;
-  logic                        sp_wrap_r;
-  logic       [           1:0] sp_wrap_lines_r;
-  logic                        sp_alloc;
-  logic       [    LEFT_W-1:0] sp_beats;
-  logic                        sp_last;
-  line_addr_t                  sp_next_line;
-
-  logic       [    LEFT_W-1:0] ar_total;
-  logic       [    SPAN_W-1:0] ar_to_end;
-  logic                        ar_multi;
-  logic       [    LEFT_W-1:0] ar_first;
-  logic       [LINE_OFS_W-1:0] ar_wrap;
-  logic       [           1:0] ar_wrap_lines;
-  line_addr_t                  ar_next_line;
-  logic       [    LEFT_W-1:0] burst_bytes;
-
-  assign burst_bytes = ({1'b0, i_arlen} + LEFT_W'(1)) << i_arsize;
-  assign ar_total = chk_one_beat ? LEFT_W'(1) : LEFT_W'(i_arlen) + LEFT_W'(1);
-  assign ar_to_end = beats_to_line_end(i_araddr[LINE_OFS_W-1:0], i_arsize);
-  assign ar_multi = !chk_local && !i_quar && chk_pieces != PIECE_W'(1);
-  assign ar_first = ar_multi && ar_total > LEFT_W'(ar_to_end) ? LEFT_W'(ar_to_end) : ar_total;
-  assign ar_wrap = i_arburst == BURST_WRAP && !ar_multi ? LINE_OFS_W'(burst_bytes - LEFT_W'(1)) : '1;
-  assign ar_wrap_lines = 2'(burst_bytes >> LINE_OFS_W) - 2'd1;
-
-  // Step to the next line, wrapping inside the burst for WRAP
-  function automatic line_addr_t next_line(line_addr_t line, logic wrap, logic [1:0] wrap_lines);
-    line_addr_t step;
-    step = line + line_addr_t'(1);
-    if (wrap) step = {line[LINE_ADDR_W-1:2], (step[1:0] & wrap_lines) | (line[1:0] & ~wrap_lines)};
-    return step;
-  endfunction
-
-  assign ar_next_line = next_line(
-      i_araddr[ADDR_W-1:LINE_OFS_W], i_arburst == BURST_WRAP, ar_wrap_lines
+  // R engine
+  zci_port_rd_engine #(
+      .PORT      (PORT),
+      .ID_BITS   (ID_BITS),
+      .SLOTS     (SLOTS),
+      .RRESP_BITS(RRESP_BITS)
+  ) u_engine (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_quar             (i_quar),
+      .i_rd_interleave_off(i_rd_interleave_off),
+      .i_resp_timeout     (i_resp_timeout),
+      .i_al_valid         (al_valid),
+      .i_al_slot          (free_slot),
+      .i_al_offset        (al_offset),
+      .i_al_size          (al_size),
+      .i_al_wrap          (al_wrap),
+      .i_al_left          (al_left),
+      .i_al_lresp         (al_lresp),
+      .i_al_keep          (al_keep),
+      .i_slot_id          (slot_id),
+      .i_slot_slice       (slot_slice),
+      .i_slot_final       (slot_final),
+      .i_local            (local_vec),
+      .i_has_data         (has_data),
+      .i_trk              (slot_trk),
+      .i_cresp            (slot_cresp),
+      .i_pending          (pending),
+      .i_wait             (wait_vec),
+      .i_cdone            (cdone),
+      .i_sent             (sent),
+      .i_split_open       (split_open),
+      .i_cpl_valid        (i_cpl_valid),
+      .i_cpl              (i_cpl),
+      .i_note_valid       (i_note_valid),
+      .i_note             (i_note),
+      .o_lbr_valid        (o_lbr_valid),
+      .o_lbr              (o_lbr),
+      .i_lbr_ready        (i_lbr_ready),
+      .i_lbr_data_valid   (i_lbr_data_valid),
+      .i_lbr_data         (i_lbr_data),
+      .i_lbr_err          (i_lbr_err),
+      .o_rvalid           (o_rvalid),
+      .i_rready           (i_rready),
+      .o_rid              (o_rid),
+      .o_rdata            (o_rdata),
+      .o_rresp            (o_rresp),
+      .o_rlast            (o_rlast),
+      .o_last_pick        (last_pick),
+      .o_delivered_set    (delivered_set),
+      .o_done             (r_done),
+      .o_head_slot        (r_head_slot),
+      .o_piece_free       (piece_free),
+      .o_piece_free_slot  (piece_free_slot),
+      .o_r_drop           (r_drop),
+      .o_rdone_valid      (o_rdone_valid),
+      .o_rdone            (o_rdone),
+      .o_racc_fire        (racc_fire)
   );
-  assign sp_beats = sp_left_r > LEFT_W'(beats_to_line_end(
-      '0, sp_size_r
-  )) ? LEFT_W'(beats_to_line_end(
-      '0, sp_size_r
-  )) : sp_left_r;
-  assign sp_last = sp_beats == sp_left_r;
-  assign sp_next_line = next_line(sp_line_r, sp_wrap_r, sp_wrap_lines_r);
-  assign sp_alloc = sp_busy_r && free_valid && normal_room && !ar_hs;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sp_busy_r <= 1'b0;
-    end else begin
-      if (ar_hs && ar_multi) sp_busy_r <= 1'b1;
-      else if (sp_alloc && sp_last) sp_busy_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ar_hs && ar_multi) begin
-      sp_id_r         <= i_arid;
-      sp_txn_r        <= chk_txn;
-      sp_qos_r        <= i_arqos;
-      sp_prot_r       <= i_arprot;
-      sp_size_r       <= i_arsize;
-      sp_line_r       <= ar_next_line;
-      sp_left_r       <= ar_total - ar_first;
-      sp_wrap_r       <= i_arburst == BURST_WRAP;
-      sp_wrap_lines_r <= ar_wrap_lines;
-    end else if (sp_alloc) begin
-      sp_line_r <= sp_next_line;
-      sp_left_r <= sp_left_r - sp_beats;
-    end
-  end
-
-  // Answer barriers, DVM messages and DVM Complete in the port
-  assign ar_port_txn = chk_txn inside {TXN_READ_BARRIER, TXN_DVM_MESSAGE, TXN_DVM_COMPLETE};
-
-  // Take the new slot from the AR, else the next piece
-  always_comb begin
-    al_valid = ar_hs || sp_alloc;
-    if (ar_hs) begin
-      al_local = chk_local || i_quar || ar_port_txn;
-      al_held  = !chk_local && !i_quar && chk_txn inside {TXN_READ_BARRIER, TXN_DVM_MESSAGE};
-      al_bar   = !chk_local && !i_quar && chk_txn == TXN_READ_BARRIER;
-      al_excl  = i_arlock;
-      al_addr  = i_araddr;
-      al_id    = i_arid;
-      al_txn   = chk_txn;
-      al_qos   = i_arqos;
-      al_prot  = i_arprot;
-      al_size  = i_arsize;
-      al_wrap  = ar_wrap;
-      al_left  = ar_first;
-      al_final = !ar_multi;
-    end else begin
-      al_local = 1'b0;
-      al_held  = 1'b0;
-      al_bar   = 1'b0;
-      al_excl  = 1'b0;
-      al_addr  = {sp_line_r, LINE_OFS_W'(0)};
-      al_id    = sp_id_r;
-      al_txn   = sp_txn_r;
-      al_qos   = sp_qos_r;
-      al_prot  = sp_prot_r;
-      al_size  = sp_size_r;
-      al_wrap  = '1;
-      al_left  = sp_beats;
-      al_final = sp_last;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (al_valid) begin
-      addr_r[free_slot]  <= al_addr;
-      id_r[free_slot]    <= al_id;
-      txn_r[free_slot]   <= al_txn;
-      qos_r[free_slot]   <= al_qos;
-      prot_r[free_slot]  <= al_prot;
-      lresp_r[free_slot] <= i_quar ? RESP_SLVERR : chk_resp;
-      size_r[free_slot]  <= al_size;
-      wrap_r[free_slot]  <= al_wrap;
-      local_r[free_slot] <= al_local;
-      excl_r[free_slot]  <= al_excl;
-      final_r[free_slot] <= al_final;
-      keep_r[free_slot]  <= ar_hs && i_quar;
-    end
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      if (i_cpl_valid[s] && !i_cpl[s].is_write) begin
-        trk_r[i_cpl[s].slot[SW-1:0]]      <= i_cpl[s].trk;
-        cresp_r[i_cpl[s].slot[SW-1:0]]    <= i_cpl[s].resp[RRESP_BITS-1:0];
-        has_data_r[i_cpl[s].slot[SW-1:0]] <= i_cpl[s].has_data;
-      end
-    end
-  end
-
-  always_comb begin
-    cpl_set = '0;
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      if (i_cpl_valid[s] && !i_cpl[s].is_write) cpl_set[i_cpl[s].slot[SW-1:0]] = 1'b1;
-    end
-    done_set = cpl_set | held_done_set;
-    for (int i = 0; i < SLOTS; i++) slice_vec[i] = addr_r[i][SLICE_BIT];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sent_r      <= '0;
-      delivered_r <= '0;
-    end else begin
-      sent_r      <= sent_r | sent_set;
-      delivered_r <= delivered_r | delivered_set;
-      if (al_valid) begin
-        sent_r[free_slot]      <= sent_set[free_slot];
-        delivered_r[free_slot] <= 1'b0;
-      end
-    end
-  end
-
-  // Request presentation in acceptance order
-  logic              pf_push;
-  logic              pf_pop;
-  logic              pf_valid;
-  // The queues check their own bounds
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [PCNT_W-1:0] pf_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic              out_free;
-  logic              head_block;
-  logic              new_block;
-  logic              new_fabric;
-  logic              bypass;
-  logic              head_bar;
-  logic              head_send;
-  logic              bar_pop;
-  logic              req_valid_r;
-  req_t              req_r;
-
-  zci_fifo #(
-      .WIDTH(SW),
-      .DEPTH(SLOTS)
-  ) u_present (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (pf_push),
-      .i_data (free_slot),
-      .i_pop  (pf_pop),
-      .o_valid(pf_valid),
-      .o_data (head_slot),
-      .o_count(pf_count)
-  );
-
-  // Hold a line-holding read while an older same-ID read is open in the other slice
-  assign head_block = !LITE && txn_holds_line(
-      txn_r[head_slot]
-  ) && |(query_match & sent_r & ~delivered_r & (slice_vec ^{SLOTS{addr_r[head_slot][SLICE_BIT]}}));
-  assign new_block = !LITE && txn_holds_line(
-      al_txn
-  ) && |(alloc_match & sent_r & ~delivered_r & (slice_vec ^{SLOTS{al_addr[SLICE_BIT]}}));
-
-  // A barrier keeps its place in the order but never reaches the output
-  // register, and at the head it holds every later read
-  assign out_free = !req_valid_r || i_req_ready;
-  assign new_fabric = al_valid && !al_local;
-  assign head_bar = txn_r[head_slot] == TXN_READ_BARRIER;
-  assign head_send = pf_valid && !head_bar && !head_block && out_free;
-  assign pf_pop = head_send || bar_pop;
-  assign bypass = new_fabric && !pf_valid && !new_block && out_free;
-  assign pf_push = (new_fabric && !bypass) || al_bar;
-
-  always_comb begin
-    sent_set = '0;
-    if (head_send) sent_set[head_slot] = 1'b1;
-    if (bypass) sent_set[free_slot] = 1'b1;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      req_valid_r <= 1'b0;
-    end else begin
-      if (head_send || bypass) req_valid_r <= 1'b1;
-      else if (i_req_ready) req_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (head_send) begin
-      req_r.txn  <= txn_r[head_slot];
-      req_r.addr <= addr_r[head_slot];
-      req_r.slot <= slot_t'(head_slot);
-      req_r.id   <= id_t'(id_r[head_slot]);
-      req_r.qos  <= qos_r[head_slot];
-      req_r.prot <= prot_r[head_slot];
-      req_r.excl <= excl_r[head_slot];
-    end else if (bypass) begin
-      req_r.txn  <= al_txn;
-      req_r.addr <= al_addr;
-      req_r.slot <= slot_t'(free_slot);
-      req_r.id   <= id_t'(al_id);
-      req_r.qos  <= al_qos;
-      req_r.prot <= al_prot;
-      req_r.excl <= al_excl;
-    end
-    req_r.port      <= port_t'(PORT);
-    req_r.full_line <= 1'b0;
-    req_r.wbuf_line <= '0;
-  end
-
-  assign o_req_valid = req_valid_r;
-  assign o_req = req_r;
-
-  // Mark the pieces of a split until its last piece is accepted
-  // Requests are accepted in allocation order, so every slot sent before the
-  // accepted last piece belongs to a burst that is wholly in the fabric.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      split_open_r <= '0;
-    end else begin
-      if (req_valid_r && i_req_ready && final_r[req_r.slot[SW-1:0]]) begin
-        split_open_r <= split_open_r & ~sent_r;
-      end
-      if (al_valid) split_open_r[free_slot] <= !ar_hs || ar_multi;
-    end
-  end
-
-  // Count open normal slots
-  // A DVM Complete may take any free slot, every other read only one of
-  // NORMAL_SLOTS. The AR on offer is known only when no handshake happens in
-  // this cycle, so the cycle after a handshake admits normal ARs only.
-  assign al_normal = al_valid && !(ar_hs && !LITE && chk_txn == TXN_DVM_COMPLETE);
-  assign free_normal = free_go && !(!LITE && txn_r[free_sel] == TXN_DVM_COMPLETE);
-  assign normal_cnt_nxt = normal_cnt_r + NCNT_W'(al_normal) - NCNT_W'(free_normal);
-  assign normal_room = normal_cnt_r < NCNT_W'(NORMAL_SLOTS);
-  assign normal_room_nxt = normal_cnt_nxt < NCNT_W'(NORMAL_SLOTS);
-  assign offer_cpl = !LITE && i_arvalid && !ar_hs && chk_txn == TXN_DVM_COMPLETE;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) normal_cnt_r <= '0;
-    else normal_cnt_r <= normal_cnt_nxt;
-  end
-
-  // Ready for a new AR when a slot and room for its fault event will be free.
-  // While a split runs, only a DVM Complete of another ID is taken, in a cycle
-  // the split gives up, so that the pieces of one ID stay back to back.
-  logic split_run_nxt;
-
-  assign split_run_nxt = (ar_hs && ar_multi) || (sp_busy_r && !(sp_alloc && sp_last));
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) arready_r <= 1'b0;
-    else begin
-      arready_r <= i_init_done && free_next && i_flt_room &&
-          (split_run_nxt ? offer_cpl && i_arid != sp_id_r : normal_room_nxt || offer_cpl);
-    end
-  end
-
-  assign o_arready = arready_r;
-
-  // Collect the line buffer beats written for each slot
-  // Notices are taken from allocation on, so one may come before or after the
-  // completion. A notice can name a new slot only in its allocation cycle, when
-  // it belongs to the slot's previous read, so allocation clears it.
-  logic [LINE_BEATS-1:0] present_set[SLOTS];
-  logic [LINE_BEATS-1:0] present_now[SLOTS];
-
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      present_set[i] = '0;
-      for (int s = 0; s < NUM_SLICES; s++) begin
-        for (int b = 0; b < LBUF_BANKS; b++) begin
-          if (i_note_valid[s][b] && i_note[s][b].port == port_t'(PORT) &&
-              i_note[s][b].slot == slot_t'(i)) begin
-            present_set[i][i_note[s][b].beat] = 1'b1;
-          end
-        end
-      end
-      present_now[i] = present_r[i] | present_set[i];
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 0; i < SLOTS; i++) present_r[i] <= '0;
-    end else begin
-      for (int i = 0; i < SLOTS; i++) begin
-        present_r[i] <= (al_valid && free_slot == SW'(i)) ? '0 : present_now[i];
-      end
-    end
-  end
-
-  // Keep same-ID order
-  // A slot waits for the slot allocated before it with the same ID, and may
-  // send its first beat in the cycle after that slot's last beat was picked.
-  logic [SLOTS-1:0] tail_r;
-  logic [SLOTS-1:0] wait_r;
-  logic [SLOTS-1:0] pending_r;
-  logic [SLOTS-1:0] cdone_r;
-  logic [   SW-1:0] prev_r     [SLOTS];
-  logic [SLOTS-1:0] last_vec;
-  logic [SLOTS-1:0] last_pick;
-  logic [SLOTS-1:0] tail_match;
-  logic [SLOTS-1:0] alloc_vec;
-  logic [SLOTS-1:0] free_vec;
-  logic [   SW-1:0] tail_slot;
-
-  always_comb begin
-    alloc_vec = '0;
-    free_vec  = '0;
-    if (al_valid) alloc_vec[free_slot] = 1'b1;
-    if (free_go) free_vec[free_sel] = 1'b1;
-    tail_match = al_valid ? alloc_match & tail_r & pending_r & ~last_pick : '0;
-    tail_slot  = '0;
-    for (int i = 0; i < SLOTS; i++) begin
-      if (tail_match[i]) tail_slot = tail_slot | SW'(i);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tail_r    <= '0;
-      wait_r    <= '0;
-      pending_r <= '0;
-      cdone_r   <= '0;
-    end else begin
-      tail_r    <= (tail_r & ~tail_match & ~free_vec) | alloc_vec;
-      pending_r <= (pending_r & ~last_pick) | alloc_vec;
-      cdone_r   <= cdone_r | done_set;
-      for (int i = 0; i < SLOTS; i++) begin
-        if (last_pick[prev_r[i]]) wait_r[i] <= 1'b0;
-      end
-      if (al_valid) begin
-        wait_r[free_slot]  <= |tail_match;
-        cdone_r[free_slot] <= al_local && !al_held;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (al_valid) prev_r[free_slot] <= tail_slot;
-  end
 
   // Barriers and DVM messages
   if (!LITE) begin : g_dvm
@@ -672,7 +340,7 @@ module zci_port_rd
 
     // A read counts as done for a barrier once its last beat is taken, never
     // at its completion, which can come before its data
-    assign fabric_idle = !req_valid_r && !(|(busy & sent_r & ~delivered_r & ~local_r));
+    assign fabric_idle = !o_req_valid && !(|(busy & sent & ~delivered & ~local_vec));
 
     zci_port_dvm #(
         .SLOTS(SLOTS),
@@ -682,7 +350,7 @@ module zci_port_rd
         .i_rst_n      (i_rst_n),
         .i_quar       (i_quar),
         .i_bar_push   (al_bar),
-        .i_bar_head   (pf_valid && head_bar),
+        .i_bar_head   (bar_head),
         .i_fabric_idle(fabric_idle),
         .o_bar_ready  (o_bar_ready),
         .i_bar_done   (i_bar_done),
@@ -690,8 +358,8 @@ module zci_port_rd
         .i_push       (al_held && !al_bar),
         .i_push_slot  (free_slot),
         .o_head_slot  (dvm_head_slot),
-        .i_head_addr  (addr_r[dvm_head_slot]),
-        .i_head_prot  (prot_r[dvm_head_slot]),
+        .i_head_addr  (slot_addr[dvm_head_slot]),
+        .i_head_prot  (slot_prot[dvm_head_slot]),
         .o_dvm_valid  (o_dvm_valid),
         .o_dvm        (o_dvm),
         .i_dvm_ready  (i_dvm_ready),
@@ -708,383 +376,12 @@ module zci_port_rd
     assign held_done_set = '0;
   end
 
-  // Report a DVM Complete in the cycle its AR is taken
-  assign o_dvm_cpl = !LITE && ar_hs && !chk_local && !i_quar && chk_txn == TXN_DVM_COMPLETE;
-
-  // Offer a slot in its completion cycle, with the first beat checked against
-  // the notices of this cycle too, so the miss path gains no cycle
-  logic [SLOTS-1:0] fast_vec;
-  logic [SLOTS-1:0] fast_upper;
-  logic [SLOTS-1:0] fetch_vec;
-  logic [SLOTS-1:0] beat_here;
-
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      beat_here[i] = present_now[i][off_r[i][LINE_OFS_W-1-:BEAT_W]];
-    end
-    fast_vec   = '0;
-    fast_upper = '0;
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      for (int i = 0; i < SLOTS; i++) begin
-        if (i_cpl_valid[s] && !i_cpl[s].is_write && i_cpl[s].slot[SW-1:0] == SW'(i) &&
-            pending_r[i] && !wait_r[i] && !cdone_r[i] && (!i_cpl[s].has_data || beat_here[i])) begin
-          fast_vec[i]   = 1'b1;
-          fast_upper[i] = s != 0;
-        end
-      end
-    end
-  end
-
-  // Pick any slot whose next beat is ready
-  logic [  SLOTS-1:0] cand;
-  logic [  SLOTS-1:0] beat_grant;
-  logic               room;
-  logic               beat_go;
-  logic               lock_valid_r;
-  logic [ID_BITS-1:0] lock_id_r;
-  logic [ ICNT_W-1:0] iq_count;
-  logic [ RCNT_W-1:0] rf_count;
-  logic               p1_valid_r;
-  logic [  SLOTS-1:0] held;
-
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      fetch_vec[i] = !local_r[i] && has_data_r[i];
-      last_vec[i] = left_r[i] == LEFT_W'(1);
-      cand[i] = pending_r[i] && !wait_r[i] && ((cdone_r[i] &&
-          (!fetch_vec[i] || present_r[i][off_r[i][LINE_OFS_W-1-:BEAT_W]])) || fast_vec[i]);
-    end
-
-    // Without interleaving, a started burst keeps the channel to its last beat.
-    // The lock names the ID, because the pieces of a split burst are separate
-    // slots that the chain serves one after another.
-    if (i_rd_interleave_off && lock_valid_r) begin
-      for (int i = 0; i < SLOTS; i++) begin
-        if (id_r[i] != lock_id_r) cand[i] = 1'b0;
-      end
-    end
-
-    // Hold back a split burst whose last piece is not yet in the fabric while
-    // other fabric reads of the port still have beats to pick. Its later pieces
-    // may need trackers or quota that only those reads can free.
-    held = sent_r & pending_r & ~split_open_r;
-    if (i_rd_interleave_off && !lock_valid_r && |held) begin
-      for (int i = 0; i < SLOTS; i++) begin
-        if (split_open_r[i]) cand[i] = 1'b0;
-      end
-    end
-  end
-
-  assign room = iq_count < ICNT_W'(IDEPTH) &&
-      RCNT_W'(iq_count) + RCNT_W'(p1_valid_r) + rf_count < RCNT_W'(RDEPTH);
-  assign beat_go = room && |cand;
-  assign last_pick = beat_go ? beat_grant & last_vec : '0;
-
-  zci_rr_pick #(
-      .N(SLOTS)
-  ) u_beat_pick (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_req    (cand),
-      .i_advance(room),
-      .o_grant  (beat_grant)
-  );
-
-  // Step the beat address of every slot, wrapping inside the line for a one-line WRAP
-  logic [LINE_OFS_W-1:0] next_off[SLOTS];
-
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      logic [LINE_OFS_W-1:0] size_mask;
-      size_mask = LINE_OFS_W'((7'd1 << size_r[i]) - 7'd1);
-      next_off[i] = (off_r[i] & ~wrap_r[i]) |
-                    (((off_r[i] & ~size_mask) + (size_mask + LINE_OFS_W'(1))) & wrap_r[i]);
-    end
-  end
-
-  // Form the beat entry from the granted slot
-  issue_t slot_entry [SLOTS];
-  issue_t pick_entry;
-
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      slot_entry[i].slice    = slice_vec[i];
-      slot_entry[i].beat     = off_r[i][LINE_OFS_W-1-:BEAT_W];
-      slot_entry[i].id       = id_r[i];
-      slot_entry[i].rlast    = last_vec[i] && final_r[i];
-      slot_entry[i].trk_done = last_vec[i] && !local_r[i];
-      slot_entry[i].slot     = SW'(i);
-      slot_entry[i].keep     = keep_r[i];
-      if (fast_vec[i]) begin
-        slot_entry[i].fetch = i_cpl[fast_upper[i]].has_data;
-        slot_entry[i].trk   = i_cpl[fast_upper[i]].trk;
-        slot_entry[i].resp  = i_cpl[fast_upper[i]].resp[RRESP_BITS-1:0];
-      end else begin
-        slot_entry[i].fetch = fetch_vec[i];
-        slot_entry[i].trk   = trk_r[i];
-        slot_entry[i].resp  = cresp_r[i];
-        if (local_r[i]) begin
-          slot_entry[i].resp = '0;
-          slot_entry[i].resp[RESP_W-1:0] = lresp_r[i];
-        end
-      end
-    end
-
-    // One-hot grant, so an OR tree selects the entry
-    pick_entry = '0;
-    for (int i = 0; i < SLOTS; i++) begin
-      pick_entry = pick_entry | (beat_grant[i] ? slot_entry[i] : '0);
-    end
-  end
-
-  // Update the slot that issued
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lock_valid_r <= 1'b0;
-    end else begin
-      if (beat_go) lock_valid_r <= i_rd_interleave_off && !(|(last_pick & final_r));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int i = 0; i < SLOTS; i++) begin
-      if (alloc_vec[i]) begin
-        off_r[i]  <= al_addr[LINE_OFS_W-1:0];
-        left_r[i] <= al_left;
-      end else if (beat_go && beat_grant[i]) begin
-        off_r[i]  <= next_off[i];
-        left_r[i] <= left_r[i] - LEFT_W'(1);
-      end
-    end
-    if (beat_go) lock_id_r <= pick_entry.id;
-  end
-
-  // Issue queue towards response return
-  issue_t iq_head;
-  logic   iq_valid;
-  logic   iq_pop;
-
-  zci_fifo #(
-      .WIDTH($bits(issue_t)),
-      .DEPTH(IDEPTH)
-  ) u_iq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (beat_go),
-      .i_data (pick_entry),
-      .i_pop  (iq_pop),
-      .o_valid(iq_valid),
-      .o_data (iq_head),
-      .o_count(iq_count)
-  );
-
-  assign o_lbr_valid = iq_valid && iq_head.fetch;
-  assign o_lbr.slice = iq_head.slice;
-  assign o_lbr.trk = iq_head.trk;
-  assign o_lbr.beat = iq_head.beat;
-  assign iq_pop = iq_valid && (!iq_head.fetch || i_lbr_ready);
-
-  // Meet the line buffer data one cycle after the beat is accepted
-  // The beat number only addresses the line buffer
-  /* verilator lint_off UNUSEDSIGNAL */
-  issue_t p1_r;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) p1_valid_r <= 1'b0;
-    else p1_valid_r <= iq_pop;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (iq_pop) p1_r <= iq_head;
-  end
-
-  // R output queue
-  // A memory error on a beat turns that beat into SLVERR.
-  r_entry_t rf_in;
-  r_entry_t rf_head;
-  logic     rf_valid;
-  logic     r_drop_r;
-  logic     quar_r;
-  logic     drop_head;
-  logic     r_take;
-  logic     r_last_take;
-
-  always_comb begin
-    rf_in.id       = p1_r.id;
-    rf_in.resp     = p1_r.resp;
-    rf_in.rlast    = p1_r.rlast;
-    rf_in.trk_done = p1_r.trk_done;
-    rf_in.slice    = p1_r.slice;
-    rf_in.trk      = p1_r.trk;
-    rf_in.slot     = p1_r.slot;
-    rf_in.keep     = p1_r.keep;
-    rf_in.data     = p1_r.fetch ? i_lbr_data : '0;
-    if (p1_r.fetch && i_lbr_err) rf_in.resp[RESP_W-1:0] = RESP_SLVERR;
-  end
-
-  zci_fifo #(
-      .WIDTH($bits(r_entry_t)),
-      .DEPTH(RDEPTH)
-  ) u_rq (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_push (p1_valid_r),
-      .i_data (rf_in),
-      .i_pop  (r_take),
-      .o_valid(rf_valid),
-      .o_data (rf_head),
-      .o_count(rf_count)
-  );
-
-  // Drop responses of a quarantined port, except the local answers given since,
-  // and every response after an R acceptance timeout until the port is released
-  assign drop_head = r_drop_r || (quar_r && !rf_head.keep);
-  assign o_rvalid = rf_valid && !drop_head;
-  assign o_rid = rf_head.id;
-  assign o_rdata = rf_head.data;
-  assign o_rresp = rf_head.resp;
-  assign o_rlast = rf_head.rlast;
-  assign r_take = rf_valid && (i_rready || drop_head);
-  assign r_last_take = r_take && rf_head.rlast;
-
-  // Mark a slot delivered when its last beat is taken, the last beat of a
-  // piece before the last one of a split included
-  always_comb begin
-    delivered_set = '0;
-    if (r_take && (rf_head.rlast || rf_head.trk_done)) delivered_set[rf_head.slot] = 1'b1;
-  end
-
-  // Free a piece before the last one of a split when its last beat is taken.
-  // Its tracker sends notices until it hears of that beat, so the slot must not
-  // be reused any earlier.
-  logic          piece_free_r;
-  logic [SW-1:0] piece_free_slot_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) piece_free_r <= 1'b0;
-    else piece_free_r <= r_take && rf_head.trk_done && !rf_head.rlast;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (r_take) piece_free_slot_r <= rf_head.slot;
-  end
-
-  // Tell the tracker that the data went out
-  logic     rdone_valid_r;
-  trk_ref_t rdone_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) rdone_valid_r <= 1'b0;
-    else rdone_valid_r <= r_take && rf_head.trk_done;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (r_take && rf_head.trk_done) begin
-      rdone_r.slice <= rf_head.slice;
-      rdone_r.trk   <= rf_head.trk;
-    end
-  end
-
-  assign o_rdone_valid = rdone_valid_r;
-  assign o_rdone = rdone_r;
-
-  // R acceptance timeout
-  logic racc_fire;
-
-  zci_port_wait u_racc (
-      .i_clk    (i_clk),
-      .i_rst_n  (i_rst_n),
-      .i_wait   (o_rvalid && !i_rready),
-      .i_timeout(i_resp_timeout),
-      .o_fire   (racc_fire)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      r_drop_r <= 1'b0;
-      quar_r   <= 1'b0;
-    end else begin
-      quar_r <= i_quar;
-      if (racc_fire) r_drop_r <= 1'b1;
-      else if (quar_r && !i_quar) r_drop_r <= 1'b0;
-    end
-  end
-
-  // RACK order and slot release
-  // A missing RACK retires the transaction one cycle after its timeout. A
-  // quarantined port, or one whose responses are dropped, retires every
-  // transaction without one, because the master never saw the data.
-  logic              ack_fire;
-  logic              ack_fire_r;
-  logic              ack_free;
-  logic     [SW-1:0] ack_slot;
-  logic              rack_valid_r;
-  trk_ref_t          rack_r;
-
-  zci_port_ack #(
-      .SLOTS(SLOTS),
-      .ACKS (!LITE)
-  ) u_ack (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_done     (r_last_take),
-      .i_done_slot(rf_head.slot),
-      .i_ack      (i_rack || i_quar || r_drop_r || ack_fire_r),
-      .i_timeout  (i_ack_timeout),
-      .o_free     (ack_free),
-      .o_free_slot(ack_slot),
-      .o_fire     (ack_fire)
-  );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ack_fire_r <= 1'b0;
-    else ack_fire_r <= ack_fire;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rack_valid_r <= 1'b0;
-    end else begin
-      rack_valid_r <= !LITE && ack_free && !local_r[ack_slot] && txn_holds_line(txn_r[ack_slot]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ack_free) begin
-      rack_r.slice <= addr_r[ack_slot][SLICE_BIT];
-      rack_r.trk   <= trk_r[ack_slot];
-    end
-  end
-
-  assign o_rack_valid = rack_valid_r;
-  assign o_rack = rack_r;
-
-  // Free slots one per cycle
-  // A piece before the last one of a split may meet a RACK free in the same cycle.
-  always_comb begin
-    free_pend_nxt = free_pend_r;
-    if (ack_free) free_pend_nxt[ack_slot] = 1'b1;
-    if (piece_free_r) free_pend_nxt[piece_free_slot_r] = 1'b1;
-    free_sel = '0;
-    for (int i = SLOTS - 1; i >= 0; i--) begin
-      if (free_pend_r[i]) free_sel = SW'(i);
-    end
-    free_go = |free_pend_r;
-    if (free_go) free_pend_nxt[free_sel] = 1'b0;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) free_pend_r <= '0;
-    else free_pend_r <= free_pend_nxt;
-  end
-
   // Drained when no slot is open and no event to the trackers is pending
-  assign o_drained = !(|busy) && !sp_busy_r && !rdone_valid_r && !rack_valid_r;
+  assign o_drained = !(|busy) && !split_busy && !o_rdone_valid && !o_rack_valid;
 
   // Fault events: checker, RACK timeout, R acceptance timeout
   always_comb begin
-    o_flt_valid   = {racc_fire, ack_fire, ar_hs && chk_local && !i_quar};
+    o_flt_valid   = {racc_fire, ack_fire, chk_flt};
     o_flt[0].code = chk_syn;
     o_flt[0].port = port_t'(PORT);
     o_flt[0].id   = id_t'(i_arid);
@@ -1092,61 +389,33 @@ module zci_port_rd
     o_flt[0].chan = CHAN_AR;
     o_flt[1].code = SYN_RACK_TIMEOUT;
     o_flt[1].port = port_t'(PORT);
-    o_flt[1].id   = id_t'(id_r[ack_slot]);
-    o_flt[1].addr = addr_r[ack_slot];
+    o_flt[1].id   = id_t'(slot_id[ack_slot]);
+    o_flt[1].addr = slot_addr[ack_slot];
     o_flt[1].chan = CHAN_R;
     o_flt[2].code = SYN_R_ACCEPT_TIMEOUT;
     o_flt[2].port = port_t'(PORT);
     o_flt[2].id   = id_t'(o_rid);
-    o_flt[2].addr = addr_r[rf_head.slot];
+    o_flt[2].addr = slot_addr[r_head_slot];
     o_flt[2].chan = CHAN_R;
   end
 
 `ifndef SYNTHESIS
-  a_ar_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_hs |-> free_valid);
-  a_one_alloc :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ar_hs && sp_alloc));
-  a_split_cpl_only :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   ar_hs && sp_busy_r |-> chk_txn == TXN_DVM_COMPLETE && i_arid != sp_id_r);
-  a_normal_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) normal_cnt_r <= NCNT_W'(NORMAL_SLOTS));
-  a_lbr_data_timing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_lbr_data_valid == (p1_valid_r && p1_r.fetch));
-  a_cpl_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (cpl_set & ~(busy & sent_r)) == '0);
-  for (genvar s = 0; s < NUM_SLICES; s++) begin : g_cpl_check
-    a_cpl_slice :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     (i_cpl_valid[s] && !i_cpl[s].is_write) |->
-                     addr_r[i_cpl[s].slot[SW-1:0]][SLICE_BIT] == 1'(s));
-  end
-  a_req_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_req_valid && !i_req_ready |=> o_req_valid && $stable(
-      o_req
-  ));
-  a_lbr_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_lbr_valid && !i_lbr_ready |=> o_lbr_valid && $stable(
-      o_lbr
-  ));
-  a_fetch_present :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   beat_go && pick_entry.fetch |-> (beat_grant & beat_here) != '0);
-
   // A notice names an open slot of this port whose request is in the fabric,
   // and none comes later than the cycle after the slot's last beat was taken
   logic [SLOTS-1:0] delivered_old_r;
   logic [SLOTS-1:0] note_ok;
+  logic [SLOTS-1:0] alloc_vec;
 
-  always_ff @(posedge i_clk) begin
-    delivered_old_r <= delivered_r & ~alloc_vec;
+  always_comb begin
+    alloc_vec = '0;
+    if (al_valid) alloc_vec[free_slot] = 1'b1;
   end
 
-  assign note_ok = busy & sent_r & ~local_r & ~delivered_old_r;
+  always_ff @(posedge i_clk) begin
+    delivered_old_r <= delivered & ~alloc_vec;
+  end
+
+  assign note_ok = busy & sent & ~local_vec & ~delivered_old_r;
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_note_check
     for (genvar b = 0; b < LBUF_BANKS; b++) begin : g_lane
@@ -1156,38 +425,6 @@ module zci_port_rd
                        int'(i_note[s][b].slot) < SLOTS && note_ok[i_note[s][b].slot[SW-1:0]]);
     end
   end
-  a_r_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_rvalid && !i_rready |=> drop_head || (o_rvalid && $stable(
-      o_rdata
-  ) && $stable(
-      o_rid
-  )));
-  a_fabric_supported :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> txn_supported(
-      o_req.txn
-  ) && !txn_is_write(
-      o_req.txn
-  ));
-  a_pick_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   beat_go |-> (beat_grant & pending_r & ~wait_r) != '0);
-  a_last_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(last_pick));
-  a_cpl_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (done_set & (cdone_r | ~pending_r)) == '0);
-  a_wait_has_prev :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   al_valid && |tail_match |-> id_r[tail_slot] == al_id);
-  a_interleave_off :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rd_interleave_off && lock_valid_r && beat_go |-> pick_entry.id == lock_id_r);
-  a_split_lock_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rd_interleave_off && !lock_valid_r && beat_go && |(beat_grant & split_open_r)
-                   |-> held == '0);
-  a_no_ready_before_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |=> !o_arready);
 `endif
 
 endmodule
