@@ -17,7 +17,10 @@ to DR-19, and recomputed the budget from the RTL: about 0.45 response reads per
 cycle on each bank (0.90 with dirty-data staging reads at the same rate), 27 of
 56 normal trackers per slice for the ACE-Lite streams and 14 of 32 slots per
 ACE-Lite port. Once barriers, DVM and exclusives were built, a reviewer with
-no part in them worked cases through their RTL, which added DR-20 to DR-25. Each
+no part in them worked cases through their RTL, which added DR-20 to DR-25. When
+the plan was changed so that ports learn of written line buffer beats from
+notices and barriers are taken on ACE-Lite ports, a reviewer with no part in
+the change worked cases through it, which added DR-26 to DR-30. Each
 finding below was shown with a
 failing case, and the plan was changed before the affected unit was built. The
 last column names the test or run that covers the finding, or says plainly that
@@ -306,3 +309,37 @@ none exists yet.
      - lost containment, hang
      - A disabled port carries DVM Complete.
      - the ACE port's ``test_port_disabled``
+   * - DR-26
+     - Port 0's ReadShared hits port 1's dirty copy. CD beats are written and
+       their notices, if they named only the tracker, reach port 0 before the
+       completion that tells the slot its tracker, so no slot takes them and
+       the read waits forever with the line held until RACK.
+     - hang
+     - A notice names the port, slot and beat, looked up from the tracker that
+       owns the line buffer entry, and a slot collects notices from its
+       allocation on. A tracker stops sending notices once the port has taken
+       the read's last beat, and the port frees no slot before that.
+     - ``DirtyHitNoticeTest`` (CR held 25 cycles after CD, all four notices
+       before the completion), ``tb_port_rd.test_notice_order`` and the
+       assertion ``a_note_open``
+   * - DR-27
+     - A DMA's ReadNoSnoop of 16 beats over four lines is one slot with four
+       trackers in two slices. Notices of pieces 1 to 3 arrive while piece 0 is
+       still returning and match no tracker of the slot, or overwrite it.
+     - hang, wrong data
+     - Already so in the design: each line piece has its own read slot and one
+       tracker, chained behind the previous piece as a same-ID successor.
+     - ``SplitBothSlicesTest`` (eight bursts over four and five lines on the
+       four ACE-Lite ports, notices of both slices in the same cycle) and
+       ``tb_port_rd.test_read_split``
+   * - DR-30
+     - A ReadNoSnoop misses, then a synchronization barrier follows. The slice
+       completes the read before its data is returned, and the port counted
+       the read done at its completion, so the barrier could be answered while
+       the read's beats were still in the fabric.
+     - ordering violation
+     - The read side of a port counts a read done for a barrier only when its
+       last beat has been taken on R.
+     - ``BarrierAfterMissTest`` (R held 200 cycles on ACE port 0 in both
+       slices) and the port model's check of ``o_bar_rd_ready`` in the ACE
+       port's barrier tests

@@ -671,9 +671,9 @@ A read meets a write of another port
    order. A load never returns bytes from a write that is later in that order.
 
 Barrier against traffic in both slices
-   A barrier pair completes when every read taken before its AR half and every
-   write taken before its AW half has its completion from either slice,
-   including the memory B of writes. Later requests of the port stay out of
+   A barrier pair completes when every read taken before its AR half has
+   returned its last R beat and every write taken before its AW half has its
+   completion from either slice, including the memory B of writes. Later requests of the port stay out of
    the fabric until then, except WriteBack, WriteClean, WriteEvict, Evict and
    DVM Complete, which pass it.
 
@@ -763,9 +763,10 @@ after the pair completes, and never before both halves have been taken.
 
 A pair completes when every read taken before its AR half and every write
 taken before its AW half has its completion from the fabric. A read has it
-when its data is in the line buffer (or, for a dataless type, its result is
-decided), and a write when its memory B has arrived, so a synchronization
-barrier waits for the memory B of every earlier write. A locally answered
+only when its last R beat has been taken by the master, never earlier, even
+if its data or result is already decided in the fabric, and a write when its
+memory B has arrived, so a synchronization barrier waits for the memory B of
+every earlier write. A locally answered
 request counts as complete. A memory barrier waits for the same point. This
 is later than the point at which an earlier transaction becomes observable,
 which the ACE rules allow, and it is why a memory barrier and a

@@ -45,7 +45,7 @@ Units
      - 2
      - 64 trackers, same-line chain, flows of every carried type, way locks,
        victim compare, filter updates, memory and snoop requests, completions,
-       exclusive monitors
+       read-data notices, exclusive monitors
    * - zci_sf
      - 2
      - 16 way macros and the side array, init engine, lookup pipeline, victim
@@ -53,7 +53,8 @@ Units
    * - zci_lbuf
      - 2
      - 64 lines of four beats in two banks, three write sources, response and
-       memory reads per bank, beat valid bits, byte strobes and error flags
+       memory reads per bank, byte strobes and error flags, a report of every
+       beat written
    * - zci_mem_if
      - 2
      - AXI4 master, two-line write staging, R beats into the line buffer
@@ -80,9 +81,15 @@ Units
 The tracker is split into ``zci_trk_entry`` (the state of one tracker, 64
 instances), ``zci_trk_decide`` (lookup decisions and the victim compare),
 ``zci_trk_snoop`` (snoop results and the write-pending bypass),
-``zci_trk_issue`` (request queues towards the other units) and
-``zci_trk_flt`` (fault events), and it holds the slice's exclusive monitors
-in ``zci_excl``.
+``zci_trk_issue`` (request queues towards the other units),
+``zci_trk_note`` (read-data notices) and ``zci_trk_flt`` (fault events), and
+it holds the slice's exclusive monitors in ``zci_excl``.
+
+The read channel of both port kinds is ``zci_port_rd``, which joins
+``zci_port_rd_req`` (checker, read split, request presentation and ARREADY),
+``zci_port_rd_slots`` (slot table, completions, same-ID order, RACK order and
+slot release) and ``zci_port_rd_engine`` (present beats, beat pick, issue and R
+queues, R acceptance timeout), and keeps the barrier and DVM logic itself.
 
 Conventions between units
 -------------------------
@@ -171,11 +178,11 @@ Tracker to response return to port
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A tracker sends one ``cpl_t`` per transaction. A read completion is sent once
-its first data beat is valid in the line buffer, or at once when it has no data
+its first data beat is in the line buffer, or at once when it has no data
 (``has_data`` clear). When CD beats that the tracker did not use already sit in
 its line, the completion waits for the last memory beat instead. This is needed
-because the beat valid bits are already set by the CD beats, and response
-return would otherwise send them. A write completion is sent when the B
+because the port has already been told of those beats by their notices, and
+would otherwise send them. A write completion is sent when the B
 response may be given, which is after the memory B for every type that writes
 memory. ``resp`` carries RRESP[3:0] for reads (RRESP[3:2] as decided by the
 tracker) and BRESP in ``resp[1:0]`` for writes. Response return passes the
@@ -189,13 +196,11 @@ request order with no gap between bursts. Data can therefore wait in the line
 buffer, and the memory R channel is never held for ordering.
 
 The R engine of a port is not tied to one transaction. In every cycle it picks,
-round robin, one started slot whose next beat is valid in the line buffer of
-its slice, and pushes that beat into a two-entry issue queue. A slot that
-completes in the current cycle can be picked at once. The port learns which
-beats are valid from ``i_lb_beat_valid``, the beat valid bits of both line
-buffers, and keeps a registered four-bit mask per slot. The mask may be one
-cycle old. This is safe because a beat valid bit falls only when the tracker
-retires, after the port's done pulse. Beats of different IDs interleave beat by
+round robin, one started slot whose next beat is in the line buffer of its
+slice, and pushes that beat into a two-entry issue queue. A slot that completes
+in the current cycle can be picked at once. The port learns which beats are
+written from the read-data notices described below and keeps a registered
+four-bit present mask per slot. Beats of different IDs interleave beat by
 beat unless ``i_rd_interleave_off`` is set, in which case a started burst, all
 its pieces included, keeps the R channel until its last beat. A split burst
 whose last piece has not yet been accepted by the arbiter starts only when no
@@ -221,7 +226,8 @@ gives that line two pieces, the first and the last. Every piece is a fabric
 request of its own to its home slice, and because the pieces share the ID, the
 slot chain returns their beats in address order across both slices. Only the
 last beat of the last piece carries RLAST, and only the last piece waits for
-RACK. The slot of an earlier piece is freed once its last beat has been picked.
+RACK. The slot of an earlier piece is freed once its last beat has been taken
+on R, not when it is picked, because its tracker may send notices until then.
 
 When the last R beat or the B of a transaction has been handshaken, the port
 pulses ``o_rdone`` or ``o_bdone`` with the tracker. An ACE port pulses
@@ -249,7 +255,9 @@ A barrier AR half takes a normal read slot in its same-ID chain and a place in
 the presentation order, but it never reaches the output register. Barrier
 halves on AR queue in order. At the head of the order the half holds every
 later read, and ``o_bar_ready`` of the read side rises once every fabric read
-taken before it has its completion and the output register is empty. On
+taken before it has had its last beat taken on R and the output register is
+empty. A completion alone does not count, because a read can complete before
+its data has arrived or while the master holds RREADY low. On
 ``i_bar_done`` the half leaves the order, its slot completes with one R beat
 (OKAY) in same-ID order, and the reads behind it go on. Both levels are
 registered and fall in the cycle after the pulse.
@@ -286,6 +294,55 @@ way until the port is released. A missing RACK logs RACK_TIMEOUT, and in the
 next cycle the port retires the read with its RACK pulse to the tracker. The read
 side counts as drained when no slot is open, no split is running and no done or
 RACK pulse is pending.
+
+Line buffer to port notices
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+No port sees the line buffers' valid bits. Instead, every beat written into a
+line buffer is reported by ``zci_lbuf`` on ``o_wr_valid`` and ``o_wr`` (one per
+bank, ``{trk, beat}``) in the cycle of the write, whichever of the three sources
+wrote it. The slice's ``zci_trk_note`` looks up the tracker that owns the line
+and, when that tracker serves a read that returns data (ReadNoSnoop, ReadOnce,
+ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique), registers a notice for
+the requester's port and slot. The notices of both slices, two lanes per
+slice, reach every port in the next cycle as ``i_note_valid`` and ``i_note``,
+so a port sees at most four notices a cycle, two from each slice.
+
+.. list-table:: Notice (``rd_note_t``)
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``port``
+     - 3
+     - requester port of the tracker
+   * - ``slot``
+     - 5
+     - read slot of that port
+   * - ``beat``
+     - 2
+     - beat of the line that was written; its bank is ``beat[0]``
+
+A port takes the notices addressed to it and sets the named beat in the slot's
+present mask. The mask is cleared when the slot is allocated and collects
+notices from then on, so a notice may come before or after the slot's
+completion, and CD beats written ahead of the completion of a dirty hit are not
+lost. The beat's error flag is not in the notice. It is read from the line
+buffer with the data. The completion cycle checks the notices of that cycle as
+well as the mask, so a beat written one cycle before its completion arrives is
+picked at once, as it was with the valid bits. The miss latency is therefore
+unchanged.
+
+A tracker can write beats that its read does not return, such as the other
+beats of a partial read, and memory may still write them after the slot's last
+beat has gone out. So that such a notice never reaches a slot that holds a new
+read, a tracker stops sending notices in the cycle the port's ``o_rdone`` for
+it arrives, and the port frees a slot no earlier than the cycle of that pulse.
+Every slot of a split burst, earlier pieces included, is freed after its last
+beat is taken for this reason. Notices that name a slot not open or already
+delivered are caught by an assertion in ``zci_port_rd``.
 
 Tracker and filter
 ~~~~~~~~~~~~~~~~~~
@@ -501,10 +558,11 @@ data of its writes through the same banks. In a bank, a memory read wins once it
 has waited one cycle. The ready of a response read does not depend on its valid,
 which keeps the port pick in response return short. Read data appears in the
 cycle after the read is accepted, and a read and a write of one beat in one
-cycle return the old beat. ``o_beat_valid`` gives the valid bit of every beat.
-The tracker pulses ``i_clear_valid`` when it retires, which clears the valid
-bits, strobes and error flags of its line. A clear and a write to one line in
-one cycle keep the write, and a fill write in that cycle stores its whole beat.
+cycle return the old beat. Every write is reported on ``o_wr_valid`` and
+``o_wr`` of its bank for the read-data notices. The tracker pulses
+``i_clear_valid`` when it retires, which clears the strobes and error flags of
+its line. A clear and a write to one line in one cycle keep the write, and a
+fill write in that cycle stores its whole beat.
 
 Registers
 ~~~~~~~~~
@@ -617,8 +675,8 @@ straight from a memory R beat, one per cycle per slice. Data is never copied.
 The port reads each beat from the line buffer of the tracker that holds it.
 Response return picks, round robin for each slice and bank, one of the ports
 whose registered beat read names that bank, and returns the data and the error
-flag to that port in the next cycle. A port asks only for beats that are already
-valid, so a read waits only for other ports and for the memory interface. With
+flag to that port in the next cycle. A port asks only for beats that a notice
+has named, so a read waits only for other ports and for the memory interface. With
 two banks, a slice can deliver two beats per cycle to the ports while the memory
 interface reads dirty data for its writes.
 
@@ -696,8 +754,9 @@ The init engine writes one set of every way and side word per cycle after reset,
 finished.
 
 The following state sits in flops: the port write buffers (five lines on an ACE
-port, eight on an ACE-Lite port), the slot tables, the tracker state, the line
-buffer strobes (256 x 16 bits), beat valid bits and error flags, the snoop
+port, eight on an ACE-Lite port), the slot tables with a four-bit present mask
+per read slot, the tracker state, the line buffer strobes (256 x 16 bits) and
+error flags, the snoop
 engine's request table and two-beat CD queue per ACE port, a one-line CD buffer
 in each ACE port, the memory interface's two staged lines, the 16-entry
 syndrome log, and in each slice the 32 exclusive monitors and the 64 records of

@@ -469,6 +469,23 @@ failing case and its fix.
        all sixteen normal read slots are open
      - ``DvmCompleteOrderTest``
      - covered
+   * - DR-26
+     - A dirty hit whose CD beats are written, and noticed, before its
+       completion reaches the reader's port, for ReadShared and ReadUnique in
+       both slices
+     - ``DirtyHitNoticeTest``, ``tb_port_rd.test_notice_order``
+     - covered
+   * - DR-27
+     - ReadNoSnoop bursts over four and five lines whose pieces in both slices
+       return at the same time
+     - ``SplitBothSlicesTest``, ``tb_port_rd.test_read_split``
+     - covered
+   * - DR-30
+     - A synchronization barrier after a read that misses on an ACE port, with
+       R held long after the read's completion; the barrier's R and B must
+       follow the read's last beat
+     - ``BarrierAfterMissTest``, ``tb_ace_port_rd.test_barrier_holds_reads``
+     - covered on ACE ports
    * - SR-1
      - A dirty line shared while memory writes are held, then a read of memory
      - ``HeldMemoryWriteTest``
