@@ -319,9 +319,9 @@ none exists yet.
        owns the line buffer entry, and a slot collects notices from its
        allocation on. A tracker stops sending notices once the port has taken
        the read's last beat, and the port frees no slot before that.
-     - ``DirtyHitNoticeTest`` (CR held 25 cycles after CD, all four notices
-       before the completion), ``tb_port_rd.test_notice_order`` and the
-       assertion ``a_note_open``
+     - ``DirtyHitNoticeTest`` (ReadShared and ReadUnique dirty hits in both
+       slices, all four notices before the completion),
+       ``tb_port_rd.test_notice_order`` and the assertion ``a_note_open``
    * - DR-27
      - A DMA's ReadNoSnoop of 16 beats over four lines is one slot with four
        trackers in two slices. Notices of pieces 1 to 3 arrive while piece 0 is

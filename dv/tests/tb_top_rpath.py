@@ -177,9 +177,9 @@ class DirtyHitNoticeTest(ZciTest):
                     addr = line_address(slice_index, 0x31 + number, 0x300 + number)
                     await owner.store(addr + 16, self.rng.randbytes(8))
 
-                    # Answer CR long after the CD beats, so the beats are in the line buffer
-                    # well before the tracker completes
-                    owner.cr_delay, owner.cd_delay = 25, 0
+                    # Answer the snoop late and send CD after CR. The snoop result waits for the
+                    # last CD beat, so all four notices must reach the reader before its completion.
+                    owner.cr_delay, owner.cd_delay = 25, 6
                     start = now()
                     await reader.load(addr, txn)
                     owner.cr_delay = owner.cd_delay = 0
