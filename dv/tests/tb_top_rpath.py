@@ -217,36 +217,48 @@ class SplitBothSlicesTest(ZciTest):
         self.expect(data == image, f"{what}: wrong data")
         results.append((lite.port, start, end))
 
+    def check_pieces(self, monitor, port, start, end, alone):
+        """The pieces of one burst are noticed in both slices, in one cycle when the burst runs alone."""
+        notes = [n for n in monitor.notes if n[2] == port and start <= n[0] <= end]
+        slots = {(n[1], n[3]) for n in notes}
+        cycles = [{n[0] for n in notes if n[1] == s} for s in range(2)]
+        together = len(cycles[0] & cycles[1])
+        self.expect(all(cycles) and len(slots) >= 4,
+                    f"port {port}: notices in {len(cycles[0])} and {len(cycles[1])} cycles of the two slices "
+                    f"for {len(slots)} slots")
+        if alone:
+            self.expect(together > 0, f"port {port}: no cycle with notices of its burst from both slices")
+        self.log(f"port {port}: {len(notes)} notices for {len(slots)} slots, {together} cycles with notices "
+                 f"from both slices, read from cycle {start} to {end}")
+
     async def body(self):
         env = self.env
         monitor = NoticeMonitor(env.dut)
+
+        # One burst at a time, four whole lines or five pieces from the middle of a line
+        for number in range(8):
+            lite = env.lite[number % 4]
+            base = line_address(number % 2, 0x3A0 + number, 0x400 + number)
+            addr = base if number < 4 else base + 0x30
+            results = []
+            await self.split_read(lite, addr, 4 * LINE_BYTES, results)
+            await ClockCycles(env.dut.clk, 5)
+            self.check_pieces(monitor, *results[0], alone=True)
+
+        # All four ports at once, twice each
         results = []
         tasks = []
         for number in range(8):
             lite = env.lite[number % 4]
-            base = line_address(number % 2, 0x3A0 + number, 0x400 + number)
-            # Four whole lines, or five pieces from the middle of a line
+            base = line_address(number % 2, 0x3B0 + number, 0x480 + number)
             addr = base if number < 4 else base + 0x30
             tasks.append(cocotb.start_soon(self.split_read(lite, addr, 4 * LINE_BYTES, results)))
         for task in tasks:
             await task
         await ClockCycles(env.dut.clk, 5)
         monitor.task.cancel()
-
-        # The pieces of each burst return at the same time in both slices
-        overlapping = 0
         for port, start, end in results:
-            notes = [n for n in monitor.notes if n[2] == port and start <= n[0] <= end]
-            slots = {(n[1], n[3]) for n in notes}
-            cycles = [{n[0] for n in notes if n[1] == s} for s in range(2)]
-            together = len(cycles[0] & cycles[1])
-            overlapping += together > 0
-            self.expect(all(cycles) and len(slots) >= 4,
-                        f"port {port}: notices in {len(cycles[0])} and {len(cycles[1])} cycles of the two "
-                        f"slices for {len(slots)} slots")
-            self.log(f"port {port}: {len(notes)} notices for {len(slots)} slots, {together} cycles with "
-                     f"notices from both slices, read from cycle {start} to {end}")
-        self.expect(overlapping > 0, "no burst had notices from both slices in one cycle")
+            self.check_pieces(monitor, port, start, end, alone=False)
 
 
 @pyuvm.test()
