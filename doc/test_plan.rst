@@ -656,3 +656,18 @@ write seen since the reset produced. It is listed as a known issue.
 
 The cover points of the random tests are not yet read from a coverage database,
 and ``make model`` was not run again after the tracker flows were added.
+
+After the ports were changed to learn of written line buffer beats from notices
+and the port read unit was split into three modules, ``make lint`` and ``make
+elab`` were run again and are clean, and these tests were run again and pass:
+the port (``test_ace_port``, ``test_ace_port_rd``, ``test_lite_port``), port
+read, response return, line buffer and tracker unit tests, and at the top level
+``LatencyTest`` (miss 34 cycles, 14 + L, and dirty hit 31 cycles, 21 + d, on
+every ACE port and both slices, as before), ``ThroughputTest`` (99.2% and
+94.5%, as before), ``DirtyHitNoticeTest``, ``SplitBothSlicesTest``,
+``BarrierAfterMissTest``, ``LateReadErrorTest``, ``ReadSharedTest``,
+``RandomTest``, ``LiteTest``, ``CrossedIdTest``, ``ResetTest``,
+``BarrierBasicTest``, ``RandomBarrierTest``, ``RandomMixTest``,
+``NoSnoopBurstTest``, ``RandomFlowTest`` and ``ContainmentLiteTest``. The
+rest of ``make test`` and ``make mutants`` were not run again after that
+change.

@@ -73,10 +73,9 @@ package zci_pkg;
   localparam int SF_MACRO_W = 39;
   localparam int SF_LRU_W = SF_WAYS - 1;
 
-  // Line buffer, per slice, and its read-data notice lanes to the ports
+  // Line buffer, per slice
   localparam int LBUF_ADDR_W = TRK_W + BEAT_W;
   localparam int LBUF_BANKS = 2;
-  localparam int NOTE_LANES = NUM_SLICES * LBUF_BANKS;
 
   // Timeouts and registers
   localparam int TIMEOUT_W = 16;
