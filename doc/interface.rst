@@ -686,9 +686,9 @@ A read meets a write of another port
    order. A load never returns bytes from a write that is later in that order.
 
 Barrier against traffic in both slices
-   A barrier pair completes when every read taken before its AR half and every
-   write taken before its AW half has its completion from either slice,
-   including the memory B of writes. Later requests of the port stay out of
+   A barrier pair completes when every read taken before its AR half has
+   returned its last R beat and every write taken before its AW half has its
+   completion from either slice, including the memory B of writes. Later requests of the port stay out of
    the fabric until then, except WriteBack, WriteClean, WriteEvict, Evict and
    DVM Complete, which pass it.
 

@@ -535,6 +535,17 @@ failing case and its fix.
        effect. The one-cycle overshoot of the finding cannot be seen at the
        ports, because a request granted in the cycle of the change was taken
        before it
+   * - DR-20
+     - A dirty hit whose CD beats are written, and noticed, before its
+       completion reaches the reader's port, for ReadShared and ReadUnique in
+       both slices
+     - ``DirtyHitNoticeTest``, ``tb_port_rd.test_notice_order``
+     - covered
+   * - DR-21
+     - ReadNoSnoop bursts over four and five lines whose pieces in both slices
+       return at the same time
+     - ``SplitBothSlicesTest``, ``tb_port_rd.test_read_split``
+     - covered
    * - DR-22
      - A malformed barrier half, halves of different IDs or kinds, a lone AR
        half, and a lone half through a quarantine and release, each followed by
@@ -549,11 +560,12 @@ failing case and its fix.
        ``tb_lite_port.test_barrier``
      - covered
    * - DR-24
-     - A synchronization barrier after a ReadNoSnoop that misses, answered only
-       after the read's last beat
-     - ``LiteReadBarrierTest`` for the ACE-Lite port
-     - fails, listed in the README's known issues: the read side still counts a
-       read complete at its completion message
+     - A synchronization barrier after a read that misses, answered only after
+       the read's last beat, on an ACE port with R held long after the read's
+       completion and on an ACE-Lite port after a ReadNoSnoop
+     - ``BarrierAfterMissTest``, ``LiteReadBarrierTest``,
+       ``tb_ace_port_rd.test_barrier_holds_reads``
+     - covered
    * - SR-1
      - A dirty line shared while memory writes are held, then a read of memory
      - ``HeldMemoryWriteTest``
@@ -753,3 +765,18 @@ and ``WriteBackNoWdataTest`` were run again and pass. The rest of ``make test`` 
 
 The cover points of the random tests are not yet read from a coverage database,
 and ``make model`` was not run again after the tracker flows were added.
+
+After the ports were changed to learn of written line buffer beats from notices
+and the port read unit was split into three modules, ``make lint`` and ``make
+elab`` were run again and are clean, and these tests were run again and pass:
+the port (``test_ace_port``, ``test_ace_port_rd``, ``test_lite_port``), port
+read, response return, line buffer and tracker unit tests, and at the top level
+``LatencyTest`` (miss 34 cycles, 14 + L, and dirty hit 31 cycles, 21 + d, on
+every ACE port and both slices, as before), ``ThroughputTest`` (99.2% and
+94.5%, as before), ``DirtyHitNoticeTest``, ``SplitBothSlicesTest``,
+``BarrierAfterMissTest``, ``LateReadErrorTest``, ``ReadSharedTest``,
+``RandomTest``, ``LiteTest``, ``CrossedIdTest``, ``ResetTest``,
+``BarrierBasicTest``, ``RandomBarrierTest``, ``RandomMixTest``,
+``NoSnoopBurstTest``, ``RandomFlowTest`` and ``ContainmentLiteTest``. The
+rest of ``make test`` and ``make mutants`` were not run again after that
+change.

@@ -24,6 +24,9 @@ rtl/zci_port_ack.sv
 rtl/zci_port_check.sv
 rtl/zci_port_dvm.sv
 rtl/zci_port_flt.sv
+rtl/zci_port_rd_req.sv
+rtl/zci_port_rd_slots.sv
+rtl/zci_port_rd_engine.sv
 rtl/zci_port_rd.sv
 rtl/zci_port_wait.sv
 rtl/zci_port_wdata.sv
@@ -42,5 +45,6 @@ rtl/zci_trk_decide.sv
 rtl/zci_trk_entry.sv
 rtl/zci_trk_flt.sv
 rtl/zci_trk_issue.sv
+rtl/zci_trk_note.sv
 rtl/zci_trk_snoop.sv
 rtl/zci_wbuf.sv

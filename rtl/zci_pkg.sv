@@ -199,6 +199,12 @@ package zci_pkg;
                        TXN_WRITE_UNIQUE, TXN_WRITE_LINE_UNIQUE};
   endfunction
 
+  // Reads whose beats come back through the line buffer
+  function automatic logic txn_reads_data(txn_e txn);
+    return txn inside {TXN_READ_NO_SNOOP, TXN_READ_ONCE, TXN_READ_CLEAN,
+                       TXN_READ_NOT_SHARED_DIRTY, TXN_READ_SHARED, TXN_READ_UNIQUE};
+  endfunction
+
   // Types with a one-beat response and no data
   function automatic logic txn_is_dataless(txn_e txn);
     return txn inside {TXN_CLEAN_UNIQUE, TXN_MAKE_UNIQUE, TXN_CLEAN_SHARED,
@@ -349,6 +355,13 @@ package zci_pkg;
     trk_t  trk;
     beat_t beat;
   } lbuf_rd_t;
+
+  // Line buffer beat written for a read, addressed to the read slot of its port
+  typedef struct packed {
+    port_t port;
+    slot_t slot;
+    beat_t beat;
+  } rd_note_t;
 
   // Data move from a port write buffer into a line buffer
   typedef struct packed {
