@@ -558,7 +558,11 @@ snoop delays and snoop answers, and ``tb_trk.random_few_lines``,
 one slice. ``RandomFlowTest`` runs every carried type in the same way, with
 stores through CleanUnique and MakeUnique, cache maintenance, WriteUnique,
 WriteLineUnique and multi-line non-snooping bursts, and ``RandomFlowResetTest``
-adds two resets under that traffic. Each run must reach every cover point
+adds two resets under that traffic. A reset of the testbench resets the memory
+model and every master model with the fabric, as the interface specification
+requires. The ACE master model therefore also stops the CD beats of a snoop it
+answered before the reset, because a cluster reset with the fabric sends no
+part of an earlier answer afterwards. Each run must reach every cover point
 below, and a run that misses one fails. ``RandomTest`` logs only the count of
 each operation and ``tb_trk.random_run`` the number of write-pending results
 and evictions, so none of these checks is written yet. The two flow tests fail
@@ -633,9 +637,12 @@ evictions met the pending WriteBack, in two the WriteBack went first),
 ``MakeUniqueDirtyTest``, ``EvictionTimeoutPoisonTest``, ``CrErrorEvictionTest``
 (16 CR_ERROR events over the four sets, every miss answered OKAY),
 ``FilterEccTest``, ``NoSnoopBurstTest`` and ``RandomFlowTest`` pass.
-``RandomFlowResetTest`` fails in the first traffic after a reset, where ACE-Lite
-ReadOnce and ACE ReadShared return a whole line that memory holds and that no
-write seen since the reset produced. It is listed as a known issue.
+``RandomFlowResetTest`` failed in the first traffic after a reset, where ACE-Lite
+ReadOnce and ACE ReadShared returned a whole line that no write since the
+reset produced. The line came from the ACE master model, which went on sending
+the CD beats of a snoop answered before the reset. The port took them as the
+data of the first snoop after the reset, which is the only order ACE allows for
+CD. With the model stopping those beats at its reset the test passes.
 
 The cover points of the random tests are not yet read from a coverage database,
 and ``make model`` was not run again after the tracker flows were added.

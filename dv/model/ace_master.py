@@ -235,6 +235,7 @@ class AceMaster:
         self.snoop_busy = False
         self.snoop_line = None
         self.answer_task = None
+        self.cd_task = None
         self.aw_sent = collections.deque()
         self.update_accepted = {}
         self.reads_done = 0
@@ -744,12 +745,14 @@ class AceMaster:
             await self.cd.wait()
 
         data_task = cocotb.start_soon(send_cd()) if answer.data is not None else None
+        self.cd_task = data_task
         await self.cr.send(AceCrTransaction(crresp=answer.crresp))
         await self.cr.wait()
         if data_task:
             await data_task
         self.snoop_busy = False
         self.answer_task = None
+        self.cd_task = None
 
     # DVM
     def _dvm_snoop(self, addr, snoop):
@@ -874,6 +877,11 @@ class AceMaster:
         if self.answer_task:
             self.answer_task.cancel()
             self.answer_task = None
+
+        # Stop the CD beats of an answered snoop too, because a reset master sends nothing of it afterwards
+        if self.cd_task:
+            self.cd_task.cancel()
+            self.cd_task = None
         for channel in (self.ar, self.r, self.aw, self.w, self.b, self.ac, self.cr, self.cd):
             channel.clear()
         self.epoch += 1
