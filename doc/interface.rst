@@ -541,10 +541,27 @@ must be sent once per R transaction and once per B, in the order of the last R
 beat and B handshakes.
 
 The B of a write taken before a quarantine is dropped, and after a B acceptance
-timeout every B to the port is dropped until the port is released. A WACK that
-does not arrive within ACK_TIMEOUT is taken as sent. In each of these cases the
-port still retires the write's trackers, and a late WACK from the master counts
-as the acknowledge of the next B.
+timeout every B to the port is dropped until the port is released. A RACK or
+WACK that does not arrive within ACK_TIMEOUT is taken as sent. In each of these
+cases the port still retires the transaction's trackers.
+
+The port counts the acknowledges still owed by transactions it retired at
+ACK_TIMEOUT, one count for RACK and one for WACK, each up to 63. Because the
+master acknowledges in handshake order, the next RACK or WACK it sends belongs
+to one of those transactions. The port absorbs it, takes one from the count and
+logs LATE_ACK, and the oldest transaction still waiting keeps waiting for its
+own acknowledge. Every RACK or WACK, late or not, restarts the timeout of the
+oldest waiting transaction on its channel. If the master never sends an owed
+acknowledge, each later one is absorbed in its place and each later transaction
+is retired at its timeout in turn, until the port is quarantined or the fabric
+is reset.
+
+While a port is quarantined, or drops its responses after an R or B acceptance
+timeout, every transaction that has had its last R beat or B retires at once
+without its acknowledge, RACK and WACK from the master are ignored, and both
+counts are cleared. This holds whether the quarantine came from POLICY after an
+acknowledge timeout or from the QUARANTINE register. The master is reset before
+its port is released, so both counts start from zero after the release.
 
 Acceptance
 ~~~~~~~~~~
@@ -949,13 +966,17 @@ DVM Complete missing for the timeout        DVM_TIMEOUT (22)           Sync coun
 Filter correctable ECC error                ECC_CORRECTED (23)         corrected and scrubbed           none   count
 Filter uncorrectable ECC error              ECC_UNCORRECTABLE (24)     set degraded, interrupt          none   count
 Every way of a set poisoned on allocation   ALL_WAYS_POISONED (25)     SLVERR                           AR     log
+RACK or WACK owed by a transaction retired  LATE_ACK (26)              acknowledge absorbed             R, B   log
+at its acknowledge timeout
 =========================================== ========================== ================================ ====== =========
 
 The channel field uses AR 0, AW 1, W 2, R 3, B 4, AC 5, CR 6 and CD 7. A snoop
 event (SNOOP_TIMEOUT, CR_ERROR, SNOOP_PROTOCOL) names the snooped port, not the
 requester. Its ID field holds the slice in bit 6 and the tracker index in bits
-[5:0], and its address is the snooped line. Any other event names the port and
-ID of the request and its address.
+[5:0], and its address is the snooped line. A LATE_ACK event names the port and
+channel R for a RACK or B for a WACK, with ID and address 0, because the
+transaction it belonged to has already retired. Any other event names the port
+and ID of the request and its address.
 
 Filter events name no port. They never increment a port's fault counter and
 never quarantine a port, whatever POLICY holds. Each lookup that repairs its set
@@ -983,7 +1004,8 @@ snoops until reset. Its master may still hold copies that the fabric no longer
 tracks, so its cache is not kept coherent from then on. Clear the bit only for
 debug.
 
-A RACK or WACK that arrives when nothing waits for it is ignored. CD beats sent
+A RACK or WACK that arrives when nothing waits for it and no acknowledge is owed
+is ignored. CD beats sent
 under a CR without DataTransfer are dropped without a syndrome.
 
 Quarantine

@@ -283,7 +283,11 @@ pulses ``o_rdone`` for every tracker and takes every delivered read as
 acknowledged, so the trackers retire. An R beat that waits ``RESP_TIMEOUT``
 cycles logs R_ACCEPT_TIMEOUT, and from then on every R beat is dropped the same
 way until the port is released. A missing RACK logs RACK_TIMEOUT, and in the
-next cycle the port retires the read with its RACK pulse to the tracker. The read
+same cycle the port retires the read with its RACK pulse to the tracker.
+``zci_port_ack`` then counts one owed RACK, and the next RACK from the master
+takes one off that count instead of freeing the oldest delivered slot, with a
+LATE_ACK event on the same fault lane as the timeout. The write side does the
+same with WACK. A quarantine or dropped responses clear both counts. The read
 side counts as drained when no slot is open, no split is running and no done or
 RACK pulse is pending.
 

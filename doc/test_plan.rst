@@ -293,6 +293,13 @@ Flows and interface rules
        ``DvmSnoopTimeoutTest``, ``DvmQuarantineSyncTest``,
        ``DvmLiteQuarantineTest``, ``tb_dvm`` (every test)
      - covered
+   * - F-31
+     - A RACK and a WACK sent after their acknowledge timeout, with POLICY
+       set to log, are absorbed and logged as LATE_ACK, and the next read
+       holds its line until its own RACK, so another port's snoop of it comes
+       after that RACK
+     - ``LateAckTest``
+     - covered
 
 Corner cases of the requirements
 --------------------------------

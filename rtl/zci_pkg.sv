@@ -273,7 +273,8 @@ package zci_pkg;
     SYN_DVM_TIMEOUT       = 5'd22,
     SYN_ECC_CORRECTED     = 5'd23,
     SYN_ECC_UNCORRECTABLE = 5'd24,
-    SYN_ALL_WAYS_POISONED = 5'd25
+    SYN_ALL_WAYS_POISONED = 5'd25,
+    SYN_LATE_ACK          = 5'd26
   } syn_e;
 
   // Channel named in a syndrome

@@ -22,17 +22,23 @@ module zci_port_ack
     /* verilator lint_on UNUSEDSIGNAL */
     output logic              o_free,
     output logic     [SW-1:0] o_free_slot,
-    output logic              o_fire
+    output logic              o_fire,
+    output logic              o_late
 );
 
   localparam int CNT_W = $clog2(SLOTS + 1);
+  localparam int OWED_W = CNT_W + 1;
+  localparam logic [OWED_W-1:0] OWED_MAX = '1;
 
   if (ACKS) begin : g_ack
-    logic             q_valid;
-    logic             retired_r;
+    logic              q_valid;
+    logic              retired_r;
+    logic [OWED_W-1:0] owed_r;
+    logic [OWED_W-1:0] owed_nxt;
+    logic              ack_take;
     // The queue checks its own bound
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [CNT_W-1:0] q_count;
+    logic [ CNT_W-1:0] q_count;
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Keep delivered slots in handshake order until their acknowledge
@@ -50,11 +56,32 @@ module zci_port_ack
         .o_count(q_count)
     );
 
+    // Absorb the acknowledges still owed by slots retired at their timeout.
+    // The master acknowledges in handshake order, so the next ones it sends
+    // belong to those slots and never to a slot delivered after them.
+    assign o_late   = i_ack && owed_r != '0 && !(RETIRE && i_flush);
+    assign ack_take = i_ack && !o_late;
+
     // A timed-out or flushed slot frees as if acknowledged, so its tracker retires
-    assign o_free = q_valid && (i_ack || (RETIRE && (o_fire || i_flush)));
+    assign o_free   = q_valid && (ack_take || (RETIRE && (o_fire || i_flush)));
+
+    // Count owed acknowledges, and forget them while the port is flushed,
+    // because the master is reset before its quarantine is released
+    always_comb begin
+      owed_nxt = owed_r;
+      if (RETIRE && i_flush) owed_nxt = '0;
+      else if (o_late) owed_nxt = owed_r - OWED_W'(1);
+      else if (RETIRE && o_fire && owed_r != OWED_MAX) owed_nxt = owed_r + OWED_W'(1);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) owed_r <= '0;
+      else owed_r <= owed_nxt;
+    end
 
     // Time the acknowledge of the oldest delivered slot. A gap cycle after a
-    // retirement restarts the timer for the next slot.
+    // retirement restarts the timer for the next slot, and so does a late
+    // acknowledge, which keeps a timeout and a late event out of one cycle.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) retired_r <= 1'b0;
       else retired_r <= RETIRE && o_fire;
@@ -67,10 +94,20 @@ module zci_port_ack
         .i_timeout(i_timeout),
         .o_fire   (o_fire)
     );
+
+`ifndef SYNTHESIS
+    a_late_not_fire :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_late && o_fire));
+    a_owed_only_retire :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) RETIRE || owed_r == '0);
+    a_late_no_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_late |-> !o_free);
+`endif
   end else begin : g_no_ack
     assign o_free = i_done;
     assign o_free_slot = i_done_slot;
     assign o_fire = 1'b0;
+    assign o_late = 1'b0;
   end
 
 endmodule

@@ -990,35 +990,33 @@ module zci_port_rd
   end
 
   // RACK order and slot release
-  // A missing RACK retires the transaction one cycle after its timeout. A
-  // quarantined port, or one whose responses are dropped, retires every
-  // transaction without one, because the master never saw the data.
+  // A missing RACK retires the transaction at its timeout. A quarantined port,
+  // or one whose responses are dropped, retires every transaction without one,
+  // because the master never saw the data.
   logic              ack_fire;
-  logic              ack_fire_r;
+  logic              ack_late;
   logic              ack_free;
   logic     [SW-1:0] ack_slot;
   logic              rack_valid_r;
   trk_ref_t          rack_r;
 
   zci_port_ack #(
-      .SLOTS(SLOTS),
-      .ACKS (!LITE)
+      .SLOTS (SLOTS),
+      .ACKS  (!LITE),
+      .RETIRE(1'b1)
   ) u_ack (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_done     (r_last_take),
       .i_done_slot(rf_head.slot),
-      .i_ack      (i_rack || i_quar || r_drop_r || ack_fire_r),
+      .i_ack      (i_rack),
       .i_timeout  (i_ack_timeout),
+      .i_flush    (i_quar || r_drop_r),
       .o_free     (ack_free),
       .o_free_slot(ack_slot),
-      .o_fire     (ack_fire)
+      .o_fire     (ack_fire),
+      .o_late     (ack_late)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ack_fire_r <= 1'b0;
-    else ack_fire_r <= ack_fire;
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -1063,16 +1061,16 @@ module zci_port_rd
 
   // Fault events: checker, RACK timeout, R acceptance timeout
   always_comb begin
-    o_flt_valid   = {racc_fire, ack_fire, ar_hs && chk_local && !i_quar};
+    o_flt_valid   = {racc_fire, ack_fire || ack_late, ar_hs && chk_local && !i_quar};
     o_flt[0].code = chk_syn;
     o_flt[0].port = port_t'(PORT);
     o_flt[0].id   = id_t'(i_arid);
     o_flt[0].addr = i_araddr;
     o_flt[0].chan = CHAN_AR;
-    o_flt[1].code = SYN_RACK_TIMEOUT;
+    o_flt[1].code = ack_late ? SYN_LATE_ACK : SYN_RACK_TIMEOUT;
     o_flt[1].port = port_t'(PORT);
-    o_flt[1].id   = id_t'(id_r[ack_slot]);
-    o_flt[1].addr = addr_r[ack_slot];
+    o_flt[1].id   = ack_late ? '0 : id_t'(id_r[ack_slot]);
+    o_flt[1].addr = ack_late ? '0 : addr_r[ack_slot];
     o_flt[1].chan = CHAN_R;
     o_flt[2].code = SYN_R_ACCEPT_TIMEOUT;
     o_flt[2].port = port_t'(PORT);

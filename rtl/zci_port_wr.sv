@@ -821,6 +821,7 @@ module zci_port_wr
 
   // WACK order and slot release
   logic              ack_fire;
+  logic              ack_late;
   logic     [SW-1:0] ack_slot;
   logic              wack_valid_r;
   trk_ref_t          wack_r;
@@ -839,7 +840,8 @@ module zci_port_wr
       .i_flush    (quar_r || bdrop_r),
       .o_free     (free_valid_in),
       .o_free_slot(ack_slot),
-      .o_fire     (ack_fire)
+      .o_fire     (ack_fire),
+      .o_late     (ack_late)
   );
 
   assign free_slot_in = ack_slot;
@@ -877,16 +879,16 @@ module zci_port_wr
 
   // Fault events: checker, WACK timeout, B acceptance timeout, W data timeout
   always_comb begin
-    o_flt_valid   = {wto_fire, bacc_fire, ack_fire, alloc && in_event};
+    o_flt_valid   = {wto_fire, bacc_fire, ack_fire || ack_late, alloc && in_event};
     o_flt[0].code = chk_syn;
     o_flt[0].port = port_t'(PORT);
     o_flt[0].id   = id_t'(i_awid);
     o_flt[0].addr = i_awaddr;
     o_flt[0].chan = CHAN_AW;
-    o_flt[1].code = SYN_WACK_TIMEOUT;
+    o_flt[1].code = ack_late ? SYN_LATE_ACK : SYN_WACK_TIMEOUT;
     o_flt[1].port = port_t'(PORT);
-    o_flt[1].id   = id_t'(id_r[ack_slot]);
-    o_flt[1].addr = addr_r[ack_slot];
+    o_flt[1].id   = ack_late ? '0 : id_t'(id_r[ack_slot]);
+    o_flt[1].addr = ack_late ? '0 : addr_r[ack_slot];
     o_flt[1].chan = CHAN_B;
     o_flt[2].code = SYN_B_ACCEPT_TIMEOUT;
     o_flt[2].port = port_t'(PORT);

@@ -97,6 +97,7 @@
 #define ZCI_SYN_ECC_CORRECTED       23u
 #define ZCI_SYN_ECC_UNCORRECTABLE   24u
 #define ZCI_SYN_ALL_WAYS_POISONED   25u
+#define ZCI_SYN_LATE_ACK            26u
 
 /* Channels */
 #define ZCI_CHAN_AR 0u

@@ -15,8 +15,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import zci_env  # noqa: E402
 from fault_ace import (  # noqa: E402
-    CHAN_AR, ILLEGAL_READ_ENCODINGS, ILLEGAL_WRITE_ENCODINGS, SYN_POISON_READ, SYN_SNOOP_TIMEOUT,
-    FaultAceMaster, FaultSchedule,
+    CHAN_AR, CHAN_B, CHAN_R, ILLEGAL_READ_ENCODINGS, ILLEGAL_WRITE_ENCODINGS, SYN_LATE_ACK, SYN_POISON_READ,
+    SYN_RACK_TIMEOUT, SYN_SNOOP_TIMEOUT, SYN_WACK_TIMEOUT, FaultAceMaster, FaultSchedule,
 )
 
 # Build every ACE port on the fault-capable master, so that any port can be the faulty one
@@ -1102,3 +1102,89 @@ class SoftwareQuarantineTest(FaultTest):
             await env.quiesce()
         await self.finish(checked)
         TimeoutQuarantineTest.check_other_syndromes(self, port)
+
+
+# Acknowledges after their timeout
+@pyuvm.test()
+class LateAckTest(FaultTest):
+    """With RACK and WACK timeouts only logged, M1 sends a RACK and a WACK after their timeouts: each late
+    acknowledge is logged and absorbed, and the next transaction still waits for its own."""
+
+    timeout_us = 20000
+
+    async def ack_round(self, late, other, round_index):
+        timeout = self.timeout_cycles
+        x = line_address(round_index, 0x300 + round_index, 0x460)
+        y = line_address(round_index, 0x308 + round_index, 0x461)
+        a = line_address(1 - round_index, 0x310 + round_index, 0x462)
+        b = line_address(1 - round_index, 0x318 + round_index, 0x463)
+        faults = []
+
+        # Delay the RACK of x past its timeout and the RACK of y past the late one, within its own timeout
+        delays = [timeout + 100, timeout + 250]
+        late.rack_delay = lambda: delays.pop(0) if delays else 0
+        op = await self.read_line(late, x, arid=12)
+        faults.append(late._record("RACK late", SYN_RACK_TIMEOUT, CHAN_R, 12, x, op.t_last, timeout))
+        await self.read_line(late, y, arid=13)
+        while late.rack_pending and late.rack_pending[0][1] == x:
+            await RisingEdge(self.clock)
+        sent = now()
+        faults.append(late._record("late RACK", SYN_LATE_ACK, CHAN_R, 0, 0, sent, 0))
+        self.log(f"round {round_index}: late RACK of 0x{x:x} sent at cycle {sent}, RACK of 0x{y:x} still due")
+
+        # Store to y from another port, whose snoop of M1 must wait for the RACK of y
+        self.expect(late.rack_pending and late.rack_pending[0][1] == y, f"RACK of 0x{y:x} not pending")
+        await other.store(y, self.rng.randbytes(LINE_BYTES))
+        self.expect(not late.rack_pending, f"M{other.port} store to 0x{y:x} ended before M1's RACK of it")
+        late.rack_delay = 0
+
+        # The same with WACK, on two WriteBacks of dirty lines
+        for addr in (a, b):
+            await late.store(addr, self.rng.randbytes(LINE_BYTES))
+        delays = [timeout + 100, timeout + 250]
+        late.wack_delay = lambda: delays.pop(0) if delays else 0
+        op = await late.write_back(a, Txn.WRITE_BACK, awid=12)
+        faults.append(late._record("WACK late", SYN_WACK_TIMEOUT, CHAN_B, 12, a, op.t_b, timeout))
+        await late.write_back(b, Txn.WRITE_BACK, awid=13)
+        while len(late.wack_pending) > 1:
+            await RisingEdge(self.clock)
+        sent = now()
+        faults.append(late._record("late WACK", SYN_LATE_ACK, CHAN_B, 0, 0, sent, 0))
+        self.log(f"round {round_index}: late WACK of 0x{a:x} sent at cycle {sent}, WACK of 0x{b:x} still due")
+        while late.wack_pending:
+            await RisingEdge(self.clock)
+        late.wack_delay = 0
+
+        # Run a read and a store on the port with prompt acknowledges
+        z = line_address(round_index, 0x320 + round_index, 0x464)
+        await late.load(z)
+        await late.store(z + 16, self.rng.randbytes(16))
+        await late.write_back(z, Txn.WRITE_BACK)
+        await ClockCycles(self.clock, 2 * timeout)
+        return faults, [x, y, a, b, z]
+
+    async def body(self):
+        await self.setup()
+        policy = POLICY_RESET & ~(1 << SYN_RACK_TIMEOUT) & ~(1 << SYN_WACK_TIMEOUT)
+        await self.regs.write(REG_POLICY, policy)
+        m0, late, _, _ = self.masters
+        faults = []
+        lines = []
+        for round_index in range(2):
+            found, touched = await self.ack_round(late, m0, round_index)
+            faults += found
+            lines += touched
+        quarantined = await self.regs.read(REG_QUARANTINE)
+        self.expect(quarantined == 0, f"QUARANTINE reads 0x{quarantined:x} with acknowledge timeouts only logged")
+        await self.finish(lines)
+
+        # Every fault logged once, and nothing else from any port
+        misses, rest = score(faults, self.syndromes.entries)
+        for fault in misses:
+            self.expect(False, f"not logged: {fault.describe()}")
+        for entry in rest:
+            self.expect(False, f"unexpected syndrome: {describe(entry)}")
+        self.log(f"{len(faults) - len(misses)} of {len(faults)} acknowledge faults logged, "
+                 f"{len(rest)} other entries")
+        await self.regs.write(REG_POLICY, POLICY_RESET)
+

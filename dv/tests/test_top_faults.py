@@ -54,3 +54,8 @@ def test_containment_lite():
 
 def test_software_quarantine():
     run("SoftwareQuarantineTest")
+
+
+def test_late_ack():
+    run("LateAckTest")
+
