@@ -1015,7 +1015,10 @@ A quarantined port answers every new request locally with SLVERR and the right
 beat count, takes and drops CR and CD, receives no snoops or DVM messages and
 has its open responses dropped. A snoop open at the port ends at once as timed
 out, and CD data of that snoop that has not yet reached the line buffer is
-discarded. Its owner-unique lines are poisoned, and a
+discarded. An AC that the port is offering when it is quarantined stays valid
+with the same ACADDR, ACSNOOP and ACPROT until the master takes it, as AXI
+requires, but no tracker waits for its answer, and the CR and CD that answer it
+are taken and dropped. Its owner-unique lines are poisoned, and a
 poisoned line returns SLVERR to reads until a full-line write
 (WriteLineUnique, WriteUnique or WriteNoSnoop with every strobe set) or a
 MakeUnique clears it. A partial write to a poisoned line is performed, and the
@@ -1027,7 +1030,11 @@ port owner-unique as poisoned and ignore its presence bit, and a walk of every
 set of both slices writes that change into the filter.
 
 To release a quarantined port, you must first reset the master behind it, then
-write its bit to RELEASE. The release takes effect once the port is drained and
+write its bit to RELEASE. A port that still offers an AC is not drained, so the
+release waits until the master has taken that AC. The master answers it after
+its reset, and you should let that answer arrive before you release the port,
+because a CR that arrives after the release is taken as the answer to the
+port's next snoop. The release takes effect once the port is drained and
 no filter walk runs in either slice, and the port's bit in QUARANTINE then reads
 0. RELEASE ignores ports that are not quarantined, and a pending release reads
 1 in RELEASE until it takes effect. A walk takes about 2,048 cycles on an idle

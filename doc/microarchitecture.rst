@@ -394,7 +394,9 @@ request reports it as timed out at once. The engine removes such ports from
 every target mask, the broadcast snoops of degraded sets included, and leaving
 out the requester is the tracker's job. An AC that waits for the port when
 ``i_quar`` rises is withdrawn in that cycle, so the port must not expect an
-offered snoop to stay. A snoop open at the port ends as timed out, without a
+offered snoop to stay. The port's own ACVALID towards the master is not
+withdrawn: ``zci_ace_snoop`` holds an AC it offers until the handshake, takes
+and drops the answer, and stays busy, so not drained, until the handshake. A snoop open at the port ends as timed out, without a
 fault event. Its queued CD beats are discarded, except a beat that the line
 buffer has already been offered, which must be written. The result waits for
 that write, so no CD write reaches a line after its result. A release must come

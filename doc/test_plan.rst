@@ -300,6 +300,14 @@ Flows and interface rules
        after that RACK
      - ``LateAckTest``
      - covered
+   * - F-32
+     - An AC offered with ACREADY low when software quarantines the port
+       stays valid with the same payload until its handshake, the snoop's
+       requester finishes without the port's answer, and the port is released
+       after the master's reset. The ACE master model checks the AC rule on
+       every port in every test
+     - ``QuarantineOfferedSnoopTest``
+     - covered
 
 Corner cases of the requirements
 --------------------------------

@@ -79,9 +79,10 @@ module zci_ace_snoop
 
   // The snoop ends at its CR, or at its last CD beat passed on when it moves
   // data. Stray CD beats of a snoop without data are flushed before the next one.
-  // A quarantined port drops its open snoop and every CR and CD it sends.
+  // A quarantined port drops its open snoop and every CR and CD it sends, but
+  // keeps an offered AC until its handshake, because AXI forbids withdrawing it.
   assign finish = cr_done_r && (data_r ? cd_fwd && cd_head.last : !cd_valid);
-  assign busy_nxt = !i_quar && (snp_hs || (busy_r && !finish));
+  assign busy_nxt = (!i_quar && (snp_hs || (busy_r && !finish))) || (acvalid_r && !ac_hs);
   assign cr_wait_nxt = !i_quar && (ac_hs || (cr_wait_r && !cr_hs));
   assign cd_open_nxt = !i_quar &&
                        (ac_hs || (cd_open_r && !(cd_hs && i_cdlast) && !(cr_hs && !i_crresp[0])));
@@ -102,8 +103,7 @@ module zci_ace_snoop
       busy_r      <= busy_nxt;
       snp_ready_r <= i_init_done && !busy_nxt;
       if (i_quar) snp_ready_r <= 1'b0;
-      if (i_quar) acvalid_r <= 1'b0;
-      else if (snp_hs) acvalid_r <= 1'b1;
+      if (snp_hs) acvalid_r <= 1'b1;
       else if (ac_hs) acvalid_r <= 1'b0;
       cr_wait_r <= cr_wait_nxt;
       crready_r <= i_init_done && (cr_wait_nxt || i_quar);
@@ -140,7 +140,8 @@ module zci_ace_snoop
   assign o_cr_valid  = cr_valid_r;
   assign o_cr        = cr_r;
   assign o_snp_line  = ac_r.addr[ADDR_W-1:LINE_OFS_W];
-  assign o_snp_open  = acvalid_r || cr_wait_r;
+  // An AC held over a quarantine holds back no B, because the port's answers are dropped
+  assign o_snp_open  = (acvalid_r || cr_wait_r) && !i_quar;
   assign o_idle      = !busy_r && !cd_valid;
 
   // Buffer a whole line of CD so that data sent ahead of CR never stalls
@@ -171,9 +172,11 @@ module zci_ace_snoop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) snp_hs |-> !busy_r);
   a_ac_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_acvalid && !i_acready |=> (o_acvalid && $stable(
-      o_acaddr
-  )) || quar_r);
+                   o_acvalid && !i_acready |=> o_acvalid && $stable(
+      {o_acaddr, o_acsnoop, o_acprot}
+  ));
+  a_no_snoop_under_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snp_hs |-> !acvalid_r);
   a_cr_after_ac :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_crready |-> (busy_r && !acvalid_r) || quar_r);

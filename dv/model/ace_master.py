@@ -7,7 +7,7 @@ import logging
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event, First, Lock, RisingEdge
+from cocotb.triggers import ClockCycles, Event, First, Lock, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 from cocotbext.axi.stream import define_stream
 
@@ -256,7 +256,8 @@ class AceMaster:
         self.dvm_event = Event()
 
         self._tasks = [cocotb.start_soon(coro) for coro in (
-            self._r_loop(), self._b_loop(), self._ac_loop(), self._ack_loop(), self._aw_loop())]
+            self._r_loop(), self._b_loop(), self._ac_loop(), self._ack_loop(), self._aw_loop(),
+            self._ac_watch())]
 
     # Helpers
     def now(self):
@@ -683,6 +684,26 @@ class AceMaster:
                 await self.ack_event.wait()
 
     # Snoops
+    async def _ac_watch(self):
+        """Check that an offered AC stays valid with the same payload until ACREADY."""
+        bus = self.ac.bus
+        offered = None
+        while True:
+            await RisingEdge(self.clock)
+            await ReadOnly()
+            if not int(self.reset.value):
+                offered = None
+                continue
+            valid = int(bus.acvalid.value)
+            payload = (int(bus.acaddr.value), int(bus.acsnoop.value), int(bus.acprot.value))
+            if offered is not None and (not valid or payload != offered):
+                seen = f"ACVALID {valid}, payload {payload}" if valid else "ACVALID low"
+                self.error(f"AC withdrawn or changed before ACREADY at cycle {self.now()}: offered "
+                           f"(ACADDR 0x{offered[0]:x}, ACSNOOP 0x{offered[1]:x}, ACPROT {offered[2]}), now {seen}")
+            offered = None
+            if valid and not int(bus.acready.value):
+                offered = payload
+
     async def _ac_loop(self):
         while True:
             ac = await self.ac.recv()

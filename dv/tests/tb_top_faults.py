@@ -1188,3 +1188,71 @@ class LateAckTest(FaultTest):
                  f"{len(rest)} other entries")
         await self.regs.write(REG_POLICY, POLICY_RESET)
 
+
+# Quarantine of a port with an offered snoop
+@pyuvm.test()
+class QuarantineOfferedSnoopTest(FaultTest):
+    """Software quarantines ACE port 2 while it holds ACREADY low on an offered snoop: ACVALID and the
+    payload stay until the handshake (the master model checks every cycle), and the snoop's requester
+    finishes without the port's answer."""
+
+    timeout_us = 20000
+
+    async def body(self):
+        await self.setup()
+        env = self.env
+        m0, m1, victim, _ = self.masters
+        port = victim.port
+        lite = env.lite[0]
+        self.ref.faulty = {port}
+        acvalid = getattr(env.dut, f"ace{port}_acvalid")
+        lines = []
+        for round_index in range(2):
+            addr = line_address(round_index, 0x340 + round_index, 0x470 + round_index)
+            lines.append(addr)
+
+            # Share the line between M1 and the victim, so that it is not owner-unique at the quarantine
+            await victim.load(addr)
+            await m1.load(addr)
+
+            # Hold ACREADY low and send a CleanShared that snoops both holders
+            victim.ac.pause = True
+            start = now()
+            cmo = cocotb.start_soon(lite.raw_read(addr, Txn.CLEAN_SHARED))
+            while not int(acvalid.value) and now() - start < 500:
+                await RisingEdge(self.clock)
+            self.expect(int(acvalid.value), f"round {round_index}: no AC offered to port {port}")
+
+            # Quarantine by register with the AC offered
+            await self.regs.write(REG_QUARANTINE, 1 << port)
+            quarantined = await self.wait_quarantine(port, 200)
+            self.expect(quarantined is not None, f"round {round_index}: port {port} not quarantined")
+            beats, _, end = await cmo
+            self.expect(len(beats) == 1 and beats[0][1] & 3 == RESP_OKAY,
+                        f"round {round_index}: CleanShared 0x{addr:x} beats {beats}")
+            self.ref.maintenance(lite.port, addr, Txn.CLEAN_SHARED, beats[0][1] & 3, end, strict=False)
+            await ClockCycles(self.clock, 100)
+            self.expect(int(acvalid.value), f"round {round_index}: ACVALID of port {port} low "
+                        f"before the handshake")
+            self.log(f"round {round_index}: quarantined at {quarantined}, CleanShared ended at {end} with "
+                     f"ACREADY low, ACVALID still high at {now()}")
+
+            # Take the snoop, then reset the master and release the port
+            victim.ac.pause = False
+            handshake = now()
+            while int(acvalid.value) and now() - handshake < 100:
+                await RisingEdge(self.clock)
+            self.expect(not int(acvalid.value), f"round {round_index}: ACVALID still high after ACREADY")
+            await ClockCycles(self.clock, 50)
+            victim.master_reset()
+            self.ref.release(port)
+            cycles = await self.release(port)
+            self.log(f"round {round_index}: released in {cycles} cycles")
+
+            # Use the port again
+            fresh = line_address(round_index, 0x348 + round_index, 0x478)
+            lines.append(fresh)
+            await victim.load(fresh)
+            await m0.store(fresh, self.rng.randbytes(LINE_BYTES))
+        await self.finish(lines)
+        TimeoutQuarantineTest.check_other_syndromes(self, port)

@@ -59,3 +59,6 @@ def test_software_quarantine():
 def test_late_ack():
     run("LateAckTest")
 
+
+def test_quarantine_offered_snoop():
+    run("QuarantineOfferedSnoopTest")
