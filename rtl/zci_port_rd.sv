@@ -1067,16 +1067,23 @@ module zci_port_rd
     o_flt[0].id   = id_t'(i_arid);
     o_flt[0].addr = i_araddr;
     o_flt[0].chan = CHAN_AR;
-    o_flt[1].code = ack_late ? SYN_LATE_ACK : SYN_RACK_TIMEOUT;
+    o_flt[1].code = SYN_RACK_TIMEOUT;
     o_flt[1].port = port_t'(PORT);
-    o_flt[1].id   = ack_late ? '0 : id_t'(id_r[ack_slot]);
-    o_flt[1].addr = ack_late ? '0 : addr_r[ack_slot];
+    o_flt[1].id   = id_t'(id_r[ack_slot]);
+    o_flt[1].addr = addr_r[ack_slot];
     o_flt[1].chan = CHAN_R;
     o_flt[2].code = SYN_R_ACCEPT_TIMEOUT;
     o_flt[2].port = port_t'(PORT);
     o_flt[2].id   = id_t'(o_rid);
     o_flt[2].addr = addr_r[rf_head.slot];
     o_flt[2].chan = CHAN_R;
+
+    // A late RACK belongs to a retired read, so its event names no ID or address
+    if (ack_late) begin
+      o_flt[1].code = SYN_LATE_ACK;
+      o_flt[1].id   = '0;
+      o_flt[1].addr = '0;
+    end
   end
 
 `ifndef SYNTHESIS

@@ -885,10 +885,10 @@ module zci_port_wr
     o_flt[0].id   = id_t'(i_awid);
     o_flt[0].addr = i_awaddr;
     o_flt[0].chan = CHAN_AW;
-    o_flt[1].code = ack_late ? SYN_LATE_ACK : SYN_WACK_TIMEOUT;
+    o_flt[1].code = SYN_WACK_TIMEOUT;
     o_flt[1].port = port_t'(PORT);
-    o_flt[1].id   = ack_late ? '0 : id_t'(id_r[ack_slot]);
-    o_flt[1].addr = ack_late ? '0 : addr_r[ack_slot];
+    o_flt[1].id   = id_t'(id_r[ack_slot]);
+    o_flt[1].addr = addr_r[ack_slot];
     o_flt[1].chan = CHAN_B;
     o_flt[2].code = SYN_B_ACCEPT_TIMEOUT;
     o_flt[2].port = port_t'(PORT);
@@ -900,6 +900,13 @@ module zci_port_wr
     o_flt[3].id   = id_t'(id_r[head_slot]);
     o_flt[3].addr = addr_r[head_slot];
     o_flt[3].chan = CHAN_W;
+
+    // A late WACK belongs to a retired write, so its event names no ID or address
+    if (ack_late) begin
+      o_flt[1].code = SYN_LATE_ACK;
+      o_flt[1].id   = '0;
+      o_flt[1].addr = '0;
+    end
   end
 
 `ifndef SYNTHESIS
