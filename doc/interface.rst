@@ -556,10 +556,27 @@ must be sent once per R transaction and once per B, in the order of the last R
 beat and B handshakes.
 
 The B of a write taken before a quarantine is dropped, and after a B acceptance
-timeout every B to the port is dropped until the port is released. A WACK that
-does not arrive within ACK_TIMEOUT is taken as sent. In each of these cases the
-port still retires the write's trackers, and a late WACK from the master counts
-as the acknowledge of the next B.
+timeout every B to the port is dropped until the port is released. A RACK or
+WACK that does not arrive within ACK_TIMEOUT is taken as sent. In each of these
+cases the port still retires the transaction's trackers.
+
+The port counts the acknowledges still owed by transactions it retired at
+ACK_TIMEOUT, one count for RACK and one for WACK, each up to 63. Because the
+master acknowledges in handshake order, the next RACK or WACK it sends belongs
+to one of those transactions. The port absorbs it, takes one from the count and
+logs LATE_ACK, and the oldest transaction still waiting keeps waiting for its
+own acknowledge. Every RACK or WACK, late or not, restarts the timeout of the
+oldest waiting transaction on its channel. If the master never sends an owed
+acknowledge, each later one is absorbed in its place and each later transaction
+is retired at its timeout in turn, until the port is quarantined or the fabric
+is reset.
+
+While a port is quarantined, or drops its responses after an R or B acceptance
+timeout, every transaction that has had its last R beat or B retires at once
+without its acknowledge, RACK and WACK from the master are ignored, and both
+counts are cleared. This holds whether the quarantine came from POLICY after an
+acknowledge timeout or from the QUARANTINE register. The master is reset before
+its port is released, so both counts start from zero after the release.
 
 Acceptance
 ~~~~~~~~~~
@@ -1001,6 +1018,8 @@ Filter correctable ECC error                ECC_CORRECTED (23)         corrected
 Filter uncorrectable ECC error              ECC_UNCORRECTABLE (24)     set degraded, interrupt          none   count
 Every way of a set poisoned on allocation   ALL_WAYS_POISONED (25)     SLVERR                           AR     log
 Barrier half unpaired or paired wrongly     BAR_PROTOCOL (26)          DECERR                           AR, AW log
+RACK or WACK owed by a transaction retired  LATE_ACK (27)              acknowledge absorbed             R, B   log
+at its acknowledge timeout
 =========================================== ========================== ================================ ====== =========
 
 The channel field uses AR 0, AW 1, W 2, R 3, B 4, AC 5, CR 6 and CD 7. A snoop
@@ -1008,7 +1027,10 @@ event (SNOOP_TIMEOUT, CR_ERROR, SNOOP_PROTOCOL) names the snooped port, not the
 requester. Its ID field holds the slice in bit 6 and the tracker index in bits
 [5:0], and its address is the snooped line. BAR_PROTOCOL names the port, the
 channel and the ID of the half, with address 0, because a barrier's address is
-ignored. Any other event names the port and ID of the request and its address.
+ignored. A LATE_ACK event names the port and channel R for a RACK or B for a
+WACK, with ID and address 0, because the transaction it belonged to has
+already retired. Any other event names the port and ID of the request and its
+address.
 
 A back-invalidation has no request of its own. When the memory write of its
 victim's dirty data fails, ``MEM_WRITE_ERROR`` names the port that passed the
@@ -1052,7 +1074,8 @@ snoops until reset. Its master may still hold copies that the fabric no longer
 tracks, so its cache is not kept coherent from then on. Clear the bit only for
 debug.
 
-A RACK or WACK that arrives when nothing waits for it is ignored. CD beats sent
+A RACK or WACK that arrives when nothing waits for it and no acknowledge is owed
+is ignored. CD beats sent
 under a CR without DataTransfer are dropped without a syndrome.
 
 Quarantine
@@ -1062,7 +1085,10 @@ A quarantined port answers every new request locally with SLVERR and the right
 beat count, takes and drops CR and CD, receives no snoops or DVM messages and
 has its open responses dropped. A snoop open at the port ends at once as timed
 out, and CD data of that snoop that has not yet reached the line buffer is
-discarded. Its owner-unique lines are poisoned, and a
+discarded. An AC that the port is offering when it is quarantined stays valid
+with the same ACADDR, ACSNOOP and ACPROT until the master takes it, as AXI
+requires, but no tracker waits for its answer, and the CR and CD that answer it
+are taken and dropped. Its owner-unique lines are poisoned, and a
 poisoned line returns SLVERR to reads until a full-line write
 (WriteLineUnique, WriteUnique or WriteNoSnoop with every strobe set) or a
 MakeUnique clears it. A partial write to a poisoned line is performed, and the
@@ -1074,7 +1100,11 @@ port owner-unique as poisoned and ignore its presence bit, and a walk of every
 set of both slices writes that change into the filter.
 
 To release a quarantined port, you must first reset the master behind it, then
-write its bit to RELEASE. The release takes effect once the port is drained and
+write its bit to RELEASE. A port that still offers an AC is not drained, so the
+release waits until the master has taken that AC. The master answers it after
+its reset, and you should let that answer arrive before you release the port,
+because a CR that arrives after the release is taken as the answer to the
+port's next snoop. The release takes effect once the port is drained and
 no filter walk runs in either slice, and the port's bit in QUARANTINE then reads
 0. RELEASE ignores ports that are not quarantined, and a pending release reads
 1 in RELEASE until it takes effect. A walk takes about 2,048 cycles on an idle

@@ -321,7 +321,11 @@ pulses ``o_rdone`` for every tracker and takes every delivered read as
 acknowledged, so the trackers retire. An R beat that waits ``RESP_TIMEOUT``
 cycles logs R_ACCEPT_TIMEOUT, and from then on every R beat is dropped the same
 way until the port is released. A missing RACK logs RACK_TIMEOUT, and in the
-next cycle the port retires the read with its RACK pulse to the tracker. The read
+same cycle the port retires the read with its RACK pulse to the tracker.
+``zci_port_ack`` then counts one owed RACK, and the next RACK from the master
+takes one off that count instead of freeing the oldest delivered slot, with a
+LATE_ACK event on the same fault lane as the timeout. The write side does the
+same with WACK. A quarantine or dropped responses clear both counts. The read
 side counts as drained when no slot is open, no split is running and no done or
 RACK pulse is pending.
 
@@ -478,7 +482,9 @@ request reports it as timed out at once. The engine removes such ports from
 every target mask, the broadcast snoops of degraded sets included, and leaving
 out the requester is the tracker's job. An AC that waits for the port when
 ``i_quar`` rises is withdrawn in that cycle, so the port must not expect an
-offered snoop to stay. A snoop open at the port ends as timed out, without a
+offered snoop to stay. The port's own ACVALID towards the master is not
+withdrawn: ``zci_ace_snoop`` holds an AC it offers until the handshake, takes
+and drops the answer, and stays busy, so not drained, until the handshake. A snoop open at the port ends as timed out, without a
 fault event. Its queued CD beats are discarded, except a beat that the line
 buffer has already been offered, which must be written. The result waits for
 that write, so no CD write reaches a line after its result. A release must come

@@ -139,6 +139,7 @@ module zci_port_rd
   logic                   r_drop;
   logic                   racc_fire;
   logic                   ack_fire;
+  logic                   ack_late;
   logic  [        SW-1:0] ack_slot;
   logic                   chk_flt;
   syn_e                   chk_syn;
@@ -273,6 +274,7 @@ module zci_port_rd
       .o_rack_valid     (o_rack_valid),
       .o_rack           (o_rack),
       .o_ack_fire       (ack_fire),
+      .o_ack_late       (ack_late),
       .o_ack_slot       (ack_slot)
   );
 
@@ -384,7 +386,7 @@ module zci_port_rd
 
   // Fault events: checker, RACK timeout, R acceptance timeout
   always_comb begin
-    o_flt_valid   = {racc_fire, ack_fire, chk_flt};
+    o_flt_valid   = {racc_fire, ack_fire || ack_late, chk_flt};
     o_flt[0].code = chk_syn;
     o_flt[0].port = port_t'(PORT);
     o_flt[0].id   = id_t'(i_arid);
@@ -400,6 +402,13 @@ module zci_port_rd
     o_flt[2].id   = id_t'(o_rid);
     o_flt[2].addr = slot_addr[r_head_slot];
     o_flt[2].chan = CHAN_R;
+
+    // A late RACK belongs to a retired read, so its event names no ID or address
+    if (ack_late) begin
+      o_flt[1].code = SYN_LATE_ACK;
+      o_flt[1].id   = '0;
+      o_flt[1].addr = '0;
+    end
   end
 
 `ifndef SYNTHESIS

@@ -67,6 +67,7 @@ module zci_port_rd_slots
     output logic              o_rack_valid,
     output trk_ref_t          o_rack,
     output logic              o_ack_fire,
+    output logic              o_ack_late,
     output logic     [SW-1:0] o_ack_slot
 );
 
@@ -226,35 +227,32 @@ module zci_port_rd_slots
   assign o_cdone = cdone_r;
 
   // RACK order and slot release
-  // A missing RACK retires the transaction one cycle after its timeout. A
-  // quarantined port, or one whose responses are dropped, retires every
-  // transaction without one, because the master never saw the data.
+  // A missing RACK retires the transaction at its timeout. A quarantined port,
+  // or one whose responses are dropped, retires every transaction without one,
+  // because the master never saw the data.
   logic              ack_fire;
-  logic              ack_fire_r;
   logic              ack_free;
   logic     [SW-1:0] ack_slot;
   logic              rack_valid_r;
   trk_ref_t          rack_r;
 
   zci_port_ack #(
-      .SLOTS(SLOTS),
-      .ACKS (!LITE)
+      .SLOTS (SLOTS),
+      .ACKS  (!LITE),
+      .RETIRE(1'b1)
   ) u_ack (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_done     (i_done),
       .i_done_slot(i_done_slot),
-      .i_ack      (i_rack || i_quar || i_r_drop || ack_fire_r),
+      .i_ack      (i_rack),
       .i_timeout  (i_ack_timeout),
+      .i_flush    (i_quar || i_r_drop),
       .o_free     (ack_free),
       .o_free_slot(ack_slot),
-      .o_fire     (ack_fire)
+      .o_fire     (ack_fire),
+      .o_late     (o_ack_late)
   );
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) ack_fire_r <= 1'b0;
-    else ack_fire_r <= ack_fire;
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

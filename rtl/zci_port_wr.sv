@@ -530,6 +530,7 @@ module zci_port_wr
   // Responses, WACK and the notices to the trackers
   logic          bacc_fire;
   logic          ack_fire;
+  logic          ack_late;
   logic [SW-1:0] ack_slot;
 
   zci_port_wr_resp #(
@@ -591,6 +592,7 @@ module zci_port_wr
       .o_free_valid    (free_valid_in),
       .o_free_slot     (free_slot_in),
       .o_ack_fire      (ack_fire),
+      .o_ack_late      (ack_late),
       .o_bacc_fire     (bacc_fire)
   );
 
@@ -599,7 +601,7 @@ module zci_port_wr
 
   // Fault events: checker, WACK timeout, B acceptance timeout, W data timeout
   always_comb begin
-    o_flt_valid   = {wto_fire, bacc_fire, ack_fire, alloc && in_event};
+    o_flt_valid   = {wto_fire, bacc_fire, ack_fire || ack_late, alloc && in_event};
     o_flt[0].code = chk_syn;
     o_flt[0].port = port_t'(PORT);
     o_flt[0].id   = id_t'(i_awid);
@@ -620,6 +622,13 @@ module zci_port_wr
     o_flt[3].id   = id_t'(id_r[head_slot]);
     o_flt[3].addr = addr_r[head_slot];
     o_flt[3].chan = CHAN_W;
+
+    // A late WACK belongs to a retired write, so its event names no ID or address
+    if (ack_late) begin
+      o_flt[1].code = SYN_LATE_ACK;
+      o_flt[1].id   = '0;
+      o_flt[1].addr = '0;
+    end
   end
 
 `ifndef SYNTHESIS

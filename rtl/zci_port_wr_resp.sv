@@ -72,6 +72,7 @@ module zci_port_wr_resp
     output logic          o_free_valid,
     output logic [SW-1:0] o_free_slot,
     output logic          o_ack_fire,
+    output logic          o_ack_late,
     output logic          o_bacc_fire
 );
 
@@ -279,7 +280,8 @@ module zci_port_wr_resp
       .i_flush    (quar_r || bdrop_r),
       .o_free     (free_valid_in),
       .o_free_slot(ack_slot),
-      .o_fire     (ack_fire)
+      .o_fire     (ack_fire),
+      .o_late     (o_ack_late)
   );
 
   assign o_free_slot = ack_slot;

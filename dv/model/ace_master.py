@@ -7,7 +7,7 @@ import logging
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event, First, Lock, RisingEdge
+from cocotb.triggers import ClockCycles, Event, First, Lock, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 from cocotbext.axi.stream import define_stream
 
@@ -236,6 +236,7 @@ class AceMaster:
         self.snoop_busy = False
         self.snoop_line = None
         self.answer_task = None
+        self.cd_task = None
         self.aw_sent = collections.deque()
         self.update_accepted = {}
         self.reads_done = 0
@@ -256,7 +257,8 @@ class AceMaster:
         self.dvm_event = Event()
 
         self._tasks = [cocotb.start_soon(coro) for coro in (
-            self._r_loop(), self._b_loop(), self._ac_loop(), self._ack_loop(), self._aw_loop())]
+            self._r_loop(), self._b_loop(), self._ac_loop(), self._ack_loop(), self._aw_loop(),
+            self._ac_watch())]
 
     # Helpers
     def now(self):
@@ -700,6 +702,26 @@ class AceMaster:
                 await self.ack_event.wait()
 
     # Snoops
+    async def _ac_watch(self):
+        """Check that an offered AC stays valid with the same payload until ACREADY."""
+        bus = self.ac.bus
+        offered = None
+        while True:
+            await RisingEdge(self.clock)
+            await ReadOnly()
+            if not int(self.reset.value):
+                offered = None
+                continue
+            valid = int(bus.acvalid.value)
+            payload = (int(bus.acaddr.value), int(bus.acsnoop.value), int(bus.acprot.value))
+            if offered is not None and (not valid or payload != offered):
+                seen = f"ACVALID {valid}, payload {payload}" if valid else "ACVALID low"
+                self.error(f"AC withdrawn or changed before ACREADY at cycle {self.now()}: offered "
+                           f"(ACADDR 0x{offered[0]:x}, ACSNOOP 0x{offered[1]:x}, ACPROT {offered[2]}), now {seen}")
+            offered = None
+            if valid and not int(bus.acready.value):
+                offered = payload
+
     async def _ac_loop(self):
         while True:
             ac = await self.ac.recv()
@@ -762,12 +784,14 @@ class AceMaster:
             await self.cd.wait()
 
         data_task = cocotb.start_soon(send_cd()) if answer.data is not None else None
+        self.cd_task = data_task
         await self.cr.send(AceCrTransaction(crresp=answer.crresp))
         await self.cr.wait()
         if data_task:
             await data_task
         self.snoop_busy = False
         self.answer_task = None
+        self.cd_task = None
 
     # DVM
     def _dvm_snoop(self, addr, snoop):
@@ -892,6 +916,11 @@ class AceMaster:
         if self.answer_task:
             self.answer_task.cancel()
             self.answer_task = None
+
+        # Stop the CD beats of an answered snoop too, because a reset master sends nothing of it afterwards
+        if self.cd_task:
+            self.cd_task.cancel()
+            self.cd_task = None
         for channel in (self.ar, self.r, self.aw, self.w, self.b, self.ac, self.cr, self.cd):
             channel.clear()
         self.epoch += 1

@@ -15,8 +15,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import zci_env  # noqa: E402
 from fault_ace import (  # noqa: E402
-    CHAN_AR, ILLEGAL_READ_ENCODINGS, ILLEGAL_WRITE_ENCODINGS, SYN_POISON_READ, SYN_SNOOP_TIMEOUT,
-    FaultAceMaster, FaultSchedule,
+    CHAN_AR, CHAN_B, CHAN_R, ILLEGAL_READ_ENCODINGS, ILLEGAL_WRITE_ENCODINGS, SYN_LATE_ACK, SYN_POISON_READ,
+    SYN_RACK_TIMEOUT, SYN_SNOOP_TIMEOUT, SYN_WACK_TIMEOUT, FaultAceMaster, FaultSchedule,
 )
 
 # Build every ACE port on the fault-capable master, so that any port can be the faulty one
@@ -1163,4 +1163,158 @@ class SoftwareQuarantineTest(FaultTest):
             checked.append(fresh)
             await env.quiesce()
         await self.finish(checked)
+        TimeoutQuarantineTest.check_other_syndromes(self, port)
+
+
+# Acknowledges after their timeout
+@pyuvm.test()
+class LateAckTest(FaultTest):
+    """With RACK and WACK timeouts only logged, M1 sends a RACK and a WACK after their timeouts: each late
+    acknowledge is logged and absorbed, and the next transaction still waits for its own."""
+
+    timeout_us = 20000
+
+    async def ack_round(self, late, other, round_index):
+        timeout = self.timeout_cycles
+        x = line_address(round_index, 0x300 + round_index, 0x460)
+        y = line_address(round_index, 0x308 + round_index, 0x461)
+        a = line_address(1 - round_index, 0x310 + round_index, 0x462)
+        b = line_address(1 - round_index, 0x318 + round_index, 0x463)
+        faults = []
+
+        # Delay the RACK of x past its timeout and the RACK of y past the late one, within its own timeout
+        delays = [timeout + 100, timeout + 250]
+        late.rack_delay = lambda: delays.pop(0) if delays else 0
+        op = await self.read_line(late, x, arid=12)
+        faults.append(late._record("RACK late", SYN_RACK_TIMEOUT, CHAN_R, 12, x, op.t_last, timeout))
+        await self.read_line(late, y, arid=13)
+        while late.rack_pending and late.rack_pending[0][1] == x:
+            await RisingEdge(self.clock)
+        sent = now()
+        faults.append(late._record("late RACK", SYN_LATE_ACK, CHAN_R, 0, 0, sent, 0))
+        self.log(f"round {round_index}: late RACK of 0x{x:x} sent at cycle {sent}, RACK of 0x{y:x} still due")
+
+        # Store to y from another port, whose snoop of M1 must wait for the RACK of y
+        self.expect(late.rack_pending and late.rack_pending[0][1] == y, f"RACK of 0x{y:x} not pending")
+        await other.store(y, self.rng.randbytes(LINE_BYTES))
+        self.expect(not late.rack_pending, f"M{other.port} store to 0x{y:x} ended before M1's RACK of it")
+        late.rack_delay = 0
+
+        # The same with WACK, on two WriteBacks of dirty lines
+        for addr in (a, b):
+            await late.store(addr, self.rng.randbytes(LINE_BYTES))
+        delays = [timeout + 100, timeout + 250]
+        late.wack_delay = lambda: delays.pop(0) if delays else 0
+        op = await late.write_back(a, Txn.WRITE_BACK, awid=12)
+        faults.append(late._record("WACK late", SYN_WACK_TIMEOUT, CHAN_B, 12, a, op.t_b, timeout))
+        await late.write_back(b, Txn.WRITE_BACK, awid=13)
+        while len(late.wack_pending) > 1:
+            await RisingEdge(self.clock)
+        sent = now()
+        faults.append(late._record("late WACK", SYN_LATE_ACK, CHAN_B, 0, 0, sent, 0))
+        self.log(f"round {round_index}: late WACK of 0x{a:x} sent at cycle {sent}, WACK of 0x{b:x} still due")
+        while late.wack_pending:
+            await RisingEdge(self.clock)
+        late.wack_delay = 0
+
+        # Run a read and a store on the port with prompt acknowledges
+        z = line_address(round_index, 0x320 + round_index, 0x464)
+        await late.load(z)
+        await late.store(z + 16, self.rng.randbytes(16))
+        await late.write_back(z, Txn.WRITE_BACK)
+        await ClockCycles(self.clock, 2 * timeout)
+        return faults, [x, y, a, b, z]
+
+    async def body(self):
+        await self.setup()
+        policy = POLICY_RESET & ~(1 << SYN_RACK_TIMEOUT) & ~(1 << SYN_WACK_TIMEOUT)
+        await self.regs.write(REG_POLICY, policy)
+        m0, late, _, _ = self.masters
+        faults = []
+        lines = []
+        for round_index in range(2):
+            found, touched = await self.ack_round(late, m0, round_index)
+            faults += found
+            lines += touched
+        quarantined = await self.regs.read(REG_QUARANTINE)
+        self.expect(quarantined == 0, f"QUARANTINE reads 0x{quarantined:x} with acknowledge timeouts only logged")
+        await self.finish(lines)
+
+        # Every fault logged once, and nothing else from any port
+        misses, rest = score(faults, self.syndromes.entries)
+        for fault in misses:
+            self.expect(False, f"not logged: {fault.describe()}")
+        for entry in rest:
+            self.expect(False, f"unexpected syndrome: {describe(entry)}")
+        self.log(f"{len(faults) - len(misses)} of {len(faults)} acknowledge faults logged, "
+                 f"{len(rest)} other entries")
+        await self.regs.write(REG_POLICY, POLICY_RESET)
+
+
+# Quarantine of a port with an offered snoop
+@pyuvm.test()
+class QuarantineOfferedSnoopTest(FaultTest):
+    """Software quarantines ACE port 2 while it holds ACREADY low on an offered snoop: ACVALID and the
+    payload stay until the handshake (the master model checks every cycle), and the snoop's requester
+    finishes without the port's answer."""
+
+    timeout_us = 20000
+
+    async def body(self):
+        await self.setup()
+        env = self.env
+        m0, m1, victim, _ = self.masters
+        port = victim.port
+        lite = env.lite[0]
+        self.ref.faulty = {port}
+        acvalid = getattr(env.dut, f"ace{port}_acvalid")
+        lines = []
+        for round_index in range(2):
+            addr = line_address(round_index, 0x340 + round_index, 0x470 + round_index)
+            lines.append(addr)
+
+            # Share the line between M1 and the victim, so that it is not owner-unique at the quarantine
+            await victim.load(addr)
+            await m1.load(addr)
+
+            # Hold ACREADY low and send a CleanShared that snoops both holders
+            victim.ac.pause = True
+            start = now()
+            cmo = cocotb.start_soon(lite.raw_read(addr, Txn.CLEAN_SHARED))
+            while not int(acvalid.value) and now() - start < 500:
+                await RisingEdge(self.clock)
+            self.expect(int(acvalid.value), f"round {round_index}: no AC offered to port {port}")
+
+            # Quarantine by register with the AC offered
+            await self.regs.write(REG_QUARANTINE, 1 << port)
+            quarantined = await self.wait_quarantine(port, 200)
+            self.expect(quarantined is not None, f"round {round_index}: port {port} not quarantined")
+            beats, _, end = await cmo
+            self.expect(len(beats) == 1 and beats[0][1] & 3 == RESP_OKAY,
+                        f"round {round_index}: CleanShared 0x{addr:x} beats {beats}")
+            self.ref.maintenance(lite.port, addr, Txn.CLEAN_SHARED, beats[0][1] & 3, end, strict=False)
+            await ClockCycles(self.clock, 100)
+            self.expect(int(acvalid.value), f"round {round_index}: ACVALID of port {port} low "
+                        f"before the handshake")
+            self.log(f"round {round_index}: quarantined at {quarantined}, CleanShared ended at {end} with "
+                     f"ACREADY low, ACVALID still high at {now()}")
+
+            # Take the snoop, then reset the master and release the port
+            victim.ac.pause = False
+            handshake = now()
+            while int(acvalid.value) and now() - handshake < 100:
+                await RisingEdge(self.clock)
+            self.expect(not int(acvalid.value), f"round {round_index}: ACVALID still high after ACREADY")
+            await ClockCycles(self.clock, 50)
+            victim.master_reset()
+            self.ref.release(port)
+            cycles = await self.release(port)
+            self.log(f"round {round_index}: released in {cycles} cycles")
+
+            # Use the port again
+            fresh = line_address(round_index, 0x348 + round_index, 0x478)
+            lines.append(fresh)
+            await victim.load(fresh)
+            await m0.store(fresh, self.rng.randbytes(LINE_BYTES))
+        await self.finish(lines)
         TimeoutQuarantineTest.check_other_syndromes(self, port)

@@ -58,3 +58,11 @@ def test_software_quarantine():
 
 def test_dropped_cr():
     run("DroppedCrTest")
+
+
+def test_late_ack():
+    run("LateAckTest")
+
+
+def test_quarantine_offered_snoop():
+    run("QuarantineOfferedSnoopTest")
