@@ -533,13 +533,22 @@ class ArbEnv:
         return (all(r is None for r in self.current) and not self.move_by_line
                 and all(e is None for e in self.expect_alloc))
 
-    async def step(self):
+    async def settle(self):
+        """Drive the inputs of the next cycle and wait for the outputs to settle."""
         await RisingEdge(self.dut.i_clk)
         self.cycle += 1
         self.plan_inputs()
         self.drive()
         await ReadOnly()
+
+    async def step(self):
+        await self.settle()
         self.observe()
+
+    def competing(self, s):
+        """Sources whose request competes in slice s this cycle."""
+        return {i for i, req in enumerate(self.current)
+                if req is not None and req.slice == s and self.eligible(req)}
 
     async def run(self, cycles, drain=2000):
         for n in range(cycles):
@@ -660,6 +669,80 @@ async def check_rotation(dut, seed, weights):
         assert sorted(window) == list(range(NUM_SOURCES)), f"unfair window {window}"
     dut._log.info("%d windows of 16 grants checked", windows)
     assert windows > 40
+
+
+class RoundRobinModel:
+    """Pick within one class of one slice, with credits and a pointer past the last grant."""
+
+    def __init__(self):
+        # No queue holds credit before the first round
+        self.credit = [0] * NUM_SOURCES
+        self.last = None
+
+    def pick(self, competing):
+        first = 0 if self.last is None else self.last + 1
+        ranked = [(first + k) % NUM_SOURCES for k in range(NUM_SOURCES)]
+        ranked = [q for q in ranked if q in competing]
+        with_credit = [q for q in ranked if self.credit[q]]
+        return with_credit[0] if with_credit else ranked[0]
+
+    def grant(self, queue, weights):
+        """Spend a credit, or start a new round when the queue has none."""
+        reload = self.credit[queue] == 0
+        if reload:
+            self.credit = [max(weights[q // 2], 1) for q in range(NUM_SOURCES)]
+        self.credit[queue] -= 1
+        self.last = queue
+        return reload
+
+
+@cocotb.test()
+async def round_robin_order(dut):
+    """Within one class every grant goes to the next competing queue after the last grant."""
+    # Keep QOS_AGE at its maximum. An aged request goes by arrival order and bypasses the
+    # credits and the pointer, and QOS_AGE = 0 makes every request aged.
+    await start(dut, qos_age=QOS_AGE_MAX)
+    types = ({"ReadShared": 4}, {"Evict": 21})
+    env = ArbEnv(dut, random.Random(25), open_share=0.9, mu_share=1.0, quota_share=0.7,
+                 issue_share=1.0, slice_bias=0, types=types, qos_age=QOS_AGE_MAX,
+                 weights=[3, 1, 0, 2, 4, 1, 2, 3], qos=lambda source, rng: 6)
+    model = RoundRobinModel()
+    checked = rotated = reloads = 0
+    for n in range(3000):
+        # Change the weights, which take effect at the next round
+        if n == 1500:
+            env.weights = [1, 4, 2, 0, 3, 2, 1, 5]
+
+        # Take the competing queues before the grant retires its request
+        await env.settle()
+        competing = env.competing(0)
+        before = len(env.granted)
+        env.observe()
+        seen = [req.source for req in env.granted[before:]]
+        if not competing:
+            continue
+        # Check every grant but the first, because the pointer after reset is not specified
+        expected = model.pick(competing)
+        if model.last is not None:
+            checked += 1
+            if seen != [expected]:
+                env.error(f"granted {seen} of competing {sorted(competing)}, expected "
+                          f"{expected} after {model.last} with credits {model.credit}")
+            lowest = min([q for q in competing if model.credit[q]] or competing)
+            rotated += expected != lowest
+        if len(seen) == 1:
+            reloads += model.grant(seen[0], env.weights)
+        if n % 1000 == 0:
+            dut._log.info("cycle %d: %d grants checked against the model", env.cycle, checked)
+    env.generating = False
+    for _ in range(100):
+        await env.step()
+    finish(env)
+    dut._log.info("%d grants checked, %d not to the lowest candidate, %d rounds", checked,
+                  rotated, reloads)
+    assert checked > 2000, "too few grants checked"
+    assert rotated > 300, "too few grants where the pointer decided"
+    assert reloads > 40, "too few rounds"
 
 
 @cocotb.test()
