@@ -958,15 +958,19 @@ requester. Its ID field holds the slice in bit 6 and the tracker index in bits
 ID of the request and its address.
 
 Filter events name no port. They never increment a port's fault counter and
-never quarantine a port, whatever POLICY holds. Each lookup that repairs its set
-raises at most one event: ECC_UNCORRECTABLE when it finds an uncorrectable word
-in a set that was not yet degraded, otherwise ECC_CORRECTED when it scrubs a
-corrected word. ECC_CORRECTED only increments ECC_CORRECTED and is not logged, so
-that a stuck bit in the filter cannot fill the log. ECC_UNCORRECTABLE increments
-ECC_UNCORRECTABLE, is logged and sets IRQ_STATUS.ECC_UNCORRECTABLE. Its port
-field is 0, the ID field holds the way in bits [3:0], and the address is the
-address of the line that was looked up, which names the slice and set. Two
-lookups of one set in flight together can both report it.
+never quarantine a port, whatever POLICY holds. Each filter error is counted
+once, whether a lookup or a filter walk finds it. A corrected word raises
+ECC_CORRECTED when it is written back, by the repair of a lookup or by a walk
+step, and a corrected word that an update overwrites first is not counted. An
+uncorrectable word raises ECC_UNCORRECTABLE when it makes its set degraded, so a
+further uncorrectable word in a set that is already degraded is not counted.
+ECC_CORRECTED only increments ECC_CORRECTED and is not logged, so that a stuck
+bit in the filter cannot fill the log. A slice raises one filter event a cycle,
+and corrected events wait behind uncorrectable ones. ECC_UNCORRECTABLE
+increments ECC_UNCORRECTABLE, is logged and sets IRQ_STATUS.ECC_UNCORRECTABLE.
+Its port field is 0, the ID field holds the way in bits [3:0], and the address
+names the slice and set. It is the address of the line that was looked up, or,
+for a word found by a walk, the address with tag 0.
 
 The snoop timeout counts from the AC handshake to the CR and, after a CR with
 DataTransfer, to the last CD beat. A CR or last CD beat that arrives exactly
@@ -1018,8 +1022,12 @@ caches of all ACE masters and then write 1 to DEGRADED_CLEAR. The filters then
 walk every set and clear its degraded flag, except in a set that still holds an
 uncorrectable word, because that word may name a line cached after the flush.
 Such a set stays degraded until its broken way is allocated again, and you can
-repeat the clear. STATUS.DEGRADED reads 1 until a clear walk finds no degraded
-set.
+repeat the clear. A set in which a lookup finds an uncorrectable word before the
+walk has reached it also stays degraded, even when its broken way is written
+again before the walk arrives. The walk keeps one such set. If a second one
+breaks, the walk clears no further flag, and you must repeat the clear.
+STATUS.DEGRADED reads 1 until a clear walk finds no degraded set and no set
+breaks ahead of it.
 
 Registers
 ---------

@@ -326,7 +326,11 @@ A stale answer must be replayed. An update (``sf_upd_t``) writes one way and,
 with ``touch``, marks it most recently used. It also writes the way's poison
 copy in the side array through the bit mask. A correctable error is scrubbed by
 a repair write of the lowest corrected way, which is dropped if an update to the
-set was accepted in the cycle of the lookup or the next. An uncorrectable word
+set was accepted in the cycle of the lookup or the next, or if any other write
+reached the set after the read, because that write may have scrubbed the same
+word. The degraded flag that a lookup acts on is the one its set holds after
+every flag write that follows the read, the one the walker has planned for the
+next cycle included. An uncorrectable word
 is never a hit, and the degraded flag of its set is written once. Way locks and
 the decision to replay belong to the tracker.
 
@@ -336,8 +340,11 @@ through the mask of cycle N. The mask clears the presence bit of each
 quarantined port, and poisons and clears owner-unique an entry that names such a
 port owner-unique. An entry left with neither presence nor poison is invalid.
 Every update and repair write passes through the same mask, and so does the
-poison copy written with it. The filter pulses ``o_flt_valid`` with the ECC
-event of a lookup in the cycle of its answer.
+poison copy written with it. The filter pulses ``o_flt_valid`` with the
+uncorrectable event of a lookup in the cycle of its answer, and with that of a
+walker step in the cycle after its write. Corrected words are counted as their
+repair or walker write lands and leave as ECC_CORRECTED events, one in each
+cycle without an uncorrectable event.
 
 Filter walker
 ~~~~~~~~~~~~~
@@ -357,11 +364,17 @@ way that changes two cycles after the read, together with their poison copies.
 That write goes ahead of repairs and updates, which wait in their registers. A
 way written by an update or repair in the cycle between read and write is left
 alone, because it already holds the newer entry. An uncorrectable word is never
-rewritten. A step of a clear walk also writes the degraded flag, set exactly
-when the set holds an uncorrectable word. The walker raises no ECC event, and
-the next lookup of the set reports what it finds. ``o_degraded`` is set by
-every degraded flag written and cleared at the end of a clear walk that wrote
-none.
+rewritten. The walker reads the side array with the ways. A step that finds an
+uncorrectable word in a set that is not degraded sets its flag and raises
+ECC_UNCORRECTABLE, and a step counts each corrected word it writes back. A
+degraded flag that a held repair sets for the same set is left to that repair.
+A step of a clear walk also writes the degraded flag, set when the set holds an
+uncorrectable word. A lookup that finds an uncorrectable word in a set the clear
+walk has not read yet notes that set, and the walk keeps its flag set when it
+gets there, because the broken way may have been written again in between. The
+walk notes one set, and a second one spoils it, after which it writes no zero
+flag. ``o_degraded`` is set by every degraded flag written and cleared at the
+end of a clear walk that wrote none and was not spoiled.
 
 Under a lookup every cycle a step takes at most 19 cycles, which bounds a walk
 to 38,915 cycles. The walk takes at most one macro cycle in 16 for its reads,

@@ -2,7 +2,9 @@
 
 module zci_sf
   import zci_pkg::*;
-(
+#(
+    parameter int SLICE = 0
+) (
     input  logic        i_clk,
     input  logic        i_rst_n,
     output logic        o_init_done,
@@ -237,8 +239,8 @@ module zci_sf
       .WIDTH(SIDE_W)
   ) u_side (
       .i_clk  (i_clk),
-      .i_ren  (lkp_accept),
-      .i_raddr(lkp_set),
+      .i_ren  (lkp_accept || walk_rd),
+      .i_raddr(walk_rd ? walk_rd_set : lkp_set),
       .o_rdata(side_rdata),
       .i_wen  (side_wen),
       .i_waddr(wr_set),
@@ -284,12 +286,15 @@ module zci_sf
   sf_set_t                 s2_set_r;
   sf_tag_t                 s2_tag_r;
   logic      [SF_WAYS-1:0] s2_lock_r;
-  sf_entry_t               s2_entry_r   [SF_WAYS];
+  sf_entry_t               s2_entry_r     [SF_WAYS];
   logic      [SF_WAYS-1:0] s2_tag_hit_r;
   logic      [SF_WAYS-1:0] s2_corr_r;
   logic      [SF_WAYS-1:0] s2_uncorr_r;
   logic      [ SIDE_W-1:0] s2_side_r;
   logic                    s2_stale_r;
+  logic                    s2_written_r;
+  logic                    s2_deg_seen_r;
+  logic                    s2_deg_value_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -319,6 +324,19 @@ module zci_sf
     s2_stale_r <= s1_stale_r || (upd_accept && (i_upd.set == s1_set_r));
   end
 
+  // Note every array write and degraded flag write to the set of a lookup after its read
+  logic deg_wr;
+  logic deg_wr_value;
+
+  assign deg_wr       = (wr_rep && rep_degraded_r) || (wr_walk && walk_wr_deg);
+  assign deg_wr_value = wr_walk ? walk_wr_deg_value : 1'b1;
+
+  always_ff @(posedge i_clk) begin
+    s2_written_r   <= wr_any && wr_set == s1_set_r;
+    s2_deg_seen_r  <= deg_wr && wr_set == s1_set_r;
+    s2_deg_value_r <= deg_wr_value;
+  end
+
   // Apply the quarantine mask to every way read
   sf_entry_t               view      [SF_WAYS];
   logic      [SF_WAYS-1:0] view_live;
@@ -343,9 +361,21 @@ module zci_sf
   logic                  any_corr;
   logic                  any_uncorr;
   logic                  late_update;
+  logic                  written_now;
+  logic                  walk_deg_plan;
+  sf_set_t               walk_deg_plan_set;
+  logic                  walk_deg_plan_value;
 
-  assign poison_copy   = s2_side_r[SIDE_POISON+:SF_WAYS];
-  assign side_degraded = s2_side_r[SIDE_DEGRADED];
+  assign poison_copy = s2_side_r[SIDE_POISON+:SF_WAYS];
+  assign written_now = wr_any && wr_set == s2_set_r;
+
+  // Take the degraded flag as the last write to it leaves it, the walker's planned one included
+  always_comb begin
+    if (walk_deg_plan && walk_deg_plan_set == s2_set_r) side_degraded = walk_deg_plan_value;
+    else if (deg_wr && wr_set == s2_set_r) side_degraded = deg_wr_value;
+    else if (s2_deg_seen_r) side_degraded = s2_deg_value_r;
+    else side_degraded = s2_side_r[SIDE_DEGRADED];
+  end
 
   // A way with an uncorrectable word is offered as free, because its line is
   // rebuilt through the degraded set, unless its poison copy says it held poison.
@@ -371,9 +401,10 @@ module zci_sf
   assign any_uncorr       = |s2_uncorr_r;
   assign late_update      = upd_accept && (i_upd.set == s2_set_r);
 
-  // Scrub one corrected way, and drop the scrub if an update to the set came after the read
+  // Scrub one corrected way. Drop the scrub if an update to the set was taken after the read,
+  // or another write reached the set, because that write may have scrubbed the same word.
   assign rep_way_nxt      = lowest_way(s2_corr_r);
-  assign rep_scrub_nxt    = any_corr && !s2_stale_r;
+  assign rep_scrub_nxt    = any_corr && !s2_stale_r && !s2_written_r && !written_now;
   assign rep_degraded_nxt = any_uncorr && !side_degraded;
   assign rep_valid_nxt    = s2_valid_r && (rep_scrub_nxt || rep_degraded_nxt);
 
@@ -385,6 +416,7 @@ module zci_sf
     end
   end
 
+  // A walker write to the set of a held scrub has rewritten every corrected way it read
   always_ff @(posedge i_clk) begin
     if (!rep_hold) begin
       rep_set_r      <= s2_set_r;
@@ -392,6 +424,8 @@ module zci_sf
       rep_entry_r    <= s2_entry_r[rep_way_nxt];
       rep_scrub_r    <= rep_scrub_nxt;
       rep_degraded_r <= rep_degraded_nxt;
+    end else if (walk_wr_set == rep_set_r) begin
+      rep_scrub_r <= 1'b0;
     end
   end
 
@@ -434,27 +468,57 @@ module zci_sf
   assign o_lkp_rsp_valid = rsp_valid_r;
   assign o_lkp_rsp       = rsp_r;
 
-  // Report one ECC event per lookup with a repair, the uncorrectable one first
-  logic    flt_valid_r;
-  flt_t    flt_r;
-  flt_t    flt_nxt;
-  sf_way_t uncorr_way;
+  // Report ECC events. An uncorrectable word is counted when it degrades its set, by the
+  // lookup or the walker step that finds it, and the two never meet in one cycle. A corrected
+  // word is counted when it is written back, and those events wait their turn in a count.
+  localparam int OWED_W = 16;
+
+  logic                 flt_valid_r;
+  flt_t                 flt_r;
+  flt_t                 flt_nxt;
+  logic                 flt_valid_nxt;
+  sf_way_t              uncorr_way;
+  logic                 lkp_uncorr_evt;
+  logic                 walk_uncorr_evt;
+  sf_way_t              walk_evt_way;
+  logic    [SF_WAY_W:0] walk_corr_count;
+  logic    [OWED_W-1:0] owed_r;
+  logic    [  OWED_W:0] owed_sum;
+  logic    [  OWED_W:0] owed_add;
+  logic                 owed_take;
 
   assign uncorr_way = lowest_way(s2_uncorr_r);
+  assign lkp_uncorr_evt = s2_valid_r && rep_degraded_nxt;
+  assign owed_take = !lkp_uncorr_evt && !walk_uncorr_evt && owed_r != '0;
+  assign owed_add        = (OWED_W + 1)'(wr_rep && rep_scrub_r) +
+      (wr_walk ? (OWED_W + 1)'(walk_corr_count) : '0);
+  assign owed_sum = {1'b0, owed_r} + owed_add - (OWED_W + 1)'(owed_take);
 
   always_comb begin
-    flt_nxt      = '0;
-    flt_nxt.code = rep_degraded_nxt ? SYN_ECC_UNCORRECTABLE : SYN_ECC_CORRECTED;
-    flt_nxt.id   = rep_degraded_nxt ? id_t'(uncorr_way) : id_t'(rep_way_nxt);
-    flt_nxt.addr = {s2_tag_r, s2_set_r, s2_slice_r, LINE_OFS_W'(0)};
-    flt_nxt.chan = CHAN_AR;
+    flt_nxt       = '0;
+    flt_nxt.chan  = CHAN_AR;
+    flt_valid_nxt = 1'b1;
+    if (lkp_uncorr_evt) begin
+      flt_nxt.code = SYN_ECC_UNCORRECTABLE;
+      flt_nxt.id   = id_t'(uncorr_way);
+      flt_nxt.addr = {s2_tag_r, s2_set_r, s2_slice_r, LINE_OFS_W'(0)};
+    end else if (walk_uncorr_evt) begin
+      flt_nxt.code = SYN_ECC_UNCORRECTABLE;
+      flt_nxt.id   = id_t'(walk_evt_way);
+      flt_nxt.addr = {SF_TAG_W'(0), walk_wr_set, 1'(SLICE), LINE_OFS_W'(0)};
+    end else begin
+      flt_nxt.code  = SYN_ECC_CORRECTED;
+      flt_valid_nxt = owed_take;
+    end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       flt_valid_r <= 1'b0;
+      owed_r      <= '0;
     end else begin
-      flt_valid_r <= s2_valid_r && (rep_scrub_nxt || rep_degraded_nxt);
+      flt_valid_r <= flt_valid_nxt;
+      owed_r      <= owed_sum[OWED_W] ? '1 : owed_sum[OWED_W-1:0];
     end
   end
 
@@ -467,31 +531,42 @@ module zci_sf
 
   // Walk the sets for quarantine and degraded clear
   zci_sf_walk u_walk (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_init_done     (init_done_r),
-      .i_quar          (i_quar),
-      .i_degraded_clear(i_degraded_clear),
-      .i_port_idle     (port_idle),
-      .i_force_ok      (force_ok),
-      .o_rd            (walk_rd),
-      .o_rd_force      (walk_rd_force),
-      .o_rd_set        (walk_rd_set),
-      .i_entry         (chk_entry),
-      .i_corr          (chk_corr),
-      .i_uncorr        (chk_uncorr),
-      .i_way_we        (way_we),
-      .i_wr_set        (wr_set),
-      .i_deg_write     (wr_rep && rep_degraded_r),
-      .o_wr_valid      (walk_wr),
-      .o_wr_set        (walk_wr_set),
-      .o_wr_way        (walk_wr_way),
-      .o_wr_word       (walk_wr_word),
-      .o_wr_poison     (walk_wr_poison),
-      .o_wr_deg        (walk_wr_deg),
-      .o_wr_deg_value  (walk_wr_deg_value),
-      .o_busy          (o_walk_busy),
-      .o_degraded      (o_degraded)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_init_done      (init_done_r),
+      .i_quar           (i_quar),
+      .i_degraded_clear (i_degraded_clear),
+      .i_port_idle      (port_idle),
+      .i_force_ok       (force_ok),
+      .o_rd             (walk_rd),
+      .o_rd_force       (walk_rd_force),
+      .o_rd_set         (walk_rd_set),
+      .i_entry          (chk_entry),
+      .i_corr           (chk_corr),
+      .i_uncorr         (chk_uncorr),
+      .i_degraded       (side_rdata[SIDE_DEGRADED]),
+      .i_way_we         (way_we),
+      .i_wr_set         (wr_set),
+      .i_deg_write      (wr_rep && rep_degraded_r),
+      .i_deg_pending    (rep_valid_r && rep_degraded_r),
+      .i_deg_pending_set(rep_set_r),
+      .i_found_valid    (s2_valid_r && any_uncorr),
+      .i_found_set      (s2_set_r),
+      .o_wr_valid       (walk_wr),
+      .o_wr_set         (walk_wr_set),
+      .o_wr_way         (walk_wr_way),
+      .o_wr_word        (walk_wr_word),
+      .o_wr_poison      (walk_wr_poison),
+      .o_wr_deg         (walk_wr_deg),
+      .o_wr_deg_value   (walk_wr_deg_value),
+      .o_deg_plan       (walk_deg_plan),
+      .o_deg_plan_set   (walk_deg_plan_set),
+      .o_deg_plan_value (walk_deg_plan_value),
+      .o_evt_uncorr     (walk_uncorr_evt),
+      .o_evt_way        (walk_evt_way),
+      .o_evt_corr_count (walk_corr_count),
+      .o_busy           (o_walk_busy),
+      .o_degraded       (o_degraded)
   );
 
   // Collect unused bits
@@ -558,10 +633,19 @@ module zci_sf
   // Check that held updates and repairs drain
   a_upd_hold_bounded :
   assert property (upd_hold |-> ##[1:5] !upd_hold);
-  a_rep_hold_once :
-  assert property (rep_hold |=> !rep_hold);
+  // Two walker reads in a row write in two cycles in a row, so a repair is held at most twice
+  a_rep_hold_twice :
+  assert property (rep_hold ##1 rep_hold |=> !rep_hold);
   a_rep_hold_alone :
   assert property (rep_hold |-> !rep_valid_nxt);
+
+  // Check that the two sources of uncorrectable events never meet
+  a_one_uncorrectable_event :
+  assert property (!(lkp_uncorr_evt && walk_uncorr_evt));
+
+  // Check that a dropped scrub is never written
+  a_scrub_not_after_write :
+  assert property (s2_valid_r && (s2_written_r || written_now) |-> !rep_scrub_nxt);
 
   // Check that no write names a quarantined port
   a_write_masked :

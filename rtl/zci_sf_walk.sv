@@ -16,15 +16,22 @@ module zci_sf_walk
     output logic    o_rd_force,
     output sf_set_t o_rd_set,
 
-    // Words read in the previous cycle
-    input sf_entry_t               i_entry [SF_WAYS],
+    // Words and degraded flag read in the previous cycle
+    input sf_entry_t               i_entry   [SF_WAYS],
     input logic      [SF_WAYS-1:0] i_corr,
     input logic      [SF_WAYS-1:0] i_uncorr,
+    input logic                    i_degraded,
 
-    // Other array writes of this cycle
+    // Other array writes of this cycle, and a degraded flag write still held
     input logic    [SF_WAYS-1:0] i_way_we,
     input sf_set_t               i_wr_set,
     input logic                  i_deg_write,
+    input logic                  i_deg_pending,
+    input sf_set_t               i_deg_pending_set,
+
+    // Uncorrectable word found by a lookup
+    input logic    i_found_valid,
+    input sf_set_t i_found_set,
 
     // Walker write
     output logic                     o_wr_valid,
@@ -34,6 +41,16 @@ module zci_sf_walk
     output logic    [   SF_WAYS-1:0] o_wr_poison,
     output logic                     o_wr_deg,
     output logic                     o_wr_deg_value,
+
+    // Flag write planned for the next cycle
+    output logic    o_deg_plan,
+    output sf_set_t o_deg_plan_set,
+    output logic    o_deg_plan_value,
+
+    // ECC events of the write
+    output logic                 o_evt_uncorr,
+    output sf_way_t              o_evt_way,
+    output logic    [SF_WAY_W:0] o_evt_corr_count,
 
     output logic o_busy,
     output logic o_degraded
@@ -129,15 +146,34 @@ module zci_sf_walk
     s1_set_r <= o_rd_set;
   end
 
+  // Note an uncorrectable word that a lookup finds in a set the clear walk has not yet read.
+  // Its broken way may be written again before the walker gets there, and the line it lost
+  // may be cached, so the walker must keep that set degraded. One set is held, and a second
+  // one spoils the walk, which then clears no flag and leaves the slice degraded.
+  logic    found_ahead;
+  logic    held_r;
+  sf_set_t held_set_r;
+  logic    held_hit;
+  logic    spoiled_r;
+  sf_set_t found_offset;
+
+  assign found_offset = i_found_set - ptr_r;
+  assign found_ahead  = i_found_valid && clear_active && LEFT_W'(found_offset) < clear_left_r;
+  assign held_hit     = s1_clear_r && held_r && held_set_r == s1_set_r;
+
   // Choose the ways to rewrite. A way written by an update or repair in this
   // cycle already holds newer data, so the walker leaves it alone.
   sf_entry_t               masked       [SF_WAYS];
   logic      [SF_WAYS-1:0] cancel;
   logic      [SF_WAYS-1:0] rewrite;
   logic                    same_set;
+  logic                    deg_held;
+  logic                    deg_known;
+  logic                    deg_new;
   logic                    deg_write;
   logic                    deg_value;
   logic                    wr_valid_nxt;
+  sf_way_t                 uncorr_way;
 
   assign same_set = i_wr_set == s1_set_r;
 
@@ -148,10 +184,27 @@ module zci_sf_walk
                       && (i_corr[w] || masked[w] != i_entry[w]);
   end
 
-  // A clear keeps a set degraded while it holds an uncorrectable word
-  assign deg_write    = s1_clear_r && !(i_deg_write && same_set);
-  assign deg_value    = |i_uncorr;
-  assign wr_valid_nxt = (|rewrite) || deg_write;
+  always_comb begin
+    uncorr_way = '0;
+    for (int w = SF_WAYS - 1; w >= 0; w--) begin
+      if (i_uncorr[w]) uncorr_way = sf_way_t'(w);
+    end
+  end
+
+  // A repair that sets the flag of this set lands around the walker write, and it counts
+  // the error itself. Any walk sets the flag of a set that was not degraded and counts a
+  // new error. A clear keeps a set degraded while it holds an uncorrectable word or was
+  // noted above.
+  assign deg_held         = i_deg_pending && i_deg_pending_set == s1_set_r;
+  assign deg_known        = i_degraded || deg_held;
+  assign deg_new          = s1_valid_r && (|i_uncorr) && !deg_known;
+  assign deg_value        = (|i_uncorr) || held_hit;
+  assign deg_write        = deg_new || (s1_clear_r && !deg_held && (deg_value || !spoiled_r));
+  assign wr_valid_nxt     = (|rewrite) || deg_write;
+
+  assign o_deg_plan       = deg_write;
+  assign o_deg_plan_set   = s1_set_r;
+  assign o_deg_plan_value = deg_value;
 
   // Register the write
   sf_set_t                 wr_set_r;
@@ -159,6 +212,9 @@ module zci_sf_walk
   sf_entry_t               wr_entry_r     [SF_WAYS];
   logic                    wr_deg_r;
   logic                    wr_deg_value_r;
+  logic                    wr_evt_r;
+  sf_way_t                 wr_evt_way_r;
+  logic      [SF_WAYS-1:0] wr_corr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -174,6 +230,9 @@ module zci_sf_walk
     wr_entry_r     <= masked;
     wr_deg_r       <= deg_write;
     wr_deg_value_r <= deg_value;
+    wr_evt_r       <= deg_new;
+    wr_evt_way_r   <= uncorr_way;
+    wr_corr_r      <= rewrite & i_corr;
   end
 
   // Encode the written words, masked again for a port quarantined since the read
@@ -198,6 +257,17 @@ module zci_sf_walk
   assign o_wr_deg       = wr_deg_r;
   assign o_wr_deg_value = wr_deg_value_r;
 
+  // Count the errors the write removes or records
+  always_comb begin
+    o_evt_corr_count = '0;
+    for (int w = 0; w < SF_WAYS; w++) begin
+      o_evt_corr_count = o_evt_corr_count + (SF_WAY_W + 1)'(wr_corr_r[w]);
+    end
+  end
+
+  assign o_evt_uncorr = wr_valid_r && wr_evt_r;
+  assign o_evt_way    = wr_evt_way_r;
+
   // Track whether any set is degraded. A clear walk ends at the check of its
   // last set, and counts every degraded flag written since it started.
   logic deg_any_r;
@@ -214,8 +284,26 @@ module zci_sf_walk
       deg_kept_r <= 1'b0;
     end else begin
       deg_kept_r <= !i_degraded_clear && (deg_kept_r || deg_set);
-      deg_any_r  <= clear_done ? deg_kept_r || deg_set : deg_any_r || deg_set;
+      deg_any_r  <= clear_done ? deg_kept_r || deg_set || spoiled_r : deg_any_r || deg_set;
     end
+  end
+
+  // Hold the noted set until the walker reads it, and forget both at a new or finished walk
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_degraded_clear || clear_done) begin
+      held_r    <= 1'b0;
+      spoiled_r <= 1'b0;
+    end else if (found_ahead && (!held_r || held_hit)) begin
+      held_r <= 1'b1;
+    end else if (found_ahead && held_set_r != i_found_set) begin
+      spoiled_r <= 1'b1;
+    end else if (held_hit) begin
+      held_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (found_ahead && (!held_r || held_hit)) held_set_r <= i_found_set;
   end
 
   assign o_busy     = want || s1_valid_r || wr_valid_r;
@@ -246,6 +334,14 @@ module zci_sf_walk
   // Walked ways never take an uncorrectable word
   a_no_uncorrectable_rewrite :
   assert property ((rewrite & i_uncorr) == '0);
+
+  // A new uncorrectable word is reported with the write that degrades its set
+  a_event_sets_flag :
+  assert property (o_evt_uncorr |-> o_wr_deg && o_wr_deg_value);
+
+  // A clear walk never clears the flag of the set it holds
+  a_held_kept :
+  assert property (held_hit |-> deg_value && (deg_write || deg_held));
 `endif
 
 endmodule

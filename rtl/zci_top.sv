@@ -661,7 +661,9 @@ module zci_top
       .o_flt              (flt[NUM_PORTS+1+s])
     );
 
-    zci_sf u_sf (
+    zci_sf #(
+      .SLICE(s)
+    ) u_sf (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .o_init_done        (sf_init_done[s]),

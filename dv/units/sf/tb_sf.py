@@ -95,10 +95,23 @@ class Harness:
         self.counts = dict.fromkeys(
             ("held update", "scrub", "scrub dropped", "degraded write", "late update"), 0
         )
+        self.counts.update(dict.fromkeys(
+            ("held scrub dropped", "flag written after read", "walker flag planned",
+             "found ahead of the clear"), 0))
         self.walk_counts = dict.fromkeys(
             ("idle read", "forced read", "write", "cancelled way", "held repair", "masked lookup"), 0
         )
+        self.walk_counts.update(dict.fromkeys(
+            ("held set kept", "walker found uncorrectable", "walker scrub", "clear spoiled"), 0))
         self.events = []
+
+        # ECC events: the one due next cycle, and corrected words not yet reported
+        self.flt_next = None
+        self.owed = 0
+        self.set_writes = {}
+        self.flag_writes = {}
+        self.held_set = None
+        self.spoiled = False
 
         # Quarantine mask and degraded clear driven by the test
         self.quar = 0
@@ -256,19 +269,27 @@ class Harness:
         walk_rd = int(dut.walk_rd.value)
         walk_force = int(dut.walk_rd_force.value)
         walk_wr = int(dut.walk_wr.value)
+        walk_ptr, clear_left = self.walk_ptr, self.clear_left
 
         for way, set_index, bits in injected:
             model.words[way][set_index] ^= bits
 
         self.check(int(dut.o_walk_busy.value) == int(self.walk_busy()), "o_walk_busy")
+        self.check_event()
 
         # Write of this cycle: walker write, then repair, then a registered update
         self.check(walk_wr == int(self.walk_plan is not None), "walker write exactly when planned")
         repair = self.repairs.pop(t, None)
+        pending = repair
         rep_valid = repair is not None
         if repair is not None and walk_wr:
             self.check(t + 1 not in self.repairs, "two repairs held at once")
-            self.repairs[t + 1] = repair
+            set_index, scrub, degraded = repair
+            # The walker write has rewritten every corrected way of the set it read
+            if self.walk_plan["set"] == set_index and scrub is not None:
+                scrub = None
+                self.counts["held scrub dropped"] += 1
+            self.repairs[t + 1] = (set_index, scrub, degraded)
             self.walk_counts["held repair"] += 1
             repair = None
         upd_blocked = rep_valid or walk_wr or walk_force
@@ -301,8 +322,9 @@ class Harness:
                 self.check(int(dut.i_lkp_valid.value) == 0 and not rep_valid and self.upd_pending is None,
                            "walker read in a cycle that a lookup or write wanted")
                 self.walk_counts["idle read"] += 1
-            words, _ = model.snapshot(self.walk_ptr)
-            new_read = (self.walk_ptr, words, self.clear_left > 0)
+            words, side = model.snapshot(self.walk_ptr)
+            new_read = {"set": self.walk_ptr, "words": words, "degraded": side >> SIDE_DEGRADED & 1,
+                        "clearing": self.clear_left > 0, "last": self.clear_left == 1}
             self.walk_reads += 1
             self.walk_ptr = (self.walk_ptr + 1) % SETS
             self.port_left = [max(0, n - 1) for n in self.port_left]
@@ -312,16 +334,25 @@ class Harness:
             self.walk_wait = min(WALK_WAIT, self.walk_wait + 1)
 
         written = set()
-        degraded_write = None
+        flag_write = None
+        added = 0
+        walk_event = None
         if walk_wr:
-            set_index, ways, entries, deg = self.walk_plan
-            for way in ways:
-                entry = mask_entry(entries[way], quar)
+            plan = self.walk_plan
+            set_index = plan["set"]
+            for way in plan["ways"]:
+                entry = mask_entry(plan["entries"][way], quar)
                 model.write_entry(set_index, way, entry)
                 model.write_poison_copy(set_index, way, entry)
                 written.add((set_index, way))
-            if deg is not None:
-                model.set_degraded(set_index, deg)
+            written.add((set_index, None))
+            if plan["deg"] is not None:
+                model.set_degraded(set_index, plan["deg"])
+                flag_write = (set_index, plan["deg"])
+            added = plan["corrected"]
+            if plan["event"] is not None:
+                walk_event = {"code": SYN_ECC_UNCORRECTABLE, "id": plan["event"],
+                              "addr": set_index << 7}
             self.walk_counts["write"] += 1
             self.walk_plan = None
         elif repair is not None:
@@ -331,23 +362,28 @@ class Harness:
                 model.write_entry(set_index, scrub[0], entry)
                 model.write_poison_copy(set_index, scrub[0], entry)
                 written.add((set_index, scrub[0]))
+                added = 1
             if degraded:
                 model.set_degraded(set_index)
-                degraded_write = set_index
+                flag_write = (set_index, 1)
+            written.add((set_index, None))
         elif self.upd_pending is not None and not walk_force:
             model.write_update(self.upd_pending.req, quar)
             written.add((self.upd_pending.req["set"], self.upd_pending.req["way"]))
             self.upd_pending.written = t
             self.upd_pending = None
+        self.set_writes[t] = {set_index for set_index, _ in written}
+        self.flag_writes[t] = flag_write
 
-        # Walker plan from the words read in the previous cycle
+        # Walker plan from the words and flag read in the previous cycle
+        held_hit = False
         if stage is not None:
-            set_index, words, clearing = stage
-            ways, entries, uncorrectable = [], {}, False
+            set_index, words, clearing = stage["set"], stage["words"], stage["clearing"]
+            ways, entries, corrected, uncorr_ways = [], {}, 0, []
             for way in range(WAYS):
                 data, corr, uncorr = ecc_decode(words[way])
-                uncorrectable |= uncorr
                 if uncorr:
+                    uncorr_ways.append(way)
                     continue
                 if (set_index, way) in written:
                     self.walk_counts["cancelled way"] += 1
@@ -356,12 +392,26 @@ class Harness:
                 if corr or masked != data:
                     ways.append(way)
                     entries[way] = masked
+                    corrected += int(corr)
+            deg_held = pending is not None and pending[2] and pending[0] == set_index
+            deg_new = bool(uncorr_ways) and not (stage["degraded"] or deg_held)
+            held_hit = clearing and self.held_set == set_index
+            deg_value = int(bool(uncorr_ways) or held_hit)
             deg = None
-            if clearing and degraded_write != set_index:
-                deg = int(uncorrectable)
+            if deg_new or (clearing and not deg_held and (deg_value or not self.spoiled)):
+                deg = deg_value
+            if held_hit:
+                self.walk_counts["held set kept"] += 1
+            if deg_new:
+                self.walk_counts["walker found uncorrectable"] += 1
+            if corrected:
+                self.walk_counts["walker scrub"] += 1
             if ways or deg is not None:
-                self.walk_plan = (set_index, ways, entries, deg)
+                self.walk_plan = {"set": set_index, "ways": ways, "entries": entries, "deg": deg,
+                                  "corrected": corrected,
+                                  "event": uncorr_ways[0] if deg_new else None}
         self.walk_s1 = new_read
+        clear_done = stage is not None and stage["last"] and clear_left == 0 and not clear
 
         # New walks start at the end of the cycle
         for port in range(NUM_ACE):
@@ -380,39 +430,69 @@ class Harness:
 
         # Repair decision of the lookup in its third cycle
         item = self.inflight.get(t - 2)
+        lookup_event = None
+        found = None
         if item is not None:
-            item.expect, item.scrub, item.new_degraded = expect_lookup(item.req, item.words, item.side, quar)
+            item.expect, item.scrub, _ = expect_lookup(item.req, item.words, item.side, quar)
             if quar:
                 self.walk_counts["masked lookup"] += 1
-            # An update taken after the read makes the scrub word old
-            newer = any(self.taken.get(c) == item.set for c in (t - 2, t - 1))
+            # The degraded flag as the last write since the read leaves it
+            flag = item.side >> SIDE_DEGRADED & 1
+            for cycle in (t - 1, t):
+                if self.flag_writes.get(cycle) and self.flag_writes[cycle][0] == item.set:
+                    flag = self.flag_writes[cycle][1]
+                    self.counts["flag written after read"] += 1
+            if self.walk_plan is not None and self.walk_plan["set"] == item.set \
+                    and self.walk_plan["deg"] is not None:
+                flag = self.walk_plan["deg"]
+                self.counts["walker flag planned"] += 1
+            uncorr = [w for w in range(WAYS) if ecc_decode(item.words[w])[2]]
+            item.expect["degraded"] = int(flag or bool(uncorr))
+            item.new_degraded = bool(uncorr) and not flag
+            # An update taken after the read, or any write to the set, makes the scrub old
+            newer = any(self.taken.get(c) == item.set for c in (t - 2, t - 1)) or any(
+                item.set in self.set_writes.get(c, ()) for c in (t - 1, t))
             scrub = item.scrub if not newer else None
             item.scrubbed = scrub is not None
-            uncorr = [w for w in range(WAYS) if ecc_decode(item.words[w])[2]]
             item.uncorr_way = uncorr[0] if uncorr else None
             if item.scrub is not None:
                 self.counts["scrub dropped" if newer else "scrub"] += 1
             if item.new_degraded:
                 self.counts["degraded write"] += 1
+                lookup_event = {"code": SYN_ECC_UNCORRECTABLE, "id": item.uncorr_way,
+                                "addr": item.req["line"] << 6}
             if scrub is not None or item.new_degraded:
                 self.repairs[t + 1] = (item.set, scrub, item.new_degraded)
+            if uncorr and clear_left and (item.set - walk_ptr) % SETS < clear_left:
+                found = item.set
+                self.counts["found ahead of the clear"] += 1
 
-        # Response and ECC event of the lookup accepted three cycles ago
+        # Set noted ahead of the clear walk, and whether the walk is spoiled
+        if clear or clear_done:
+            self.held_set, self.spoiled = None, False
+        elif found is not None and (self.held_set is None or held_hit):
+            self.held_set = found
+        elif found is not None and self.held_set != found:
+            self.spoiled = True
+            self.walk_counts["clear spoiled"] += 1
+        elif held_hit:
+            self.held_set = None
+
+        # ECC event of the next cycle: an uncorrectable one, else one corrected word owed
+        self.check(lookup_event is None or walk_event is None, "two uncorrectable events at once")
+        take = lookup_event is None and walk_event is None and self.owed > 0
+        self.owed = min(self.owed + added - int(take), 0xFFFF)
+        if lookup_event or walk_event:
+            self.flt_next = dict(lookup_event or walk_event, port=0, chan=0)
+        elif take:
+            self.flt_next = {"code": SYN_ECC_CORRECTED, "id": 0, "addr": 0, "port": 0, "chan": 0}
+        else:
+            self.flt_next = None
+
+        # Response of the lookup accepted three cycles ago
         rsp_valid = int(dut.o_lkp_rsp_valid.value)
-        flt_valid = int(dut.o_flt_valid.value)
         item = self.inflight.pop(t - LATENCY, None)
         self.check(rsp_valid == int(item is not None), "response valid exactly three cycles after acceptance")
-        want_flt = item is not None and (item.new_degraded or item.scrubbed)
-        self.check(flt_valid == int(want_flt), f"o_flt_valid {flt_valid}, expected {int(want_flt)}")
-        if want_flt and flt_valid:
-            flt = FLT.unpack(int(dut.o_flt.value))
-            if item.new_degraded:
-                want = {"code": SYN_ECC_UNCORRECTABLE, "id": item.uncorr_way}
-            else:
-                want = {"code": SYN_ECC_CORRECTED, "id": item.scrub[0]}
-            want.update(port=0, chan=0, addr=item.req["line"] << 6)
-            self.check(flt == want, f"ECC event {flt}, expected {want}")
-            self.events.append(flt)
         if item is not None and rsp_valid:
             rsp = LKP_RSP.unpack(int(dut.o_lkp_rsp.value))
             item.rsp = rsp
@@ -431,7 +511,25 @@ class Harness:
             self.done.append(item)
         for old in [c for c in self.taken if c < t - 8]:
             del self.taken[old]
+        for table in (self.set_writes, self.flag_writes):
+            for old in [c for c in table if c < t - 8]:
+                del table[old]
         self.quar_at.pop(t - 8, None)
+
+    def check_event(self):
+        """Compare the ECC event output with the one the model chose in the previous cycle."""
+        dut = self.dut
+        flt_valid = int(dut.o_flt_valid.value)
+        want = self.flt_next
+        self.check(flt_valid == int(want is not None), f"o_flt_valid {flt_valid}, expected {want}")
+        if flt_valid:
+            flt = FLT.unpack(int(dut.o_flt.value))
+            self.events.append(flt)
+            if want is not None:
+                self.check(flt == want, f"ECC event {flt}, expected {want}")
+
+    def event_count(self, code):
+        return sum(1 for event in self.events if event["code"] == code)
 
     # Direct array reads
 
@@ -760,7 +858,8 @@ async def test_random(dut):
     dut._log.info("random: %d lookups, %d stale, %d corrected", len(harness.done), stale, corrected)
     dut._log.info("random: cases hit %s", harness.counts)
     assert len(harness.done) > 1000
-    assert all(harness.counts.values()), f"a case was never reached: {harness.counts}"
+    basic = ("held update", "scrub", "scrub dropped", "degraded write", "late update")
+    assert all(harness.counts[name] for name in basic), f"a case was never reached: {harness.counts}"
     finish(harness)
 
 
@@ -1129,4 +1228,170 @@ async def test_walk_races(dut):
     bad = check_arrays(harness, walked=0b0001)
     assert bad == 0, f"{bad} words differ after the walk"
     assert int(dut.o_degraded.value) == int(harness.model.any_degraded())
+    finish(harness)
+
+
+def flag_of(harness, set_index):
+    return harness.side_word(set_index) >> SIDE_DEGRADED & 1
+
+
+@cocotb.test()
+async def test_walker_ecc_events(dut):
+    """A walk counts the corrected words it writes back and the uncorrectable words it finds."""
+    harness = await setup(dut, seed=40)
+    rng = random.Random(40)
+    sets = (300, 301, 1200)
+    fill_sets(harness, rng, sets, ports=0b0111)
+    await harness.drain()
+    dut._log.info("flipping one bit in five ways and two bits in one way")
+    singles = [(2, 300), (9, 300), (15, 300), (0, 301), (7, 1200)]
+    for way, set_index in singles:
+        harness.inject(way, set_index, 1 << rng.randrange(35))
+    harness.inject(4, 1200, (1 << 3) | (1 << 21))
+    await RisingEdge(dut.i_clk)
+    await RisingEdge(dut.i_clk)
+    assert not flag_of(harness, 1200)
+
+    dut._log.info("quarantining port 3, which no entry names, so the walk only scrubs")
+    harness.quar = 0b1000
+    cycles = await wait_walk(harness, WALK_BOUND)
+    await harness.drain()
+    corrected = harness.event_count(SYN_ECC_CORRECTED)
+    uncorrectable = [e for e in harness.events if e["code"] == SYN_ECC_UNCORRECTABLE]
+    dut._log.info("walk took %d cycles: %d corrected events, uncorrectable events %s", cycles,
+                  corrected, uncorrectable)
+    assert corrected == len(singles), f"{corrected} corrected events for {len(singles)} words"
+    assert len(uncorrectable) == 1, uncorrectable
+    assert uncorrectable[0]["id"] == 4 and uncorrectable[0]["addr"] == 1200 << 7
+    assert flag_of(harness, 1200), "the walker left the broken set not degraded"
+    assert int(dut.o_degraded.value)
+    for way, set_index in singles:
+        assert ecc_decode(harness.ram_word(way, set_index))[1:] == (False, False), (way, set_index)
+
+    dut._log.info("a lookup of the broken set finds it degraded and counts nothing more")
+    item = harness.lookup(1200, 0x999)
+    await harness.stop()
+    assert item.rsp["degraded"] == 1 and item.rsp["ecc_uncorrectable"] == 1
+    assert harness.event_count(SYN_ECC_UNCORRECTABLE) == 1
+    assert check_arrays(harness) == 0
+    finish(harness)
+
+
+@cocotb.test()
+async def test_two_lookups_one_error(dut):
+    """Lookups of one set in flight together count each error they both find once."""
+    harness = await setup(dut, seed=41)
+    for set_index in (610, 611):
+        for way in range(6):
+            harness.update(set_index, way, tag=0x80 + way, presence=1)
+    await harness.drain()
+
+    dut._log.info("two bits of way 3 flipped, then lookups in back-to-back cycles")
+    harness.inject(3, 610, (1 << 2) | (1 << 30))
+    await RisingEdge(dut.i_clk)
+    pair = [harness.lookup(610, 0x999), harness.lookup(610, 0x998)]
+    await harness.drain()
+    assert pair[1].accept == pair[0].accept + 1, [item.accept for item in pair]
+    assert all(item.rsp["ecc_uncorrectable"] == 1 and item.rsp["degraded"] == 1 for item in pair)
+    uncorrectable = harness.event_count(SYN_ECC_UNCORRECTABLE)
+    dut._log.info("uncorrectable events: %d", uncorrectable)
+    assert uncorrectable == 1, f"{uncorrectable} events for one broken word"
+
+    dut._log.info("one bit of way 1 flipped, then lookups in back-to-back cycles")
+    harness.inject(1, 611, 1 << 9)
+    await RisingEdge(dut.i_clk)
+    pair = [harness.lookup(611, 0x81), harness.lookup(611, 0x81)]
+    await harness.stop()
+    assert pair[1].accept == pair[0].accept + 1, [item.accept for item in pair]
+    assert all(item.rsp["ecc_corrected"] == 1 for item in pair)
+    corrected = harness.event_count(SYN_ECC_CORRECTED)
+    dut._log.info("corrected events: %d", corrected)
+    assert corrected == 1, f"{corrected} events for one corrected word"
+    assert ecc_decode(harness.ram_word(1, 611))[1] is False, "corrected word not written back"
+    finish(harness)
+
+
+@cocotb.test()
+async def test_both_errors_one_lookup(dut):
+    """A lookup that finds a corrected and an uncorrectable word counts both."""
+    harness = await setup(dut, seed=42)
+    set_index = 1700
+    for way in range(8):
+        harness.update(set_index, way, tag=0x60 + way, presence=2)
+    await harness.drain()
+    harness.inject(2, set_index, 1 << 11)
+    harness.inject(5, set_index, (1 << 0) | (1 << 25))
+    await RisingEdge(dut.i_clk)
+    item = harness.lookup(set_index, 0x62)
+    await harness.stop()
+    assert item.rsp["ecc_corrected"] == 1 and item.rsp["ecc_uncorrectable"] == 1
+    assert item.rsp["hit"] == 1 and item.rsp["hit_way"] == 2
+    codes = [event["code"] for event in harness.events]
+    dut._log.info("events: %s", codes)
+    assert codes.count(SYN_ECC_UNCORRECTABLE) == 1 and codes.count(SYN_ECC_CORRECTED) == 1, codes
+    assert ecc_decode(harness.ram_word(2, set_index))[1] is False, "corrected word not written back"
+    finish(harness)
+
+
+@cocotb.test()
+async def test_clear_error_ahead(dut):
+    """A word that breaks ahead of a clear walk keeps its set degraded after the way is rewritten."""
+    harness = await setup(dut, seed=43)
+    rng = random.Random(43)
+
+    async def break_and_rewrite(set_index, way):
+        """Break a way, let a lookup find it, then write the way again."""
+        harness.inject(way, set_index, (1 << 6) | (1 << 19))
+        await RisingEdge(dut.i_clk)
+        item = harness.lookup(set_index, 0x999)
+        await harness.drain()
+        assert item.rsp["ecc_uncorrectable"] == 1 and item.rsp["degraded"] == 1
+        harness.update(set_index, way, tag=0x90 + way, presence=1)
+        await harness.drain()
+        assert ecc_decode(harness.ram_word(way, set_index))[2] is False
+        dut._log.info("  set %d: way %d broken, found and written again, walker at set %d",
+                      set_index, way, harness.walk_ptr)
+
+    dut._log.info("degrading a set, then repairing its way before the flush")
+    old = (harness.walk_ptr + 1500) % SETS
+    fill_sets(harness, rng, (old,))
+    await harness.drain()
+    await break_and_rewrite(old, 3)
+    assert flag_of(harness, old)
+
+    dut._log.info("clear walk; the degraded set breaks again ahead of the walker")
+    harness.clear_pulse = True
+    await RisingEdge(dut.i_clk)
+    await RisingEdge(dut.i_clk)
+    await break_and_rewrite(old, 8)
+    await wait_walk(harness, WALK_BOUND)
+    await harness.drain()
+    assert flag_of(harness, old), "the clear walk cleared a set that broke ahead of it"
+    assert int(dut.o_degraded.value), "the slice reads clean with a degraded set"
+
+    dut._log.info("clear walk; two sets that were not degraded break ahead of the walker")
+    first = (harness.walk_ptr + 1000) % SETS
+    second = (harness.walk_ptr + 1400) % SETS
+    fill_sets(harness, rng, (first, second))
+    await harness.drain()
+    harness.clear_pulse = True
+    await RisingEdge(dut.i_clk)
+    await RisingEdge(dut.i_clk)
+    await break_and_rewrite(first, 1)
+    await break_and_rewrite(second, 12)
+    await wait_walk(harness, WALK_BOUND)
+    await harness.drain()
+    dut._log.info("  flags after the walk: %d %d %d, spoiled walks %d", flag_of(harness, old),
+                  flag_of(harness, first), flag_of(harness, second),
+                  harness.walk_counts["clear spoiled"])
+    assert flag_of(harness, first) and flag_of(harness, second), "a set that broke was cleared"
+    assert int(dut.o_degraded.value)
+
+    dut._log.info("a clear walk with no new error clears every set")
+    harness.clear_pulse = True
+    await wait_walk(harness, WALK_BOUND)
+    await harness.stop()
+    assert not int(dut.o_degraded.value)
+    assert not harness.model.any_degraded()
+    assert check_arrays(harness) == 0
     finish(harness)
