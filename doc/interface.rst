@@ -486,7 +486,10 @@ same line. A B that is already valid when the snoop arrives is not withdrawn.
 The fabric then completes the pending write first, even when it was accepted
 after the snooping request, and reads the line from memory once that write has
 its memory B. It does not wait for the write's WACK. The B of the write is given
-only after the writer's CR for the snoop has arrived. The writer is left in the
+only after the writer's CR for the snoop has arrived. A WriteBack or WriteClean
+completed first in this way clears the exclusive monitors of its line within 64
+cycles of the start of its completion, whatever else the slice carries, and the
+snooping request is answered only after that clear. The writer is left in the
 state its write produces, whatever the type of the snooping request. A WriteBack
 or WriteEvict leaves it invalid. A WriteClean leaves it holding a clean copy,
 not owner-unique, unless the snoop invalidates. If the pending write gets a

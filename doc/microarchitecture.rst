@@ -883,9 +883,10 @@ port: the one with the same ID and line if there is one, else the lowest free
 one, else the one of the port that was set longest ago. Each monitor carries a
 2-bit age, reset to its index. Every set, a reuse of the same ID and line
 included, gives its monitor age 3 and moves each monitor of the port that was
-younger down by one, so age 0 always marks the oldest. A clear removes every
-monitor of a line without changing the ages and is applied before a set of the
-same cycle.
+younger down by one, so age 0 always marks the oldest. Two clear ports, one for
+lookup decisions and one for bypassing writes and held exclusive writes, each
+remove every monitor of a line in the same cycle without changing the ages, and
+both are applied before a set of the same cycle.
 The check of an exclusive write compares only the four monitors of its port.
 
 The tracker decides exclusives at the lookup decision, where it heads the
@@ -928,8 +929,10 @@ tracker, and the completion queue turns its OKAY into EXOKAY, so an error
 response is never changed. A decision that is not replayed clears the monitors
 of its line for the types listed in the interface specification, section
 "Exclusive accesses". A WriteBack or WriteClean that bypasses clears them when
-its bypass starts. That clear is taken in a cycle without a decision clear, and
-the tracker waiting for the write does not see it end before then.
+its bypass starts. That clear goes to the second clear port, where a round-robin
+pick takes one waiting clear in every cycle, so a clear waits at most 63 cycles
+and decision clears never hold it. The tracker waiting for the write does not
+see it end before then, and an assertion in ``zci_trk`` checks the bound.
 
 ``o_port_wait[p]`` is a registered flag that is high while a tracker whose
 requester is ACE port ``p`` has a snoop queued or issued and its result has not

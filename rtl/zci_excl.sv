@@ -20,7 +20,11 @@ module zci_excl
 
     // Clear every monitor of a line, applied at the clock edge before a set of the same cycle
     input logic       i_clr_valid,
-    input line_addr_t i_clr_line
+    input line_addr_t i_clr_line,
+
+    // Clear of a bypassing write, applied like the clear above and in the same cycle
+    input logic       i_bypass_clr_valid,
+    input line_addr_t i_bypass_clr_line
 );
 
   localparam int MON_W = $clog2(MON_PER_PORT);
@@ -56,7 +60,8 @@ module zci_excl
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int m = 0; m < MON_PER_PORT; m++) begin
-        clr_hit[p][m] = i_clr_valid && valid_r[p][m] && line_r[p][m] == i_clr_line;
+        clr_hit[p][m] = valid_r[p][m] && (i_clr_valid && line_r[p][m] == i_clr_line ||
+            i_bypass_clr_valid && line_r[p][m] == i_bypass_clr_line);
       end
     end
   end
@@ -154,6 +159,12 @@ module zci_excl
                    i_clr_valid && !(i_set_valid && i_set_line == i_clr_line) |=>
                    !line_held(
       $past(i_clr_line)
+  ));
+  a_bypass_clear_gone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_bypass_clr_valid && !(i_set_valid && i_set_line == i_bypass_clr_line) |=>
+                   !line_held(
+      $past(i_bypass_clr_line)
   ));
 
   function automatic logic monitor_set(port_t port, id_t id, line_addr_t line);

@@ -791,55 +791,63 @@ module zci_trk
   line_addr_t mon_set_line_r;
   logic       mon_clr_r;
   line_addr_t mon_clr_line_r;
+  logic       bypass_clr_r;
+  line_addr_t bypass_clr_line_r;
   trk_vec_t   pick_clr;
   trk_t       clr_index;
 
   zci_excl u_excl (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_chk_port (a2_r.port),
-      .i_chk_id   (a2_r.id),
-      .i_chk_line (a2_r.line),
-      .o_chk_pass (excl_pass),
-      .i_set_valid(mon_set_r),
-      .i_set_port (mon_set_port_r),
-      .i_set_id   (mon_set_id_r),
-      .i_set_line (mon_set_line_r),
-      .i_clr_valid(mon_clr_r),
-      .i_clr_line (mon_clr_line_r)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_chk_port        (a2_r.port),
+      .i_chk_id          (a2_r.id),
+      .i_chk_line        (a2_r.line),
+      .o_chk_pass        (excl_pass),
+      .i_set_valid       (mon_set_r),
+      .i_set_port        (mon_set_port_r),
+      .i_set_id          (mon_set_id_r),
+      .i_set_line        (mon_set_line_r),
+      .i_clr_valid       (mon_clr_r),
+      .i_clr_line        (mon_clr_line_r),
+      .i_bypass_clr_valid(bypass_clr_r),
+      .i_bypass_clr_line (bypass_clr_line_r)
   );
 
-  // Take the clear of a bypassing write in a cycle without a decision clear. The waiting
-  // tracker does not see the write end before the clear is taken, so the line is not
-  // released to a later exclusive write while its monitors still stand.
+  // Take the clear of one bypassing write in every cycle, on a clear port of its own, so
+  // that decision clears in every cycle cannot hold it. The waiting tracker does not see
+  // the write end before the clear is taken, so the line is not released to a later
+  // exclusive write while its monitors still stand.
   zci_rr_pick #(
       .N(NUM_TRK)
   ) u_pick_clr (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (req_clr),
-      .i_advance(!mon_clr),
+      .i_advance(1'b1),
       .o_grant  (pick_clr)
   );
 
-  assign grant_clr = mon_clr ? '0 : pick_clr;
+  assign grant_clr = pick_clr;
   assign clr_index = trk_index(pick_clr);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mon_set_r <= 1'b0;
-      mon_clr_r <= 1'b0;
+      mon_set_r    <= 1'b0;
+      mon_clr_r    <= 1'b0;
+      bypass_clr_r <= 1'b0;
     end else begin
-      mon_set_r <= mon_set;
-      mon_clr_r <= mon_clr || grant_clr != '0;
+      mon_set_r    <= mon_set;
+      mon_clr_r    <= mon_clr;
+      bypass_clr_r <= grant_clr != '0;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    mon_set_port_r <= a3_r.port;
-    mon_set_id_r   <= a3_r.id;
-    mon_set_line_r <= a3_r.line;
-    mon_clr_line_r <= mon_clr ? a3_r.line : st[clr_index].line;
+    mon_set_port_r    <= a3_r.port;
+    mon_set_id_r      <= a3_r.id;
+    mon_set_line_r    <= a3_r.line;
+    mon_clr_line_r    <= a3_r.line;
+    bypass_clr_line_r <= st[clr_index].line;
   end
 
   // Requesters waiting for snoops
@@ -923,6 +931,19 @@ module zci_trk
   logic [NUM_TRK-1:0][$clog2(AGE_LIMIT+1)-1:0] age_r;
   logic                                        lkp_sent;
 
+  // A bypassing write's monitor clear is taken within this many cycles of its request,
+  // because the round-robin pick grants one waiting clear in every cycle.
+  localparam int CLEAR_WAIT_LIMIT = NUM_TRK;
+
+  logic [NUM_TRK-1:0][$clog2(CLEAR_WAIT_LIMIT+1)-1:0] clr_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < NUM_TRK; t++) begin
+      if (!i_rst_n || !req_clr[t] || grant_clr[t]) clr_wait_r[t] <= '0;
+      else if (clr_wait_r[t] != '1) clr_wait_r[t] <= clr_wait_r[t] + 1'b1;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int t = 0; t < NUM_TRK; t++) begin
       if (!i_rst_n || !valid_vec[t]) age_r[t] <= '0;
@@ -960,8 +981,11 @@ module zci_trk
   a_monitor_set_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    mon_set |-> a3_r.excl && a3_r.txn inside {TXN_READ_NO_SNOOP, TXN_READ_ONCE});
-  a_monitor_clear_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0({mon_clr, grant_clr != '0}));
+  for (genvar t = 0; t < NUM_TRK; t++) begin : g_clear_wait
+    a_monitor_clear_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     int'(clr_wait_r[t]) < CLEAR_WAIT_LIMIT);
+  end
   a_record_after_completion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    done_set |-> o_cpl.port < PORT_W'(NUM_ACE) && o_cpl.slot < SLOT_W'(ACE_WR_SLOTS));

@@ -43,10 +43,12 @@ class MonitorTable:
             entries.pop(0)
         entries.append((ident, line))
 
-    def step(self, set_op=None, clear_line=None):
-        """One clock edge: the clear is applied before a set of the same cycle."""
+    def step(self, set_op=None, clear_line=None, bypass_line=None):
+        """One clock edge: both clears are applied before a set of the same cycle."""
         if clear_line is not None:
             self.clear(clear_line)
+        if bypass_line is not None:
+            self.clear(bypass_line)
         if set_op is not None:
             self.set(*set_op)
 
@@ -76,6 +78,8 @@ class ExclBench:
         dut.i_set_line.value = 0
         dut.i_clr_valid.value = 0
         dut.i_clr_line.value = 0
+        dut.i_bypass_clr_valid.value = 0
+        dut.i_bypass_clr_line.value = 0
         dut.i_chk_port.value = 0
         dut.i_chk_id.value = 0
         dut.i_chk_line.value = 0
@@ -91,12 +95,13 @@ class ExclBench:
             dut.i_set_id.value = self.rng.randrange(1 << ID_W)
             dut.i_set_line.value = self.rng.randrange(1 << LINE_ADDR_W)
             dut.i_clr_valid.value = 0
+            dut.i_bypass_clr_valid.value = 0
             await RisingEdge(dut.i_clk)
         dut.i_rst_n.value = 1
         self.idle()
         self.model.reset()
 
-    async def cycle_op(self, set_op=None, clear_line=None, check=None):
+    async def cycle_op(self, set_op=None, clear_line=None, check=None, bypass_line=None):
         """Present one cycle of inputs, compare the check, then let the edge apply the update."""
         dut = self.dut
         dut.i_set_valid.value = int(set_op is not None)
@@ -105,6 +110,9 @@ class ExclBench:
         dut.i_clr_valid.value = int(clear_line is not None)
         if clear_line is not None:
             dut.i_clr_line.value = clear_line
+        dut.i_bypass_clr_valid.value = int(bypass_line is not None)
+        if bypass_line is not None:
+            dut.i_bypass_clr_line.value = bypass_line
         if check is not None:
             dut.i_chk_port.value, dut.i_chk_id.value, dut.i_chk_line.value = check
         await ReadOnly()
@@ -112,7 +120,7 @@ class ExclBench:
             self.compare(check, int(dut.o_chk_pass.value))
         await RisingEdge(dut.i_clk)
         self.cycle += 1
-        self.model.step(set_op, clear_line)
+        self.model.step(set_op, clear_line, bypass_line)
         self.idle()
 
     def compare(self, check, seen):
@@ -391,18 +399,47 @@ async def random_operations(dut):
     lines = [rng.randrange(1 << LINE_ADDR_W) for _ in range(6)]
     ids = [0, 1, 0x80, 0xFF]
     for step in range(20000):
-        set_op = clear_line = None
+        set_op = clear_line = bypass_line = None
         if rng.random() < 0.5:
             set_op = (rng.randrange(NUM_PORTS), rng.choice(ids), rng.choice(lines))
         if rng.random() < 0.12:
             clear_line = rng.choice(lines)
+        if rng.random() < 0.06:
+            bypass_line = rng.choice(lines)
         valid = bench.model.valid()
         if valid and rng.random() < 0.5:
             check = rng.choice(valid)
         else:
             check = (rng.randrange(NUM_PORTS), rng.choice(ids), rng.choice(lines))
-        await bench.cycle_op(set_op, clear_line, check)
+        await bench.cycle_op(set_op, clear_line, check, bypass_line)
         if step % 5000 == 4999:
             dut._log.info(f"random_operations: {step + 1} cycles, {len(bench.model.valid())} monitors valid")
     await bench.sweep()
     bench.verdict("random_operations")
+
+
+@cocotb.test()
+async def two_clears_one_cycle(dut):
+    """The bypass clear port clears its line in the same cycle as the decision clear."""
+    bench = ExclBench(dut, 10)
+    await bench.start()
+    lines = lines_of(4)
+    for port in (0, 3, 6):
+        for index, line in enumerate(lines):
+            await bench.cycle_op(set_op=(port, 0x10 + index, line))
+
+    # Clear two lines on the two ports together, then one line on both
+    await bench.cycle_op(clear_line=lines[0], bypass_line=lines[1])
+    for port in (0, 3, 6):
+        await bench.expect(port, 0x10, lines[0], False, "decision clear")
+        await bench.expect(port, 0x11, lines[1], False, "bypass clear")
+        await bench.expect(port, 0x12, lines[2], True, "line of neither clear")
+    await bench.cycle_op(clear_line=lines[2], bypass_line=lines[2])
+    await bench.expect(3, 0x12, lines[2], False, "one line on both ports")
+
+    # Clear alone on the bypass port, with a set of the same line taken after it
+    await bench.cycle_op(set_op=(5, 0x20, lines[3]), bypass_line=lines[3])
+    await bench.expect(5, 0x20, lines[3], True, "set after the bypass clear")
+    await bench.expect(0, 0x13, lines[3], False, "bypass clear alone")
+    await bench.sweep()
+    bench.verdict("two_clears_one_cycle")

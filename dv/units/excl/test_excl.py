@@ -13,5 +13,5 @@ def test_excl():
     sources = [rtl / "zci_pkg.sv", rtl / "zci_excl.sv"]
     tests, failures = zci_runner.run("zci_excl", sources, "unit_excl", "tb_excl", test_dir=HERE)
     print(f"zci_excl: {tests} tests, {failures} failures")
-    assert tests == 10
+    assert tests == 11
     assert failures == 0

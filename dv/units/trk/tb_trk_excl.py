@@ -5,6 +5,7 @@ import sys
 from pathlib import Path
 
 import cocotb
+from cocotb.triggers import ReadOnly
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 from tb_trk import LINE_A, LINE_B, LINE_C, expect, fill_set, start  # noqa: E402
@@ -592,6 +593,72 @@ async def bypass_clears_monitor(dut):
         await exclusive_write(h, 4, WRITE_NO_SNOOP, line, 6, False, "write after the bypass")
         h.finish()
         h.task.cancel()
+
+
+@cocotb.test()
+async def bypass_clear_under_clearing_decisions(dut):
+    """A bypassing WriteBack's monitor clear is taken within its bound while lookup
+    decisions clear monitors in every cycle."""
+    bound = NUM_TRK
+    h = await start(dut, snoop_delay=(250, 250), mem_latency=(6, 8))
+    dut.i_quota.value = 127
+    line = line_of(45, 0x123)
+    h.preload({1: "UD"}, line)
+    await exclusive_read(h, 4, READ_NO_SNOOP, line, 6)
+
+    # The WriteBack is allocated behind the ReadOnce before the stream, so that its
+    # allocation leaves no gap in the stream, and bypasses when the snoop result arrives
+    dut._log.info("Monitor on the line, then a ReadOnce meets the owner's pending WriteBack")
+    ro = h.issue(6, READ_ONCE, line)
+    wb = h.issue(1, WRITE_BACK, line, hold=True)
+    while not snoops_of(h, line):
+        await h.cycles(1)
+    wb.hold = False
+    await h.cycles(20)
+
+    dut._log.info("A stream of full-line WriteNoSnoops, whose decisions clear monitors, "
+                  "meets the snoop result")
+    stream = [h.issue(4 + n % 4, WRITE_NO_SNOOP, line_of(100 + n % 900, 0x40 + n // 900))
+              for n in range(500)]
+    for wr in stream:
+        h.history.store(wr.line, h.cycle, wr.value)
+    trace = []
+
+    # Record the bypass clear requests and grants and the decision clears of every cycle
+    while (ro.retired is None or wb.retired is None) and h.cycle < 20000:
+        await h.cycles(1)
+        await ReadOnly()
+        trace.append((int(dut.req_clr.value), int(dut.grant_clr.value), int(dut.mon_clr.value)))
+    first = next((n for n, (requests, _, _) in enumerate(trace) if requests), None)
+    granted = next((n for n, (_, grants, _) in enumerate(trace) if grants), None)
+    expect(h, first is not None and granted is not None, "no bypass clear was requested and taken")
+    if first is not None and granted is not None:
+        # The waiting ReadOnce decides once the clear is taken, so look up to the grant only
+        window = trace[max(0, first - 8):min(granted + 1, first + bound)]
+        dut._log.info(f"  bypass clear requested at trace cycle {first}, taken "
+                      f"{granted - first} cycles later; decision clears in "
+                      f"{sum(c for _, _, c in window)} of the {len(window)} cycles from eight "
+                      "before the request to the grant or the bound")
+        expect(h, first >= 8 and all(clear for _, _, clear in window),
+               "the stream left a cycle without a decision clear")
+        after = trace[first:first + bound]
+        dut._log.info(f"  decision clears in {sum(c for _, _, c in after)} of the {len(after)} "
+                      "cycles from the request")
+    waits = {}
+    longest = 0
+    for requests, grants, _ in trace:
+        for trk in range(NUM_TRK):
+            if requests >> trk & 1 and not grants >> trk & 1:
+                waits[trk] = waits.get(trk, 0) + 1
+                longest = max(longest, waits[trk])
+            else:
+                waits.pop(trk, None)
+    dut._log.info(f"  longest wait of a bypass clear {longest} cycles, bound {bound}")
+    expect(h, longest < bound, f"a bypass clear waited {longest} cycles")
+    await h.wait_for([ro, wb] + stream, limit=20000)
+    expect(h, h.wpend_results > 0, "the snoop did not find the write pending")
+    await exclusive_write(h, 4, WRITE_NO_SNOOP, line, 6, False, "write after the bypass")
+    h.finish()
 
 
 @cocotb.test()
