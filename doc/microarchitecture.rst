@@ -793,6 +793,14 @@ before its poisoned entry has been written. The filter update takes its tag from
 the second line until it has been written. When the lookup finds every way
 poisoned, the entry is dropped with ``ALL_WAYS_POISONED``.
 
+The memory write of a handed-over victim can fail while the hand-over's own
+update is still open. The tracker then queues no poison update into its way,
+which holds the line it handed over, and its next lookup enters the victim's
+line as poisoned. In every tracker a way lock is dropped only after all memory
+responses of the cycle have been applied, so an error that queues a poison
+update in the cycle another update lands keeps the way locked until the poison
+update is written.
+
 Degraded sets
 ~~~~~~~~~~~~~
 

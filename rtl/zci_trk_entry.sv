@@ -447,11 +447,10 @@ module zci_trk_entry
       end
     end
 
-    // Drop the lock when the last filter write lands, but not during a rebuild broadcast
+    // Filter write done
     if (i_upd_done) begin
       upd_busy_nxt = 1'b0;
       upd_alt_nxt  = 1'b0;
-      if (!need_upd_nxt && !(rebuild_r && (need_snp_nxt || snp_busy_nxt))) lock_nxt = 1'b0;
     end
 
     // Issue grants
@@ -502,7 +501,10 @@ module zci_trk_entry
       if (!i_mem_b_err && lock_r && !need_upd_r && !upd_busy_r) lock_nxt = 1'b0;
       if (i_mem_b_err) begin
         if (is_write_data) cpl_resp_nxt[1:0] = RESP_SLVERR;
-        if (lock_r && txn_r != TXN_WRITE_EVICT) begin
+
+        // A hand-over's way holds the line it handed over, so a failed eviction write is
+        // left to the lookup below and never poisons that way
+        if (lock_r && !(txn_r inside {TXN_WRITE_EVICT, TXN_BACK_INVAL})) begin
           if (!need_upd_r) begin
             upd_presence_nxt     = hit_presence_r;
             upd_owner_unique_nxt = 1'b0;
@@ -551,6 +553,14 @@ module zci_trk_entry
       end else if (wait_left == '0 && lock_r && !need_upd_r && !need_wr_r && !wr_busy_r) begin
         lock_nxt = 1'b0;
       end
+    end
+
+    // Drop the lock when the last filter write lands, but not during a rebuild broadcast.
+    // This comes after the memory responses, because an error there in the same cycle can
+    // queue a poison update that still needs the way.
+    if (i_upd_done && !need_upd_nxt && !upd_busy_nxt &&
+        !(rebuild_r && (need_snp_nxt || snp_busy_nxt))) begin
+      lock_nxt = 1'b0;
     end
 
     // Port handshakes

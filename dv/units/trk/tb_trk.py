@@ -136,6 +136,8 @@ class Harness:
         self.store_lines = []
         self.version = 1
         self.debug_line = int(os.environ.get("TRK_DEBUG_LINE", "0"), 0)
+        self.upd_on_write_error = False
+        self.update_error_meet = None
 
     @staticmethod
     def empty_line():
@@ -348,6 +350,8 @@ class Harness:
         dut = self.dut
         cycle = self.cycle
         ready = {name: self.ready() for name in ("upd", "lkp", "snp", "rd", "wr", "cpl")}
+        if self.upd_on_write_error:
+            self.gate_update(ready)
         dut.i_upd_ready.value = ready["upd"]
         dut.i_lkp_ready.value = ready["lkp"]
         dut.i_snp_ready.value = ready["snp"]
@@ -414,6 +418,20 @@ class Harness:
 
         if int(dut.o_flt_valid.value):
             self.faults.append(FLT.unpack(int(dut.o_flt.value)))
+
+    def gate_update(self, ready):
+        """Take a filter update only in a cycle that delivers a memory write error.
+
+        Updates are taken as usual again once a tracker's update and its own write error meet.
+        """
+        dut = self.dut
+        due = self.mem_bs and self.mem_bs[0][0] <= self.cycle and self.mem_bs[0][5]
+        ready["upd"] = int(bool(due))
+        if due and int(dut.o_upd_valid.value):
+            upd_trk = int(dut.u_issue.upd_trk_r.value)
+            if upd_trk == self.mem_bs[0][1]:
+                self.upd_on_write_error = False
+                self.update_error_meet = (self.cycle, upd_trk)
 
     def completion(self, cpl):
         tx = self.by_trk.get(cpl["trk"])

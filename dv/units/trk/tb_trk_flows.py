@@ -386,6 +386,57 @@ async def failed_eviction_write_error(dut):
 
 
 @cocotb.test()
+async def update_write_error_lock(dut):
+    """A hand-over's write error in the cycle its filter update lands poisons the right lines."""
+    h = await start(dut, mem_latency=(20, 20))
+    set_index = 5
+    lines = []
+    for way in range(16):
+        line = line_of(set_index, 0x300 + way)
+        h.preload({1: "UD" if way < 2 else "SC"}, line, way=way)
+        lines.append(line)
+    victim = lines[0]
+    h.write_error_lines.add(victim)
+    dut._log.info("Miss in a full set whose first two lines are dirty; the victim's write-back fails")
+    dut._log.info("  filter updates are taken only in cycles that deliver a write error")
+    h.upd_on_write_error = True
+    rd = h.issue(0, READ_SHARED, line_of(set_index, 0x777))
+
+    # Fail the write-back of the first line the hand-over evicts as well
+    handed = None
+    while h.update_error_meet is None and h.cycle < 4000:
+        await h.cycles(1)
+        if handed is None:
+            evicted = [line for _, _, line, kind, _ in h.snoops
+                       if kind == SNP_CLEAN_INVALID and line != victim]
+            if evicted:
+                handed = evicted[0]
+                h.write_error_lines.add(handed)
+                dut._log.info(f"  hand-over evicts line {handed:#x}, whose write-back fails too")
+                expect(h, handed == lines[1], "the hand-over evicted a clean line")
+    expect(h, h.update_error_meet is not None,
+           "no tracker's filter update met its own write error")
+    if h.update_error_meet is not None:
+        cycle, trk = h.update_error_meet
+        dut._log.info(f"  tracker {trk}: update done and write error together at cycle {cycle}")
+    h.upd_on_write_error = False
+    await h.wait_for([rd], limit=20000)
+
+    # Both failed lines stay in the filter as poisoned, and the rest of the set is intact
+    failed = {line for _, _, line in h.mem_writes if line in h.write_error_lines}
+    dut._log.info(f"  failed write-backs: {sorted(hex(line) for line in failed)}")
+    expect(h, failed == {victim, handed}, f"failed write-backs {failed}")
+    for line in failed:
+        _, entry = h.filter.find(line)
+        expect(h, entry is not None and entry["poison"] == 1,
+               f"line {line:#x} not poisoned after its failed write: {entry}")
+    for line in lines:
+        if line not in failed and h.filter.find(line)[1] is None:
+            h.cache[1].pop(line, None)
+    h.finish()
+
+
+@cocotb.test()
 async def four_failed_evictions(dut):
     """Four evictions fail at once against one port that answers every snoop with an error."""
     h = await start(dut)
