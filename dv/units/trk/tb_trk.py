@@ -138,6 +138,7 @@ class Harness:
         self.debug_line = int(os.environ.get("TRK_DEBUG_LINE", "0"), 0)
         self.upd_on_write_error = False
         self.update_error_meet = None
+        self.cpl_hold = False
 
     @staticmethod
     def empty_line():
@@ -352,6 +353,8 @@ class Harness:
         ready = {name: self.ready() for name in ("upd", "lkp", "snp", "rd", "wr", "cpl")}
         if self.upd_on_write_error:
             self.gate_update(ready)
+        if self.cpl_hold:
+            ready["cpl"] = 0
         dut.i_upd_ready.value = ready["upd"]
         dut.i_lkp_ready.value = ready["lkp"]
         dut.i_snp_ready.value = ready["snp"]

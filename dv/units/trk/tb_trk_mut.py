@@ -6,8 +6,10 @@ from pathlib import Path
 import cocotb
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
-from tb_trk import LINE_A, expect, start  # noqa: E402
-from trk_model import READ_SHARED, SLVERR, WRITE_BACK  # noqa: E402
+from tb_trk import LINE_A, LINE_B, expect, start  # noqa: E402
+from trk_model import (  # noqa: E402
+    CPL, OKAY, READ_NO_SNOOP, READ_SHARED, SLVERR, SYN_MEM_READ_ERROR, WRITE_BACK,
+)
 
 
 async def failed_bypass(dut, early, clock=True):
@@ -56,3 +58,35 @@ async def failed_bypass_after_result(dut):
     """The same error when the WriteBack arrives after the snoop result."""
     dut._log.info("Failed WriteBack allocated after the snoop result")
     await failed_bypass(dut, early=False)
+
+
+@cocotb.test()
+async def read_error_queued_completion(dut):
+    """A completion queued behind another after a memory read error carries no data."""
+    h = await start(dut, mem_latency=(10, 10))
+    h.read_error_lines.add(LINE_B)
+    h.cpl_hold = True
+    dut._log.info("Completions held while a good read and a failing read get their data")
+    good = h.issue(4, READ_NO_SNOOP, LINE_A)
+    await h.cycles(2)
+    bad = h.issue(5, READ_NO_SNOOP, LINE_B)
+    waited = 0
+    while h.errors_sent[SYN_MEM_READ_ERROR] < 4 and waited < 200:
+        await h.cycles(1)
+        waited += 1
+    await h.cycles(2)
+    held = CPL.unpack(int(dut.o_cpl.value)) if int(dut.o_cpl_valid.value) else None
+    dut._log.info(f"  completion held at the output while the error beats arrived: {held}")
+    expect(h, h.errors_sent[SYN_MEM_READ_ERROR] == 4, "the failing read got no data beats")
+    expect(h, held is not None and held["trk"] == good.trk,
+           "the failing read's completion was not queued behind the good one")
+    h.cpl_hold = False
+    await h.wait_for([good, bad])
+    dut._log.info(f"  good read {good.cpl}, failing read {bad.cpl}")
+    expect(h, good.cpl is not None and good.cpl["resp"] & 3 == OKAY and good.cpl["has_data"] == 1,
+           f"good read completion {good.cpl}")
+    expect(h, bad.cpl is not None and bad.cpl["resp"] & 3 == SLVERR,
+           f"failing read completion {bad.cpl}")
+    expect(h, bad.cpl is not None and bad.cpl["has_data"] == 0,
+           f"failing read completion claims data: {bad.cpl}")
+    h.finish()
