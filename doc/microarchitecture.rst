@@ -515,8 +515,8 @@ has waited one cycle. The ready of a response read does not depend on its valid,
 which keeps the port pick in response return short. Read data appears in the
 cycle after the read is accepted, and a read and a write of one beat in one
 cycle return the old beat. ``o_beat_valid`` gives the valid bit of every beat.
-The tracker pulses ``i_clear_valid`` when it retires, which clears the valid
-bits, strobes and error flags of its line. A clear and a write to one line in
+The tracker pulses ``i_clear_valid`` when it retires or hands a failed eviction
+over, which clears the valid bits, strobes and error flags of its line. A clear and a write to one line in
 one cycle keep the write, and a fill write in that cycle stores its whole beat.
 
 Registers
@@ -781,7 +781,10 @@ it. A hit or a free way gets the poisoned entry at once. A full set sends the
 answer through the victim compare, and the decision writes the poisoned entry
 into the victim way and hands the victim's line, presence and owner-unique bit
 to the same tracker, which snoops the holders with CleanInvalid as a new
-eviction. No second tracker is needed, so four eviction trackers failing
+eviction. The hand-over clears the tracker's line in the line buffer, because
+the victim's CD beats are written with ``fill`` and would otherwise leave the
+failed line's data in place. A retirement waits a cycle when it meets that
+clear. No second tracker is needed, so four eviction trackers failing
 together against one port cannot stall the slice. The chain of hand-overs ends,
 because each round poisons one more way and poisoned ways are never victims.
 

@@ -649,6 +649,8 @@ module zci_trk
       .i_req_upd         (req_upd),
       .i_req_cpl         (req_cpl),
       .i_req_retire      (req_retire),
+      .i_handover_valid  (cmd_valid[CMD_VICTIM] && cmd[CMD_VICTIM].handover),
+      .i_handover_trk    (cmd[CMD_VICTIM].trk),
       .o_grant_snp       (grant_snp),
       .o_grant_rd        (grant_rd),
       .o_grant_wr        (grant_wr),

@@ -29,6 +29,10 @@ module zci_trk_issue
     output trk_vec_t o_upd_done,
     output trk_vec_t o_cpl_taken,
 
+    // Hand-over, which clears its tracker's line buffer line
+    input logic i_handover_valid,
+    input trk_t i_handover_trk,
+
     // Requests taken straight from a decision or a data beat
     input  logic       i_lkp_cmd_valid,
     // Only the direct-issue fields of a lookup decision are read here
@@ -164,13 +168,14 @@ module zci_trk_issue
       .o_grant  (pick_cpl)
   );
 
+  // Hold retirement in a cycle in which a hand-over takes the line buffer clear
   zci_rr_pick #(
       .N(NUM_TRK)
   ) u_pick_retire (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
       .i_req    (i_req_retire),
-      .i_advance(1'b1),
+      .i_advance(!i_handover_valid),
       .o_grant  (pick_retire)
   );
 
@@ -179,8 +184,8 @@ module zci_trk_issue
   assign o_grant_wr      = wr_load ? pick_wr : '0;
   assign o_grant_upd     = upd_load ? pick_upd : '0;
   assign o_grant_cpl     = cpl_load ? pick_cpl : '0;
-  assign o_grant_retire  = pick_retire;
-  assign o_retire_valid  = |pick_retire;
+  assign o_grant_retire  = i_handover_valid ? '0 : pick_retire;
+  assign o_retire_valid  = |o_grant_retire;
   assign o_retire_trk    = trk_index(pick_retire);
 
   assign o_rd_direct_ok  = rd_load && i_req_rd == '0;
@@ -339,7 +344,7 @@ module zci_trk_issue
       wr_valid_r   <= wr_valid_nxt;
       upd_valid_r  <= upd_valid_nxt;
       cpl_valid_r  <= cpl_valid_nxt;
-      lbuf_clear_r <= o_retire_valid;
+      lbuf_clear_r <= o_retire_valid || i_handover_valid;
     end
   end
 
@@ -349,7 +354,7 @@ module zci_trk_issue
     wr_r             <= wr_nxt;
     upd_r            <= upd_nxt;
     cpl_r            <= cpl_nxt;
-    lbuf_clear_trk_r <= o_retire_trk;
+    lbuf_clear_trk_r <= i_handover_valid ? i_handover_trk : o_retire_trk;
     if (upd_load) upd_trk_r <= trk_index(pick_upd);
   end
 

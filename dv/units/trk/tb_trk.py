@@ -411,10 +411,12 @@ class Harness:
         if int(dut.o_cpl_valid.value) and ready["cpl"]:
             self.completion(CPL.unpack(int(dut.o_cpl.value)))
 
+        # A clear of a tracker that is still valid comes from a hand-over, else from retirement
         if int(dut.o_lbuf_clear_valid.value):
             trk = int(dut.o_lbuf_clear_trk.value)
             self.lbuf[trk] = self.empty_line()
-            tx = self.by_trk.pop(trk, None)
+            retired = not int(dut.valid_vec.value) >> trk & 1
+            tx = self.by_trk.pop(trk, None) if retired else None
             if tx is not None:
                 tx.retired = cycle
                 self.done.append(tx)
