@@ -498,7 +498,10 @@ same line. A B that is already valid when the snoop arrives is not withdrawn.
 The fabric then completes the pending write first, even when it was accepted
 after the snooping request, and reads the line from memory once that write has
 its memory B. It does not wait for the write's WACK. The B of the write is given
-only after the writer's CR for the snoop has arrived. The writer is left in the
+only after the writer's CR for the snoop has arrived. A WriteBack or WriteClean
+completed first in this way clears the exclusive monitors of its line within 64
+cycles of the start of its completion, whatever else the slice carries, and the
+snooping request is answered only after that clear. The writer is left in the
 state its write produces, whatever the type of the snooping request. A WriteBack
 or WriteEvict leaves it invalid. A WriteClean leaves it holding a clean copy,
 not owner-unique, unless the snoop invalidates. If the pending write gets a
@@ -1049,15 +1052,19 @@ full-line write that was to clear a poisoned line leaves it poisoned when it
 fails.
 
 Filter events name no port. They never increment a port's fault counter and
-never quarantine a port, whatever POLICY holds. Each lookup that repairs its set
-raises at most one event: ECC_UNCORRECTABLE when it finds an uncorrectable word
-in a set that was not yet degraded, otherwise ECC_CORRECTED when it scrubs a
-corrected word. ECC_CORRECTED only increments ECC_CORRECTED and is not logged, so
-that a stuck bit in the filter cannot fill the log. ECC_UNCORRECTABLE increments
-ECC_UNCORRECTABLE, is logged and sets IRQ_STATUS.ECC_UNCORRECTABLE. Its port
-field is 0, the ID field holds the way in bits [3:0], and the address is the
-address of the line that was looked up, which names the slice and set. Two
-lookups of one set in flight together can both report it.
+never quarantine a port, whatever POLICY holds. Each filter error is counted
+once, whether a lookup or a filter walk finds it. A corrected word raises
+ECC_CORRECTED when it is written back, by the repair of a lookup or by a walk
+step, and a corrected word that an update overwrites first is not counted. An
+uncorrectable word raises ECC_UNCORRECTABLE when it makes its set degraded, so a
+further uncorrectable word in a set that is already degraded is not counted.
+ECC_CORRECTED only increments ECC_CORRECTED and is not logged, so that a stuck
+bit in the filter cannot fill the log. A slice raises one filter event a cycle,
+and corrected events wait behind uncorrectable ones. ECC_UNCORRECTABLE
+increments ECC_UNCORRECTABLE, is logged and sets IRQ_STATUS.ECC_UNCORRECTABLE.
+Its port field is 0, the ID field holds the way in bits [3:0], and the address
+names the slice and set. It is the address of the line that was looked up, or,
+for a word found by a walk, the address with tag 0.
 
 The snoop timeout counts from the AC handshake to the CR and, after a CR with
 DataTransfer, to the last CD beat. A CR or last CD beat that arrives exactly
@@ -1117,8 +1124,12 @@ caches of all ACE masters and then write 1 to DEGRADED_CLEAR. The filters then
 walk every set and clear its degraded flag, except in a set that still holds an
 uncorrectable word, because that word may name a line cached after the flush.
 Such a set stays degraded until its broken way is allocated again, and you can
-repeat the clear. STATUS.DEGRADED reads 1 until a clear walk finds no degraded
-set.
+repeat the clear. A set in which a lookup finds an uncorrectable word before the
+walk has reached it also stays degraded, even when its broken way is written
+again before the walk arrives. The walk keeps one such set. If a second one
+breaks, the walk clears no further flag, and you must repeat the clear.
+STATUS.DEGRADED reads 1 until a clear walk finds no degraded set and no set
+breaks ahead of it.
 
 Registers
 ---------

@@ -417,7 +417,11 @@ A stale answer must be replayed. An update (``sf_upd_t``) writes one way and,
 with ``touch``, marks it most recently used. It also writes the way's poison
 copy in the side array through the bit mask. A correctable error is scrubbed by
 a repair write of the lowest corrected way, which is dropped if an update to the
-set was accepted in the cycle of the lookup or the next. An uncorrectable word
+set was accepted in the cycle of the lookup or the next, or if any other write
+reached the set after the read, because that write may have scrubbed the same
+word. The degraded flag that a lookup acts on is the one its set holds after
+every flag write that follows the read, the one the walker has planned for the
+next cycle included. An uncorrectable word
 is never a hit, and the degraded flag of its set is written once. Way locks and
 the decision to replay belong to the tracker.
 
@@ -428,8 +432,11 @@ quarantined port, and poisons and clears owner-unique an entry that names such a
 port owner-unique. An entry left with no presence bit, no poison and no
 owner-unique bit is invalid.
 Every update and repair write passes through the same mask, and so does the
-poison copy written with it. The filter pulses ``o_flt_valid`` with the ECC
-event of a lookup in the cycle of its answer.
+poison copy written with it. The filter pulses ``o_flt_valid`` with the
+uncorrectable event of a lookup in the cycle of its answer, and with that of a
+walker step in the cycle after its write. Corrected words are counted as their
+repair or walker write lands and leave as ECC_CORRECTED events, one in each
+cycle without an uncorrectable event.
 
 Filter walker
 ~~~~~~~~~~~~~
@@ -449,11 +456,17 @@ way that changes two cycles after the read, together with their poison copies.
 That write goes ahead of repairs and updates, which wait in their registers. A
 way written by an update or repair in the cycle between read and write is left
 alone, because it already holds the newer entry. An uncorrectable word is never
-rewritten. A step of a clear walk also writes the degraded flag, set exactly
-when the set holds an uncorrectable word. The walker raises no ECC event, and
-the next lookup of the set reports what it finds. ``o_degraded`` is set by
-every degraded flag written and cleared at the end of a clear walk that wrote
-none.
+rewritten. The walker reads the side array with the ways. A step that finds an
+uncorrectable word in a set that is not degraded sets its flag and raises
+ECC_UNCORRECTABLE, and a step counts each corrected word it writes back. A
+degraded flag that a held repair sets for the same set is left to that repair.
+A step of a clear walk also writes the degraded flag, set when the set holds an
+uncorrectable word. A lookup that finds an uncorrectable word in a set the clear
+walk has not read yet notes that set, and the walk keeps its flag set when it
+gets there, because the broken way may have been written again in between. The
+walk notes one set, and a second one spoils it, after which it writes no zero
+flag. ``o_degraded`` is set by every degraded flag written and cleared at the
+end of a clear walk that wrote none and was not spoiled.
 
 Under a lookup every cycle a step takes at most 19 cycles, which bounds a walk
 to 38,915 cycles. The walk takes at most one macro cycle in 16 for its reads,
@@ -596,9 +609,9 @@ which keeps the port pick in response return short. Read data appears in the
 cycle after the read is accepted, and a read and a write of one beat in one
 cycle return the old beat. Every write is reported on ``o_wr_valid`` and
 ``o_wr`` of its bank for the read-data notices. The tracker pulses
-``i_clear_valid`` when it retires, which clears the strobes and error flags of
-its line. A clear and a write to one line in one cycle keep the write, and a
-fill write in that cycle stores its whole beat.
+``i_clear_valid`` when it retires or hands a failed eviction over, which clears
+the strobes and error flags of its line. A clear and a write to one line in one
+cycle keep the write, and a fill write in that cycle stores its whole beat.
 
 Registers
 ~~~~~~~~~
@@ -870,7 +883,10 @@ it. A hit or a free way gets the poisoned entry at once. A full set sends the
 answer through the victim compare, and the decision writes the poisoned entry
 into the victim way and hands the victim's line, presence and owner-unique bit
 to the same tracker, which snoops the holders with CleanInvalid as a new
-eviction. No second tracker is needed, so four eviction trackers failing
+eviction. The hand-over clears the tracker's line in the line buffer, because
+the victim's CD beats are written with ``fill`` and would otherwise leave the
+failed line's data in place. A retirement waits a cycle when it meets that
+clear. No second tracker is needed, so four eviction trackers failing
 together against one port cannot stall the slice. The chain of hand-overs ends,
 because each round poisons one more way and poisoned ways are never victims.
 
@@ -881,6 +897,14 @@ its own tail mark until the tracker releases, so no request reads that line
 before its poisoned entry has been written. The filter update takes its tag from
 the second line until it has been written. When the lookup finds every way
 poisoned, the entry is dropped with ``ALL_WAYS_POISONED``.
+
+The memory write of a handed-over victim can fail while the hand-over's own
+update is still open. The tracker then queues no poison update into its way,
+which holds the line it handed over, and its next lookup enters the victim's
+line as poisoned. In every tracker a way lock is dropped only after all memory
+responses of the cycle have been applied, so an error that queues a poison
+update in the cycle another update lands keeps the way locked until the poison
+update is written.
 
 Degraded sets
 ~~~~~~~~~~~~~
@@ -982,9 +1006,10 @@ port: the one with the same ID and line if there is one, else the lowest free
 one, else the one of the port that was set longest ago. Each monitor carries a
 2-bit age, reset to its index. Every set, a reuse of the same ID and line
 included, gives its monitor age 3 and moves each monitor of the port that was
-younger down by one, so age 0 always marks the oldest. A clear removes every
-monitor of a line without changing the ages and is applied before a set of the
-same cycle.
+younger down by one, so age 0 always marks the oldest. Two clear ports, one for
+lookup decisions and one for bypassing writes and held exclusive writes, each
+remove every monitor of a line in the same cycle without changing the ages, and
+both are applied before a set of the same cycle.
 The check of an exclusive write compares only the four monitors of its port.
 
 The tracker decides exclusives at the lookup decision, where it heads the
@@ -1027,8 +1052,10 @@ tracker, and the completion queue turns its OKAY into EXOKAY, so an error
 response is never changed. A decision that is not replayed clears the monitors
 of its line for the types listed in the interface specification, section
 "Exclusive accesses". A WriteBack or WriteClean that bypasses clears them when
-its bypass starts. That clear is taken in a cycle without a decision clear, and
-the tracker waiting for the write does not see it end before then.
+its bypass starts. That clear goes to the second clear port, where a round-robin
+pick takes one waiting clear in every cycle, so a clear waits at most 63 cycles
+and decision clears never hold it. The tracker waiting for the write does not
+see it end before then, and an assertion in ``zci_trk`` checks the bound.
 
 ``o_port_wait[p]`` is a registered flag that is high while a tracker whose
 requester is ACE port ``p`` has a snoop queued or issued and its result has not
