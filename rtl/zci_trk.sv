@@ -4,7 +4,10 @@ module zci_trk
   import zci_pkg::*;
   import zci_trk_pkg::*;
 #(
-    parameter int SLICE = 0
+    parameter int SLICE         = 0,
+    parameter int TRACKERS      = NUM_TRK,
+    parameter int RESERVE_MU    = TRK_RSV_MU,
+    parameter int RESERVE_EVICT = TRK_RSV_EVICT
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -82,9 +85,12 @@ module zci_trk
     output logic [NUM_ACE-1:0] o_port_wait
 );
 
+  // Tracker vectors at the size of this instance
+  typedef logic [TRACKERS-1:0] trk_vec_t;
+
   localparam int CNT_W = TRK_CNT_W + 1;
 
-  trk_state_t                st              [ NUM_TRK];
+  trk_state_t                st              [TRACKERS];
   trk_vec_t                  valid_vec;
   trk_vec_t                  holds_vec;
   trk_vec_t                  tail_vec;
@@ -92,11 +98,11 @@ module zci_trk
   trk_vec_t                  write_open_vec;
   trk_vec_t                  bypass_done_vec;
   trk_vec_t                  lock_vec;
-  line_addr_t [ NUM_TRK-1:0] line_vec;
-  sf_way_t    [ NUM_TRK-1:0] way_vec;
-  ace_mask_t  [ NUM_TRK-1:0] mu_wb_port;
-  ace_mask_t  [ NUM_TRK-1:0] mu_wc_port;
-  ace_mask_t  [ NUM_TRK-1:0] wpend_port;
+  line_addr_t [TRACKERS-1:0] line_vec;
+  sf_way_t    [TRACKERS-1:0] way_vec;
+  ace_mask_t  [TRACKERS-1:0] mu_wb_port;
+  ace_mask_t  [TRACKERS-1:0] mu_wc_port;
+  ace_mask_t  [TRACKERS-1:0] wpend_port;
 
   // Per-tracker strobes
   trk_alloc_t                alloc_info;
@@ -107,10 +113,10 @@ module zci_trk
   trk_vec_t                  untail_alt;
   trk_vec_t                  alt_vec;
   trk_vec_t                  alt_tail_vec;
-  line_addr_t [ NUM_TRK-1:0] alt_line_vec;
-  ace_mask_t  [ NUM_TRK-1:0] wcancel_sel;
+  line_addr_t [TRACKERS-1:0] alt_line_vec;
+  ace_mask_t  [TRACKERS-1:0] wcancel_sel;
   trk_vec_t                  lkp_rsp_sel;
-  logic       [CMD_SRCS-1:0] cmd_sel         [ NUM_TRK];
+  logic       [CMD_SRCS-1:0] cmd_sel         [TRACKERS];
   trk_cmd_t                  cmd             [CMD_SRCS];
   logic       [CMD_SRCS-1:0] cmd_valid;
   trk_vec_t                  grant_lkp;
@@ -154,8 +160,10 @@ module zci_trk
   trk_vec_t                  flt_busy;
   trk_vec_t                  snp_open_vec;
 
-  for (genvar t = 0; t < NUM_TRK; t++) begin : g_entry
-    zci_trk_entry u_entry (
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_entry
+    zci_trk_entry #(
+        .TRACKERS(TRACKERS)
+    ) u_entry (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_alloc_valid  (alloc_sel[t]),
@@ -250,9 +258,9 @@ module zci_trk
   logic       evict_go;
   logic       lkp_direct;
 
-  function automatic trk_vec_t wpend_has(ace_mask_t [NUM_TRK-1:0] waits, ace_mask_t port);
+  function automatic trk_vec_t wpend_has(ace_mask_t [TRACKERS-1:0] waits, ace_mask_t port);
     trk_vec_t hit;
-    for (int i = 0; i < NUM_TRK; i++) hit[i] = (waits[i] & port) != '0;
+    for (int i = 0; i < TRACKERS; i++) hit[i] = (waits[i] & port) != '0;
     return hit;
   endfunction
 
@@ -329,9 +337,9 @@ module zci_trk
   always_comb begin
     mu_after = int'(mu_cnt_r) + int'(i_alloc_valid && alloc_mu);
     free_after = int'(free_cnt_r) - int'(i_alloc_valid) - int'(victim_pending);
-    reserve_evict = (int'(evict_cnt_r) < TRK_RSV_EVICT) ? TRK_RSV_EVICT - int'(evict_cnt_r) : 0;
-    reserve_mu = (mu_after < TRK_RSV_MU) ? TRK_RSV_MU - mu_after : 0;
-    normal_reserve_mu = (mu_after + 1 < TRK_RSV_MU) ? TRK_RSV_MU - mu_after - 1 : 0;
+    reserve_evict = (int'(evict_cnt_r) < RESERVE_EVICT) ? RESERVE_EVICT - int'(evict_cnt_r) : 0;
+    reserve_mu = (mu_after < RESERVE_MU) ? RESERVE_MU - mu_after : 0;
+    normal_reserve_mu = (mu_after + 1 < RESERVE_MU) ? RESERVE_MU - mu_after - 1 : 0;
     check_step = 2'(i_alloc_valid) + 2'(victim_pending);
     o_can_alloc_normal = (i_alloc_valid && alloc_mu) ? normal_mu_ok_r[check_step] :
         normal_ok_r[check_step];
@@ -402,7 +410,7 @@ module zci_trk
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      free_cnt_r  <= CNT_W'(NUM_TRK);
+      free_cnt_r  <= CNT_W'(TRACKERS);
       evict_cnt_r <= '0;
       mu_cnt_r    <= '0;
       port_cnt_r  <= '0;
@@ -437,7 +445,7 @@ module zci_trk
 
   // Stage a replay or chain-head lookup one cycle ahead of the filter request
   zci_rr_pick #(
-      .N(NUM_TRK)
+      .N(TRACKERS)
   ) u_pick_lkp (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -580,14 +588,15 @@ module zci_trk
     int       reserve;
     free_left    = ~valid_vec & ~(i_alloc_valid ? alloc_onehot : '0);
     evict_onehot = trk_highest(free_left);
-    reserve      = (mu_after < TRK_RSV_MU) ? TRK_RSV_MU - mu_after : 0;
+    reserve      = (mu_after < RESERVE_MU) ? RESERVE_MU - mu_after : 0;
     evict_room   = int'(free_cnt_r) - int'(i_alloc_valid) > reserve && |free_left;
   end
 
   assign evict_sel = evict_go ? evict_onehot : '0;
 
   zci_trk_decide #(
-      .SLICE(SLICE)
+      .SLICE   (SLICE),
+      .TRACKERS(TRACKERS)
   ) u_decide (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -619,7 +628,9 @@ module zci_trk
   );
 
   // Snoop results
-  zci_trk_snoop u_snoop (
+  zci_trk_snoop #(
+      .TRACKERS(TRACKERS)
+  ) u_snoop (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_snp_rsp_valid(i_snp_rsp_valid),
@@ -639,7 +650,9 @@ module zci_trk
   );
 
   // Requests towards the other units
-  zci_trk_issue u_issue (
+  zci_trk_issue #(
+      .TRACKERS(TRACKERS)
+  ) u_issue (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
       .i_state           (st),
@@ -761,7 +774,7 @@ module zci_trk
         write_open_vec;
     ahead_wb = '0;
     ahead_wc = '0;
-    for (int t = 0; t < NUM_TRK; t++) begin
+    for (int t = 0; t < TRACKERS; t++) begin
       if (ahead[t]) begin
         ahead_wb = ahead_wb | mu_wb_port[t];
         ahead_wc = ahead_wc | mu_wc_port[t];
@@ -813,7 +826,7 @@ module zci_trk
   // tracker does not see the write end before the clear is taken, so the line is not
   // released to a later exclusive write while its monitors still stand.
   zci_rr_pick #(
-      .N(NUM_TRK)
+      .N(TRACKERS)
   ) u_pick_clr (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -848,7 +861,7 @@ module zci_trk
 
   always_comb begin
     port_wait_nxt = '0;
-    for (int t = 0; t < NUM_TRK; t++) begin
+    for (int t = 0; t < TRACKERS; t++) begin
       if (snp_open_vec[t]) port_wait_nxt = port_wait_nxt | port_mask(st[t].port);
     end
   end
@@ -863,7 +876,8 @@ module zci_trk
 
   // Fault events
   zci_trk_flt #(
-      .SLICE(SLICE)
+      .SLICE   (SLICE),
+      .TRACKERS(TRACKERS)
   ) u_flt (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -903,7 +917,7 @@ module zci_trk
 
   // Match cancelled write-pending writes with the trackers of their line
   always_comb begin
-    for (int t = 0; t < NUM_TRK; t++) begin
+    for (int t = 0; t < TRACKERS; t++) begin
       wcancel_sel[t] = '0;
       for (int p = 0; p < NUM_ACE; p++) begin
         if (i_wcancel_valid[p] && i_wcancel[p].line == line_vec[t]) begin
@@ -920,11 +934,11 @@ module zci_trk
   // RACK/WACK timeouts of 4,096 cycles several times over.
   localparam int AGE_LIMIT = 100000;
 
-  logic [NUM_TRK-1:0][$clog2(AGE_LIMIT+1)-1:0] age_r;
-  logic                                        lkp_sent;
+  logic [TRACKERS-1:0][$clog2(AGE_LIMIT+1)-1:0] age_r;
+  logic                                         lkp_sent;
 
   always_ff @(posedge i_clk) begin
-    for (int t = 0; t < NUM_TRK; t++) begin
+    for (int t = 0; t < TRACKERS; t++) begin
       if (!i_rst_n || !valid_vec[t]) age_r[t] <= '0;
       else if (age_r[t] != '1) age_r[t] <= age_r[t] + 1'b1;
     end
@@ -944,7 +958,7 @@ module zci_trk
   a_alloc_mu_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_can_alloc_mu == 1'b0 |=> !(i_alloc_valid && alloc_mu));
-  for (genvar t = 0; t < NUM_TRK; t++) begin : g_age
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_age
     a_retire_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(age_r[t]) < AGE_LIMIT);
   end
@@ -965,13 +979,13 @@ module zci_trk
   a_record_after_completion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    done_set |-> o_cpl.port < PORT_W'(NUM_ACE) && o_cpl.slot < SLOT_W'(ACE_WR_SLOTS));
-  for (genvar t = 0; t < NUM_TRK; t++) begin : g_record
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_record
     a_record_replaces_tracker :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      done_set && o_cpl.trk == trk_t'(t) |=> !write_open_vec[t]);
   end
   a_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_cnt_r) == NUM_TRK - $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_cnt_r) == TRACKERS - $countones(
       valid_vec
   ));
 `endif

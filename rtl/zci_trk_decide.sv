@@ -4,7 +4,8 @@ module zci_trk_decide
   import zci_pkg::*;
   import zci_trk_pkg::*;
 #(
-    parameter int SLICE = 0
+    parameter int SLICE    = 0,
+    parameter int TRACKERS = NUM_TRK
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -24,15 +25,15 @@ module zci_trk_decide
     input logic                      i_excl_pass,
 
     // Trackers
-    input trk_vec_t                 i_valid,
-    input line_addr_t [NUM_TRK-1:0] i_lines,
-    input trk_vec_t                 i_lock,
-    input sf_way_t    [NUM_TRK-1:0] i_ways,
-    input logic                     i_alloc_valid,
-    input line_addr_t               i_alloc_line,
-    input logic                     i_evict_room,
-    input logic                     i_rd_direct_ok,
-    input logic                     i_snp_direct_ok,
+    input logic       [TRACKERS-1:0] i_valid,
+    input line_addr_t [TRACKERS-1:0] i_lines,
+    input logic       [TRACKERS-1:0] i_lock,
+    input sf_way_t    [TRACKERS-1:0] i_ways,
+    input logic                      i_alloc_valid,
+    input line_addr_t                i_alloc_line,
+    input logic                      i_evict_room,
+    input logic                      i_rd_direct_ok,
+    input logic                      i_snp_direct_ok,
 
     // Decisions
     output logic       o_lkp_cmd_valid,

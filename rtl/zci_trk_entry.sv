@@ -3,18 +3,20 @@
 module zci_trk_entry
   import zci_pkg::*;
   import zci_trk_pkg::*;
-(
+#(
+    parameter int TRACKERS = NUM_TRK
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Allocation
-    input logic                     i_alloc_valid,
-    input trk_alloc_t               i_alloc,
-    input logic                     i_evict_valid,
-    input trk_alloc_t               i_evict,
-    input logic                     i_untail,
-    input logic                     i_untail_alt,
-    input logic       [NUM_TRK-1:0] i_holds,
+    input logic                      i_alloc_valid,
+    input trk_alloc_t                i_alloc,
+    input logic                      i_evict_valid,
+    input trk_alloc_t                i_evict,
+    input logic                      i_untail,
+    input logic                      i_untail_alt,
+    input logic       [TRACKERS-1:0] i_holds,
 
     // Decisions
     input logic                    i_lkp_rsp,

@@ -4,65 +4,69 @@ module zci_trk_flt
   import zci_pkg::*;
   import zci_trk_pkg::*;
 #(
-    parameter int SLICE = 0
+    parameter int SLICE    = 0,
+    parameter int TRACKERS = NUM_TRK
 ) (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  logic       i_snp_rsp_valid,
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_snp_rsp_valid,
     // Each source is read only for the fields of its own kind of event
     /* verilator lint_off UNUSEDSIGNAL */
-    input  flt_note_t  i_lkp,
-    input  flt_note_t  i_snp,
-    input  snp_rsp_t   i_snp_rsp,
-    input  logic       i_mem_rbeat_valid,
-    input  mem_rbeat_t i_mem_rbeat,
-    input  logic       i_mem_b_valid,
-    input  mem_b_t     i_mem_b,
-    input  trk_state_t i_state          [NUM_TRK],
+    input  flt_note_t                 i_lkp,
+    input  flt_note_t                 i_snp,
+    input  snp_rsp_t                  i_snp_rsp,
+    input  logic                      i_mem_rbeat_valid,
+    input  mem_rbeat_t                i_mem_rbeat,
+    input  logic                      i_mem_b_valid,
+    input  mem_b_t                    i_mem_b,
+    input  trk_state_t                i_state          [TRACKERS],
     /* verilator lint_on UNUSEDSIGNAL */
-    output trk_vec_t   o_busy,
-    output logic       o_flt_valid,
-    output flt_t       o_flt
+    output logic       [TRACKERS-1:0] o_busy,
+    output logic                      o_flt_valid,
+    output flt_t                      o_flt
 );
+
+  // Tracker vectors at the size of this instance
+  typedef logic [TRACKERS-1:0] trk_vec_t;
 
   localparam int RD_CNT_W = BEAT_W + 1;
 
   // Pending events, kept per tracker until they are logged
-  trk_vec_t                             lkp_pend_r;
-  trk_vec_t                             lkp_pend_nxt;
-  syn_e     [NUM_TRK-1:0]               lkp_code_r;
-  syn_e     [NUM_TRK-1:0]               lkp_code_nxt;
-  chan_e    [NUM_TRK-1:0]               lkp_chan_r;
-  chan_e    [NUM_TRK-1:0]               lkp_chan_nxt;
-  trk_vec_t                             snp_pend_r;
-  trk_vec_t                             snp_pend_nxt;
-  port_t    [NUM_TRK-1:0]               snp_port_r;
-  port_t    [NUM_TRK-1:0]               snp_port_nxt;
-  logic     [NUM_TRK-1:0][RD_CNT_W-1:0] rd_cnt_r;
-  logic     [NUM_TRK-1:0][RD_CNT_W-1:0] rd_cnt_nxt;
-  trk_vec_t                             wr_pend_r;
-  trk_vec_t                             wr_pend_nxt;
-  port_t    [NUM_TRK-1:0]               data_port_r;
-  port_t    [NUM_TRK-1:0]               data_port_nxt;
-  trk_vec_t                             cancel_pend_r;
-  trk_vec_t                             cancel_pend_nxt;
-  port_t    [NUM_TRK-1:0]               cancel_port_r;
-  port_t    [NUM_TRK-1:0]               cancel_port_nxt;
+  trk_vec_t                              lkp_pend_r;
+  trk_vec_t                              lkp_pend_nxt;
+  syn_e     [TRACKERS-1:0]               lkp_code_r;
+  syn_e     [TRACKERS-1:0]               lkp_code_nxt;
+  chan_e    [TRACKERS-1:0]               lkp_chan_r;
+  chan_e    [TRACKERS-1:0]               lkp_chan_nxt;
+  trk_vec_t                              snp_pend_r;
+  trk_vec_t                              snp_pend_nxt;
+  port_t    [TRACKERS-1:0]               snp_port_r;
+  port_t    [TRACKERS-1:0]               snp_port_nxt;
+  logic     [TRACKERS-1:0][RD_CNT_W-1:0] rd_cnt_r;
+  logic     [TRACKERS-1:0][RD_CNT_W-1:0] rd_cnt_nxt;
+  trk_vec_t                              wr_pend_r;
+  trk_vec_t                              wr_pend_nxt;
+  port_t    [TRACKERS-1:0]               data_port_r;
+  port_t    [TRACKERS-1:0]               data_port_nxt;
+  trk_vec_t                              cancel_pend_r;
+  trk_vec_t                              cancel_pend_nxt;
+  port_t    [TRACKERS-1:0]               cancel_port_r;
+  port_t    [TRACKERS-1:0]               cancel_port_nxt;
 
-  trk_vec_t                             pend_any;
-  trk_vec_t                             pick;
-  logic                                 flt_valid_r;
-  logic                                 flt_valid_nxt;
-  flt_t                                 flt_r;
-  flt_t                                 flt_nxt;
+  trk_vec_t                              pend_any;
+  trk_vec_t                              pick;
+  logic                                  flt_valid_r;
+  logic                                  flt_valid_nxt;
+  flt_t                                  flt_r;
+  flt_t                                  flt_nxt;
 
-  for (genvar t = 0; t < NUM_TRK; t++) begin : g_pend
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_pend
     assign pend_any[t] = lkp_pend_r[t] || snp_pend_r[t] || rd_cnt_r[t] != '0 || wr_pend_r[t]
         || cancel_pend_r[t];
   end
 
   zci_rr_pick #(
-      .N(NUM_TRK)
+      .N(TRACKERS)
   ) u_pick_flt (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -147,7 +151,7 @@ module zci_trk_flt
     if (i_mem_b_valid && i_mem_b.err) wr_pend_nxt[i_mem_b.trk] = 1'b1;
 
     // Note a waiting tracker whose write-pending write was cancelled, naming the writer
-    for (int t = 0; t < NUM_TRK; t++) begin
+    for (int t = 0; t < TRACKERS; t++) begin
       if (i_state[t].cancel_hit != '0) begin
         cancel_pend_nxt[t] = 1'b1;
         for (int p = NUM_ACE - 1; p >= 0; p--) begin
@@ -200,7 +204,7 @@ module zci_trk_flt
   assign o_flt       = flt_r;
 
 `ifndef SYNTHESIS
-  for (genvar t = 0; t < NUM_TRK; t++) begin : g_checks
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_checks
     a_pend_on_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_any[t] |-> i_state[t].valid);
     a_rd_cnt_bound :

@@ -3,53 +3,55 @@
 module zci_trk_issue
   import zci_pkg::*;
   import zci_trk_pkg::*;
-(
+#(
+    parameter int TRACKERS = NUM_TRK
+) (
     input logic       i_clk,
     input logic       i_rst_n,
     // A whole tracker state is passed in and only the fields of each queue are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input trk_state_t i_state[NUM_TRK],
+    input trk_state_t i_state[TRACKERS],
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Requests and grants
-    input  trk_vec_t i_req_snp,
-    input  trk_vec_t i_req_rd,
-    input  trk_vec_t i_req_wr,
-    input  trk_vec_t i_req_upd,
-    input  trk_vec_t i_req_cpl,
-    input  trk_vec_t i_req_retire,
-    output trk_vec_t o_grant_snp,
-    output trk_vec_t o_grant_rd,
-    output trk_vec_t o_grant_wr,
-    output trk_vec_t o_grant_upd,
-    output trk_vec_t o_grant_cpl,
-    output trk_vec_t o_grant_retire,
-    output logic     o_retire_valid,
-    output trk_t     o_retire_trk,
-    output trk_vec_t o_upd_done,
-    output trk_vec_t o_cpl_taken,
+    input  logic [TRACKERS-1:0] i_req_snp,
+    input  logic [TRACKERS-1:0] i_req_rd,
+    input  logic [TRACKERS-1:0] i_req_wr,
+    input  logic [TRACKERS-1:0] i_req_upd,
+    input  logic [TRACKERS-1:0] i_req_cpl,
+    input  logic [TRACKERS-1:0] i_req_retire,
+    output logic [TRACKERS-1:0] o_grant_snp,
+    output logic [TRACKERS-1:0] o_grant_rd,
+    output logic [TRACKERS-1:0] o_grant_wr,
+    output logic [TRACKERS-1:0] o_grant_upd,
+    output logic [TRACKERS-1:0] o_grant_cpl,
+    output logic [TRACKERS-1:0] o_grant_retire,
+    output logic                o_retire_valid,
+    output trk_t                o_retire_trk,
+    output logic [TRACKERS-1:0] o_upd_done,
+    output logic [TRACKERS-1:0] o_cpl_taken,
 
     // Requests taken straight from a decision or a data beat
-    input  logic       i_lkp_cmd_valid,
+    input  logic                      i_lkp_cmd_valid,
     // Only the direct-issue fields of a lookup decision are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  trk_cmd_t   i_lkp_cmd,
-    input  lkp_info_t  i_lkp,
+    input  trk_cmd_t                  i_lkp_cmd,
+    input  lkp_info_t                 i_lkp,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       i_snp_cmd_valid,
+    input  logic                      i_snp_cmd_valid,
     // Only the completion fields of a snoop decision are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  trk_cmd_t   i_snp_cmd,
+    input  trk_cmd_t                  i_snp_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       i_mem_rbeat_valid,
+    input  logic                      i_mem_rbeat_valid,
     // Beats of one read arrive in order, so only the last flag is needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input  mem_rbeat_t i_mem_rbeat,
+    input  mem_rbeat_t                i_mem_rbeat,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic       o_rd_direct_ok,
-    output logic       o_snp_direct_ok,
-    output logic       o_cpl_direct_ok,
-    output trk_vec_t   o_cpl_direct_sel,
+    output logic                      o_rd_direct_ok,
+    output logic                      o_snp_direct_ok,
+    output logic                      o_cpl_direct_ok,
+    output logic       [TRACKERS-1:0] o_cpl_direct_sel,
 
     // Other units
     output logic     o_snp_valid,
@@ -70,6 +72,9 @@ module zci_trk_issue
     output logic     o_lbuf_clear_valid,
     output trk_t     o_lbuf_clear_trk
 );
+
+  // Tracker vectors at the size of this instance
+  typedef logic [TRACKERS-1:0] trk_vec_t;
 
   localparam logic [PROT_W-1:0] EVICT_SNOOP_PROT = 3'b010;
 
@@ -115,7 +120,7 @@ module zci_trk_issue
   assign cpl_load = !cpl_valid_r || i_cpl_ready;
 
   zci_rr_pick #(
-      .N(NUM_TRK)
+      .N(TRACKERS)
   ) u_pick_snp (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -125,7 +130,7 @@ module zci_trk_issue
   );
 
   zci_rr_pick #(
-      .N(NUM_TRK)
+      .N(TRACKERS)
   ) u_pick_rd (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -135,7 +140,7 @@ module zci_trk_issue
   );
 
   zci_rr_pick #(
-      .N(NUM_TRK)
+      .N(TRACKERS)
   ) u_pick_wr (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -145,7 +150,7 @@ module zci_trk_issue
   );
 
   zci_rr_pick #(
-      .N(NUM_TRK)
+      .N(TRACKERS)
   ) u_pick_upd (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -155,7 +160,7 @@ module zci_trk_issue
   );
 
   zci_rr_pick #(
-      .N(NUM_TRK)
+      .N(TRACKERS)
   ) u_pick_cpl (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),
@@ -165,7 +170,7 @@ module zci_trk_issue
   );
 
   zci_rr_pick #(
-      .N(NUM_TRK)
+      .N(TRACKERS)
   ) u_pick_retire (
       .i_clk    (i_clk),
       .i_rst_n  (i_rst_n),

@@ -3,14 +3,16 @@
 module zci_trk_snoop
   import zci_pkg::*;
   import zci_trk_pkg::*;
-(
+#(
+    parameter int TRACKERS = NUM_TRK
+) (
     input logic       i_clk,
     input logic       i_rst_n,
     input logic       i_snp_rsp_valid,
     input snp_rsp_t   i_snp_rsp,
     // A whole tracker state is passed in and only the fields of the step are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input trk_state_t i_state        [NUM_TRK],
+    input trk_state_t i_state        [TRACKERS],
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       i_cpl_direct_ok,
 
@@ -20,14 +22,17 @@ module zci_trk_snoop
     output flt_note_t o_flt,
 
     // Write-pending bypass
-    output trk_vec_t  o_bypass_start,
-    output trk_t      o_bypass_target,
-    output trk_vec_t  o_bydone_sel,
-    output ace_mask_t o_bydone_port,
-    output logic      o_bydone_err,
-    output logic      o_bydone_keep,
-    output trk_vec_t  o_bydone_take
+    output logic      [TRACKERS-1:0] o_bypass_start,
+    output trk_t                     o_bypass_target,
+    output logic      [TRACKERS-1:0] o_bydone_sel,
+    output ace_mask_t                o_bydone_port,
+    output logic                     o_bydone_err,
+    output logic                     o_bydone_keep,
+    output logic      [TRACKERS-1:0] o_bydone_take
 );
+
+  // Tracker vectors at the size of this instance
+  typedef logic [TRACKERS-1:0] trk_vec_t;
 
   logic       s1_valid_r;
   snp_rsp_t   s1_r;
@@ -218,7 +223,7 @@ module zci_trk_snoop
     bs_target_r <= s1_r.trk;
   end
 
-  for (genvar t = 0; t < NUM_TRK; t++) begin : g_bypass
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_bypass
     assign o_bypass_start[t] = bs_valid_r && i_state[t].is_mu && i_state[t].wait_pred && !i_state[t].bypass
         && i_state[t].line == bs_line_r && (port_mask(
         i_state[t].port
@@ -231,13 +236,13 @@ module zci_trk_snoop
   always_comb begin
     trk_vec_t ready;
 
-    for (int t = 0; t < NUM_TRK; t++) ready[t] = i_state[t].bydone;
+    for (int t = 0; t < TRACKERS; t++) ready[t] = i_state[t].bydone;
     o_bydone_take = trk_lowest(ready);
     o_bydone_sel  = '0;
     o_bydone_port = '0;
     o_bydone_err  = 1'b0;
     o_bydone_keep = 1'b0;
-    for (int t = 0; t < NUM_TRK; t++) begin
+    for (int t = 0; t < TRACKERS; t++) begin
       if (o_bydone_take[t]) begin
         o_bydone_sel  = o_bydone_sel | (trk_vec_t'(1) << i_state[t].bydone_target);
         o_bydone_port = o_bydone_port | port_mask(i_state[t].port);
