@@ -988,6 +988,101 @@ module zci_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_cnt_r) == TRACKERS - $countones(
       valid_vec
   ));
+
+  // Line chains, also proved on a small tracker by the formal harness
+
+  // Keep the allocation order of the live trackers, older_r[i][j] when i came first
+  trk_vec_t   [TRACKERS-1:0] older_r;
+  trk_vec_t                  fresh;
+  trk_vec_t                  holds_prev_r;
+  trk_vec_t                  head_prev_r;
+  logic                      victim_take;
+  line_addr_t                victim_line;
+  sf_way_t                   victim_way;
+
+  function automatic logic chain_member(int k, line_addr_t query);
+    return valid_vec[k] && (line_vec[k] == query || (alt_vec[k] && alt_line_vec[k] == query));
+  endfunction
+
+  function automatic logic chain_share(int i, int j);
+    return chain_member(i, line_vec[j]) || (alt_vec[j] && chain_member(i, alt_line_vec[j]));
+  endfunction
+
+  function automatic logic chain_youngest(int k, line_addr_t query);
+    logic result;
+    result = chain_member(k, query);
+    for (int j = 0; j < TRACKERS; j++) begin
+      if (j != k && chain_member(j, query) && older_r[k][j]) result = 1'b0;
+    end
+    return result;
+  endfunction
+
+  function automatic logic chain_older_holder(int k);
+    logic result;
+    result = 1'b0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (i != k && valid_vec[i] && holds_vec[i] && older_r[i][k] && chain_share(i, k)) begin
+        result = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  assign fresh       = alloc_sel | evict_sel;
+  assign victim_take = evict_go || (cmd_valid[CMD_VICTIM] && cmd[CMD_VICTIM].handover);
+  assign victim_line = evict_info.line;
+  assign victim_way  = cmd[CMD_VICTIM].way;
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < TRACKERS; j++) begin
+      if (fresh[j]) begin
+        for (int i = 0; i < TRACKERS; i++) begin
+          older_r[i][j] <= i != j && valid_vec[i];
+          older_r[j][i] <= 1'b0;
+        end
+      end
+      holds_prev_r[j] <= i_rst_n && valid_vec[j] && holds_vec[j];
+      head_prev_r[j]  <= !wait_pred_vec[j] && !chain_older_holder(j);
+    end
+  end
+
+  for (genvar i = 0; i < TRACKERS; i++) begin : g_chain
+    for (genvar j = i + 1; j < TRACKERS; j++) begin : g_pair
+      a_one_owner :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       !(valid_vec[i] && holds_vec[i] && !wait_pred_vec[i] && valid_vec[j] &&
+                         holds_vec[j] && !wait_pred_vec[j] && chain_share(
+          i, j
+      )));
+    end
+    a_waits_behind_holder :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(valid_vec[i] && chain_older_holder(
+        i
+    )) || (holds_vec[i] && wait_pred_vec[i]));
+    a_release_at_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !(holds_prev_r[i] && !(valid_vec[i] && holds_vec[i]) && !fresh[i]) ||
+                     head_prev_r[i]);
+    a_link_youngest :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !i_alloc_valid || alloc_pred[i] == (holds_vec[i] && chain_youngest(
+        i, alloc_line
+    )));
+    a_victim_untracked_line :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !victim_take || !chain_member(
+        i, victim_line
+    ));
+    a_victim_way_unlocked :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !victim_take || !(lock_vec[i] && line_set(
+        line_vec[i]
+    ) == line_set(
+        victim_line
+    ) && way_vec[i] == victim_way));
+  end
+  a_victim_not_allocated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !victim_take || !(i_alloc_valid && alloc_line == victim_line));
 `endif
 
 endmodule
