@@ -30,7 +30,7 @@ endif
 
 BLACKBOXES := $(foreach m,$(MACROS),--blackboxed-module $(basename $(notdir $(m))))
 
-.PHONY: all lint lint-sim lint-synth elab test model clean
+.PHONY: all lint lint-sim lint-synth elab test model prove clean
 
 all: lint elab test
 
@@ -85,6 +85,15 @@ model:
 	  if [ $$status -ne 0 ]; then tail -n 40 $(MODEL_DIR)/$$name.log; echo "model: $$name failed"; exit 1; fi; \
 	  echo "model: $$name passed in $$elapsed s"; \
 	done
+
+# Run the tracker proofs, two solvers at a time. Any result but a pass fails.
+PROVE_TASKS ?= hazard retire cover
+
+prove:
+	@mkdir -p $(ZCI_BUILD)/prove
+	@start=$$(date +%s); status=0; \
+	sby -f -j 2 --prefix $(ZCI_BUILD)/prove/zci_trk dv/formal/zci_trk.sby $(PROVE_TASKS) || status=$$?; \
+	echo "prove: finished in $$(( $$(date +%s) - start )) s"; exit $$status
 
 clean:
 	rm -rf $(ZCI_BUILD)

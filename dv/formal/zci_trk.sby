@@ -1,0 +1,36 @@
+[tasks]
+hazard
+retire
+cover
+
+[options]
+hazard: mode bmc
+hazard: depth 14
+retire: mode bmc
+retire: depth 26
+cover: mode cover
+cover: depth 12
+
+[engines]
+hazard: abc bmc3
+retire: abc bmc3
+cover: smtbmc yices
+
+[script]
+hazard: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal
+cover: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal
+retire: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal -G TRACKERS=4 -G LINE_TAGS_W=1 -G BOUNDED=1 -G ANSWER_LIMIT=1 -G ALLOC_CYCLES=5 -G RETIRE_LIMIT=20
+prep -top zci_trk_formal
+
+[files]
+../../rtl/zci_pkg.sv
+../../rtl/zci_trk_pkg.sv
+../../rtl/zci_trk.sv
+../../rtl/zci_trk_entry.sv
+../../rtl/zci_trk_decide.sv
+../../rtl/zci_trk_issue.sv
+../../rtl/zci_trk_snoop.sv
+../../rtl/zci_trk_flt.sv
+../../rtl/zci_rr_pick.sv
+../../rtl/zci_excl.sv
+zci_trk_formal.sv

@@ -1,0 +1,568 @@
+// Tracker formal harness
+
+module zci_trk_formal
+  import zci_pkg::*;
+  import zci_trk_pkg::*;
+#(
+    parameter int TRACKERS      = 8,
+    parameter int RESERVE_MU    = 1,
+    parameter int RESERVE_EVICT = 1,
+    parameter int LINE_TAGS_W   = 2,
+    parameter bit BOUNDED       = 0,
+    parameter int ANSWER_LIMIT  = 2,
+    parameter int RETIRE_LIMIT  = 64,
+    parameter int ALLOC_CYCLES  = 0
+) (
+    input logic i_clk,
+
+    // Free inputs, constrained below
+    input logic                           i_alloc_valid,
+    input req_t                           i_alloc_req,
+    input logic                           i_wdata_done_valid,
+    input trk_t                           i_wdata_done_trk,
+    input logic                           i_lkp_ready,
+    input sf_lkp_rsp_t                    i_lkp_rsp,
+    input logic                           i_upd_ready,
+    input logic                           i_snp_ready,
+    input logic                           i_snp_rsp_valid,
+    input snp_rsp_t                       i_snp_rsp,
+    input logic                           i_mem_rd_ready,
+    input logic                           i_mem_wr_ready,
+    input logic                           i_mem_rbeat_valid,
+    input mem_rbeat_t                     i_mem_rbeat,
+    input logic                           i_mem_b_valid,
+    input mem_b_t                         i_mem_b,
+    input logic                           i_cpl_ready,
+    input logic       [  NUM_PORTS-1:0]   i_rdone_valid,
+    input trk_ref_t   [  NUM_PORTS-1:0]   i_rdone,
+    input logic       [  NUM_PORTS-1:0]   i_bdone_valid,
+    input trk_ref_t   [  NUM_PORTS-1:0]   i_bdone,
+    input logic       [    NUM_ACE-1:0]   i_rack_valid,
+    input trk_ref_t   [    NUM_ACE-1:0]   i_rack,
+    input logic       [    NUM_ACE-1:0]   i_wack_valid,
+    input trk_ref_t   [    NUM_ACE-1:0]   i_wack,
+    input logic       [    NUM_ACE-1:0]   i_wcancel_valid,
+    input wcancel_t   [    NUM_ACE-1:0]   i_wcancel,
+    input logic       [    NUM_ACE-1:0]   i_mu_bdone_valid,
+    input wcancel_t   [    NUM_ACE-1:0]   i_mu_bdone
+);
+
+  localparam int SLICE = 0;
+  localparam int WAIT_W = $clog2(ANSWER_LIMIT + 1) + 1;
+  localparam int AGE_W = $clog2(RETIRE_LIMIT + 1) + 1;
+
+  typedef logic [TRACKERS-1:0] trk_vec_t;
+
+  // Reset for the first cycle
+  logic started_r = 1'b0;
+  logic rst_n;
+
+  always_ff @(posedge i_clk) started_r <= 1'b1;
+  assign rst_n = started_r;
+
+  // Tracker under proof
+  trk_t                          alloc_idx;
+  logic                          can_alloc_normal;
+  logic                          can_alloc_mu;
+  logic       [   NUM_PORTS-1:0] port_ok;
+  logic                          lkp_valid;
+  sf_lkp_req_t                   lkp;
+  logic                          upd_valid;
+  sf_upd_t                       upd;
+  logic                          snp_valid;
+  snp_req_t                      snp;
+  logic                          mem_rd_valid;
+  mem_req_t                      mem_rd;
+  logic                          mem_wr_valid;
+  mem_req_t                      mem_wr;
+  logic                          cpl_valid;
+  cpl_t                          cpl;
+  logic                          lbuf_clear_valid;
+  trk_t                          lbuf_clear_trk;
+  logic                          flt_valid;
+  flt_t                          flt;
+  logic       [     NUM_ACE-1:0] port_wait;
+  sf_lkp_rsp_t                   lkp_rsp;
+  logic                          lkp_rsp_valid;
+
+  zci_trk #(
+      .SLICE        (SLICE),
+      .TRACKERS     (TRACKERS),
+      .RESERVE_MU   (RESERVE_MU),
+      .RESERVE_EVICT(RESERVE_EVICT)
+  ) u_trk (
+      .i_clk             (i_clk),
+      .i_rst_n           (rst_n),
+      .i_alloc_valid     (i_alloc_valid),
+      .i_alloc_req       (i_alloc_req),
+      .o_alloc_idx       (alloc_idx),
+      .o_can_alloc_normal(can_alloc_normal),
+      .o_can_alloc_mu    (can_alloc_mu),
+      .o_port_ok         (port_ok),
+      .i_quota           (TRK_CNT_W'(TRACKERS)),
+      .i_wdata_done_valid(i_wdata_done_valid),
+      .i_wdata_done_trk  (i_wdata_done_trk),
+      .o_lkp_valid       (lkp_valid),
+      .o_lkp             (lkp),
+      .i_lkp_ready       (i_lkp_ready),
+      .i_lkp_rsp_valid   (lkp_rsp_valid),
+      .i_lkp_rsp         (lkp_rsp),
+      .o_upd_valid       (upd_valid),
+      .o_upd             (upd),
+      .i_upd_ready       (i_upd_ready),
+      .o_snp_valid       (snp_valid),
+      .o_snp             (snp),
+      .i_snp_ready       (i_snp_ready),
+      .i_snp_rsp_valid   (i_snp_rsp_valid),
+      .i_snp_rsp         (i_snp_rsp),
+      .o_mem_rd_valid    (mem_rd_valid),
+      .o_mem_rd          (mem_rd),
+      .i_mem_rd_ready    (i_mem_rd_ready),
+      .o_mem_wr_valid    (mem_wr_valid),
+      .o_mem_wr          (mem_wr),
+      .i_mem_wr_ready    (i_mem_wr_ready),
+      .i_mem_rbeat_valid (i_mem_rbeat_valid),
+      .i_mem_rbeat       (i_mem_rbeat),
+      .i_mem_b_valid     (i_mem_b_valid),
+      .i_mem_b           (i_mem_b),
+      .o_cpl_valid       (cpl_valid),
+      .o_cpl             (cpl),
+      .i_cpl_ready       (i_cpl_ready),
+      .i_rdone_valid     (i_rdone_valid),
+      .i_rdone           (i_rdone),
+      .i_bdone_valid     (i_bdone_valid),
+      .i_bdone           (i_bdone),
+      .i_rack_valid      (i_rack_valid),
+      .i_rack            (i_rack),
+      .i_wack_valid      (i_wack_valid),
+      .i_wack            (i_wack),
+      .i_wcancel_valid   (i_wcancel_valid),
+      .i_wcancel         (i_wcancel),
+      .i_mu_bdone_valid  (i_mu_bdone_valid),
+      .i_mu_bdone        (i_mu_bdone),
+      .o_lbuf_clear_valid(lbuf_clear_valid),
+      .o_lbuf_clear_trk  (lbuf_clear_trk),
+      .o_flt_valid       (flt_valid),
+      .o_flt             (flt),
+      .o_port_wait       (port_wait)
+  );
+
+  // Lines of the proof: one set of slice 0, and tags that differ in their low bits only
+  function automatic logic line_in_scope(line_addr_t line);
+    return line[LINE_ADDR_W-1:LINE_TAGS_W+SF_SET_W+1] == '0 && line[SF_SET_W:0] == '0;
+  endfunction
+
+  function automatic logic txn_allowed(txn_e txn, port_t port);
+    logic ace_only;
+    logic both;
+    ace_only = txn inside {TXN_READ_CLEAN, TXN_READ_NOT_SHARED_DIRTY, TXN_READ_SHARED,
+                           TXN_READ_UNIQUE, TXN_CLEAN_UNIQUE, TXN_MAKE_UNIQUE, TXN_WRITE_BACK,
+                           TXN_WRITE_CLEAN, TXN_WRITE_EVICT, TXN_EVICT};
+    both = txn inside {TXN_READ_NO_SNOOP, TXN_READ_ONCE, TXN_CLEAN_SHARED, TXN_CLEAN_INVALID,
+                       TXN_MAKE_INVALID, TXN_WRITE_NO_SNOOP, TXN_WRITE_UNIQUE,
+                       TXN_WRITE_LINE_UNIQUE};
+    return both || (ace_only && port < PORT_W'(NUM_ACE));
+  endfunction
+
+  // Record each allocation as the arbiter and the ports see it
+  txn_e  [TRACKERS-1:0] rec_txn_r;
+  port_t [TRACKERS-1:0] rec_port_r;
+  logic                 alloc_mu;
+  logic                 can_normal_r;
+  logic                 can_mu_r;
+
+  assign alloc_mu = txn_is_mem_update(i_alloc_req.txn) && i_alloc_req.port < PORT_W'(NUM_ACE);
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      rec_txn_r[alloc_idx]  <= i_alloc_req.txn;
+      rec_port_r[alloc_idx] <= i_alloc_req.port;
+    end
+    can_normal_r <= rst_n && can_alloc_normal;
+    can_mu_r     <= rst_n && can_alloc_mu;
+  end
+
+  // Answers owed to the tracker, one flag per tracker
+  trk_vec_t                      owe_wdata_r;
+  trk_vec_t                      owe_rd_r;
+  logic     [TRACKERS-1:0][ 1:0] rd_beat_r;
+  trk_vec_t                      owe_b_r;
+  trk_vec_t                      owe_snp_r;
+  trk_vec_t                      owe_rdone_r;
+  trk_vec_t                      owe_bdone_r;
+  trk_vec_t                      owe_rack_r;
+  trk_vec_t                      owe_wack_r;
+  trk_vec_t                      cpl_seen_r;
+  trk_vec_t                      lkp_pipe_r  [3];
+  logic     [ SF_WAYS-1:0]       mask_pipe_r [3];
+  logic                          lkp_sent;
+
+  assign lkp_sent = lkp_valid && i_lkp_ready;
+
+  function automatic logic in_range(trk_t trk);
+    return int'(trk) < TRACKERS;
+  endfunction
+
+  function automatic trk_vec_t pick(logic valid, trk_t trk);
+    return valid ? trk_vec_t'(1) << trk : '0;
+  endfunction
+
+  trk_vec_t rdone_pick;
+  trk_vec_t bdone_pick;
+  trk_vec_t rack_pick;
+  trk_vec_t wack_pick;
+  trk_vec_t cpl_take;
+  logic     cpl_retires;
+
+  always_comb begin
+    rdone_pick = '0;
+    bdone_pick = '0;
+    rack_pick  = '0;
+    wack_pick  = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      rdone_pick = rdone_pick | pick(i_rdone_valid[p], i_rdone[p].trk);
+      bdone_pick = bdone_pick | pick(i_bdone_valid[p], i_bdone[p].trk);
+    end
+    for (int p = 0; p < NUM_ACE; p++) begin
+      rack_pick = rack_pick | pick(i_rack_valid[p], i_rack[p].trk);
+      wack_pick = wack_pick | pick(i_wack_valid[p], i_wack[p].trk);
+    end
+    cpl_take    = pick(cpl_valid && i_cpl_ready, cpl.trk);
+    cpl_retires = txn_retires_at_b(rec_txn_r[cpl.trk]) && rec_port_r[cpl.trk] < PORT_W'(NUM_ACE);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      owe_wdata_r <= '0;
+      owe_rd_r    <= '0;
+      owe_b_r     <= '0;
+      owe_snp_r   <= '0;
+      owe_rdone_r <= '0;
+      owe_bdone_r <= '0;
+      owe_rack_r  <= '0;
+      owe_wack_r  <= '0;
+      cpl_seen_r  <= '0;
+      rd_beat_r   <= '0;
+      for (int s = 0; s < 3; s++) lkp_pipe_r[s] <= '0;
+    end else begin
+      lkp_pipe_r[0]  <= pick(lkp_sent, lkp.trk);
+      lkp_pipe_r[1]  <= lkp_pipe_r[0];
+      lkp_pipe_r[2]  <= lkp_pipe_r[1];
+      mask_pipe_r[0] <= lkp.lock_mask;
+      mask_pipe_r[1] <= mask_pipe_r[0];
+      mask_pipe_r[2] <= mask_pipe_r[1];
+
+      owe_wdata_r    <= owe_wdata_r & ~pick(i_wdata_done_valid, i_wdata_done_trk);
+      owe_rd_r       <= owe_rd_r & ~pick(i_mem_rbeat_valid && i_mem_rbeat.last, i_mem_rbeat.trk)
+          | pick(mem_rd_valid && i_mem_rd_ready, mem_rd.trk);
+      owe_b_r        <= owe_b_r & ~pick(i_mem_b_valid, i_mem_b.trk)
+          | pick(mem_wr_valid && i_mem_wr_ready, mem_wr.trk);
+      owe_snp_r      <= owe_snp_r & ~pick(i_snp_rsp_valid, i_snp_rsp.trk)
+          | pick(snp_valid && i_snp_ready, snp.trk);
+      owe_rdone_r    <= owe_rdone_r & ~rdone_pick | (cpl.is_write ? '0 : cpl_take);
+      owe_bdone_r    <= owe_bdone_r & ~bdone_pick | (cpl.is_write && !cpl_retires ? cpl_take : '0);
+      owe_rack_r     <= owe_rack_r & ~rack_pick;
+      owe_wack_r     <= owe_wack_r & ~wack_pick;
+      cpl_seen_r     <= cpl_seen_r | cpl_take;
+      if (i_mem_rbeat_valid) rd_beat_r[i_mem_rbeat.trk] <= rd_beat_r[i_mem_rbeat.trk] + 2'd1;
+      if (i_alloc_valid) begin
+        owe_wdata_r[alloc_idx] <= txn_has_wdata(i_alloc_req.txn);
+        owe_rack_r[alloc_idx]  <= txn_holds_line(i_alloc_req.txn) &&
+            !txn_is_write(i_alloc_req.txn) && i_alloc_req.port < PORT_W'(NUM_ACE);
+        owe_wack_r[alloc_idx]  <= txn_holds_line(i_alloc_req.txn) &&
+            txn_is_write(i_alloc_req.txn) && i_alloc_req.port < PORT_W'(NUM_ACE);
+        cpl_seen_r[alloc_idx]  <= 1'b0;
+      end
+    end
+  end
+
+  // Victims named by the last two filter answers
+  logic    [1:0] recent_valid_r;
+  sf_tag_t [1:0] recent_tag_r;
+  sf_way_t [1:0] recent_way_r;
+
+  always_ff @(posedge i_clk) begin
+    recent_valid_r <= {recent_valid_r[0], rst_n && lkp_rsp_valid && i_lkp_rsp.victim_valid};
+    recent_tag_r   <= {recent_tag_r[0], i_lkp_rsp.victim_entry.tag};
+    recent_way_r   <= {recent_way_r[0], i_lkp_rsp.victim_way};
+  end
+
+  // Filter answer three cycles after the request, for the ways the request left open
+  always_comb begin
+    lkp_rsp_valid = lkp_pipe_r[2] != '0;
+    lkp_rsp       = i_lkp_rsp;
+    lkp_rsp.trk   = '0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (lkp_pipe_r[2][t]) lkp_rsp.trk = trk_t'(t);
+    end
+  end
+
+  // Assumptions on the rest of the slice
+  always_comb begin
+    if (rst_n) begin
+      // Arbiter
+      if (i_alloc_valid) begin
+        assume (txn_allowed(i_alloc_req.txn, i_alloc_req.port));
+        assume (line_in_scope(i_alloc_req.addr[ADDR_W-1:LINE_OFS_W]));
+        assume (i_alloc_req.addr[LINE_OFS_W-1:0] == '0);
+        assume (alloc_mu ? can_mu_r : can_normal_r);
+        assume (!(txn_is_write(i_alloc_req.txn) && i_alloc_req.port < PORT_W'(NUM_ACE)) ||
+                i_alloc_req.slot < SLOT_W'(ACE_WR_SLOTS));
+      end
+      assume (!i_wdata_done_valid || owe_wdata_r[i_wdata_done_trk]);
+
+      // Filter
+      if (lkp_rsp_valid) begin
+        assume (!i_lkp_rsp.free_valid || !mask_pipe_r[2][i_lkp_rsp.free_way]);
+        assume (!i_lkp_rsp.victim_valid || !mask_pipe_r[2][i_lkp_rsp.victim_way]);
+        assume (i_lkp_rsp.victim_entry.tag[SF_TAG_W-1:LINE_TAGS_W] == '0);
+        assume (!i_lkp_rsp.victim_entry.poison);
+
+        // A line sits in one way, so two answers close together name it in the same way
+        for (int h = 0; h < 2; h++) begin
+          assume (!(i_lkp_rsp.victim_valid && recent_valid_r[h] &&
+                    recent_tag_r[h] == i_lkp_rsp.victim_entry.tag) ||
+                  recent_way_r[h] == i_lkp_rsp.victim_way);
+        end
+      end
+
+      // Snoop engine, memory and ports answer only what they were asked
+      assume (!i_snp_rsp_valid || owe_snp_r[i_snp_rsp.trk]);
+      assume (!i_mem_rbeat_valid || owe_rd_r[i_mem_rbeat.trk]);
+      assume (!i_mem_rbeat_valid || i_mem_rbeat.last == (rd_beat_r[i_mem_rbeat.trk] == 2'd3));
+      assume (!i_mem_b_valid || owe_b_r[i_mem_b.trk]);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        assume (!i_rdone_valid[p] || (i_rdone[p].slice == 1'(SLICE) &&
+                                      owe_rdone_r[i_rdone[p].trk]));
+        assume (!i_bdone_valid[p] || (i_bdone[p].slice == 1'(SLICE) &&
+                                      owe_bdone_r[i_bdone[p].trk]));
+      end
+      for (int p = 0; p < NUM_ACE; p++) begin
+        assume (!i_rack_valid[p] || (i_rack[p].slice == 1'(SLICE) && owe_rack_r[i_rack[p].trk] &&
+                                     cpl_seen_r[i_rack[p].trk] && !owe_rdone_r[i_rack[p].trk]));
+        assume (!i_wack_valid[p] || (i_wack[p].slice == 1'(SLICE) && owe_wack_r[i_wack[p].trk] &&
+                                     cpl_seen_r[i_wack[p].trk] && !owe_bdone_r[i_wack[p].trk]));
+      end
+      assume ($countones(rdone_pick) == $countones(i_rdone_valid));
+      assume ($countones(bdone_pick) == $countones(i_bdone_valid));
+    end
+
+    // Name only trackers that exist
+    assume (!i_wdata_done_valid || in_range(i_wdata_done_trk));
+    assume (!i_snp_rsp_valid || in_range(i_snp_rsp.trk));
+    assume (!i_mem_rbeat_valid || in_range(i_mem_rbeat.trk));
+    assume (!i_mem_b_valid || in_range(i_mem_b.trk));
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      assume (!i_rdone_valid[p] || in_range(i_rdone[p].trk));
+      assume (!i_bdone_valid[p] || in_range(i_bdone[p].trk));
+    end
+    for (int p = 0; p < NUM_ACE; p++) begin
+      assume (!i_rack_valid[p] || in_range(i_rack[p].trk));
+      assume (!i_wack_valid[p] || in_range(i_wack[p].trk));
+    end
+    if (!rst_n) begin
+      assume (!i_alloc_valid && !i_wdata_done_valid && !i_snp_rsp_valid && !i_mem_rbeat_valid);
+      assume (!i_mem_b_valid && i_rdone_valid == '0 && i_bdone_valid == '0);
+      assume (i_rack_valid == '0 && i_wack_valid == '0);
+    end
+  end
+
+  // Bounded answers
+
+  // Count the cycles each outside party has left a request or an owed answer waiting.
+  // A ready signal is counted while it is low, whatever the valid, so the bound never
+  // conflicts with the handshake rules.
+  localparam int WAITS = 14;
+
+  logic [WAITS-1:0]             waiting;
+  logic [WAITS-1:0]             answered;
+  logic [WAITS-1:0][WAIT_W-1:0] wait_r;
+  trk_vec_t                     rack_open;
+  trk_vec_t                     wack_open;
+
+  assign rack_open = owe_rack_r & cpl_seen_r & ~owe_rdone_r;
+  assign wack_open = owe_wack_r & cpl_seen_r & ~owe_bdone_r;
+
+  always_comb begin
+    waiting  = {
+      1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1,
+      owe_wdata_r != '0, owe_rd_r != '0, owe_b_r != '0, owe_snp_r != '0,
+      owe_rdone_r != '0, owe_bdone_r != '0, rack_open != '0, wack_open != '0
+    };
+    answered = {
+      i_lkp_ready, i_upd_ready, i_snp_ready, i_mem_rd_ready, i_mem_wr_ready, i_cpl_ready,
+      i_wdata_done_valid, i_mem_rbeat_valid, i_mem_b_valid, i_snp_rsp_valid,
+      i_rdone_valid != '0, i_bdone_valid != '0, i_rack_valid != '0, i_wack_valid != '0
+    };
+  end
+
+  logic [7:0] cycle_r = '0;
+
+  always_ff @(posedge i_clk) begin
+    if (rst_n && cycle_r != '1) cycle_r <= cycle_r + 1'b1;
+    for (int w = 0; w < WAITS; w++) begin
+      if (!rst_n || !waiting[w] || answered[w]) wait_r[w] <= '0;
+      else wait_r[w] <= wait_r[w] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (BOUNDED && rst_n) begin
+      for (int w = 0; w < WAITS; w++) assume (int'(wait_r[w]) < ANSWER_LIMIT);
+
+      // Allocate only in the first cycles after reset, so the proof depth covers every tracker
+      if (ALLOC_CYCLES != 0 && int'(cycle_r) >= ALLOC_CYCLES) assume (!i_alloc_valid);
+
+      // No replay by the filter's own stale or corrected answers, no write-pending answer
+      // and no cancelled write, which would each wait on a request outside this harness
+      if (lkp_rsp_valid) assume (!i_lkp_rsp.stale && !i_lkp_rsp.ecc_corrected);
+      if (i_snp_rsp_valid) assume (i_snp_rsp.wpend == '0);
+      assume (i_wcancel_valid == '0);
+    end
+  end
+
+  // Tracker state through the hierarchy
+  trk_vec_t                  valid;
+  trk_vec_t                  holds;
+  trk_vec_t                  wait_pred;
+  trk_vec_t                  alt;
+  trk_vec_t                  lock;
+  trk_vec_t                  fresh;
+  line_addr_t [TRACKERS-1:0] line;
+  line_addr_t [TRACKERS-1:0] alt_line;
+  sf_way_t    [TRACKERS-1:0] lock_way;
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_state
+    assign valid[t]     = u_trk.st[t].valid;
+    assign holds[t]     = u_trk.st[t].valid && u_trk.st[t].holds;
+    assign wait_pred[t] = u_trk.st[t].wait_pred;
+    assign alt[t]       = u_trk.st[t].alt_valid;
+    assign lock[t]      = u_trk.st[t].valid && u_trk.st[t].lock;
+    assign line[t]      = u_trk.st[t].line;
+    assign alt_line[t]  = u_trk.st[t].alt_line;
+    assign lock_way[t]  = u_trk.st[t].lock_way;
+  end
+  assign fresh = u_trk.alloc_sel | u_trk.evict_sel;
+
+  function automatic logic member(int k, line_addr_t query);
+    return valid[k] && (line[k] == query || (alt[k] && alt_line[k] == query));
+  endfunction
+
+  function automatic logic share(int i, int j);
+    return member(i, line[j]) || (alt[j] && member(i, alt_line[j]));
+  endfunction
+
+  // Allocation order of the live trackers, older_r[i][j] when i came before j
+  logic [TRACKERS-1:0][TRACKERS-1:0] older_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int j = 0; j < TRACKERS; j++) begin
+      if (fresh[j]) begin
+        for (int i = 0; i < TRACKERS; i++) begin
+          older_r[i][j] <= i != j && valid[i];
+          older_r[j][i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic logic youngest(int k, line_addr_t query);
+    logic result;
+    result = member(k, query);
+    for (int j = 0; j < TRACKERS; j++) begin
+      if (j != k && member(j, query) && older_r[k][j]) result = 1'b0;
+    end
+    return result;
+  endfunction
+
+  function automatic logic older_holder(int k);
+    logic result;
+    result = 1'b0;
+    for (int i = 0; i < TRACKERS; i++) begin
+      if (i != k && holds[i] && older_r[i][k] && share(i, k)) result = 1'b1;
+    end
+    return result;
+  endfunction
+
+  // Previous cycle, for the release check
+  trk_vec_t holds_prev_r;
+  trk_vec_t head_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      holds_prev_r[t] <= rst_n && holds[t];
+      head_prev_r[t]  <= !wait_pred[t] && !older_holder(t);
+    end
+  end
+
+  // Retirement counters
+  logic [TRACKERS-1:0][AGE_W-1:0] age_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (!rst_n || !valid[t] || fresh[t]) age_r[t] <= '0;
+      else if (age_r[t] != '1) age_r[t] <= age_r[t] + 1'b1;
+    end
+  end
+
+  // Properties
+  line_addr_t alloc_line;
+  logic       victim_take;
+  line_addr_t victim_line;
+  sf_way_t    victim_way;
+
+  assign alloc_line  = i_alloc_req.addr[ADDR_W-1:LINE_OFS_W];
+  assign victim_take = u_trk.evict_go ||
+      (u_trk.cmd_valid[CMD_VICTIM] && u_trk.cmd[CMD_VICTIM].handover);
+  assign victim_line = u_trk.evict_info.line;
+  assign victim_way  = u_trk.u_decide.v2_r.way;
+
+  always_ff @(posedge i_clk) begin
+    if (rst_n) begin
+      for (int i = 0; i < TRACKERS; i++) begin
+        for (int j = 0; j < TRACKERS; j++) begin
+          if (i != j) begin
+            // Two trackers of one line are never both past their chain position
+            if (i < j) begin
+              assert (!(holds[i] && !wait_pred[i] && holds[j] && !wait_pred[j] && share(i, j)));
+            end
+
+            // A tracker behind a holder of its line holds it and waits
+            assert (!(valid[j] && holds[i] && older_r[i][j] && share(i, j)) ||
+                    (holds[j] && wait_pred[j]));
+          end
+        end
+
+        // A line is released only by the tracker at the head of its chain
+        assert (!(holds_prev_r[i] && !holds[i] && !fresh[i]) || head_prev_r[i]);
+
+        // A new tracker links behind the youngest tracker of its line, when that one holds it
+        if (i_alloc_valid) begin
+          assert (u_trk.alloc_pred[i] == (holds[i] && youngest(i, alloc_line)));
+        end
+
+        // A way is replaced only when no tracker of its line is active and no lock is on it
+        if (victim_take) begin
+          assert (!member(i, victim_line));
+          assert (!(lock[i] && line_set(line[i]) == line_set(victim_line) &&
+                    lock_way[i] == victim_way));
+        end
+
+        // Every tracker retires within the bound
+        if (BOUNDED) begin
+          assert (int'(age_r[i]) < RETIRE_LIMIT);
+        end
+      end
+      if (victim_take) begin
+        assert (!(i_alloc_valid && alloc_line == victim_line));
+      end
+
+      // Reach each case the properties speak of
+      cover (i_alloc_valid && u_trk.alloc_pred != '0);
+      cover (victim_take && u_trk.evict_go);
+      cover ((holds_prev_r & ~holds & ~fresh) != '0);
+      cover ((holds & ~wait_pred & ~head_prev_r & holds_prev_r) != '0);
+      cover (u_trk.bypass_start != '0);
+    end
+  end
+endmodule
