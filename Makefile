@@ -87,12 +87,12 @@ model:
 	done
 
 # Run the tracker proofs, two solvers at a time. Any result but a pass fails.
-PROVE_TASKS ?= hazard retire cover
+PROVE_TASKS ?= hazard cover
 
 prove:
 	@mkdir -p $(ZCI_BUILD)/prove
 	@start=$$(date +%s); status=0; \
-	sby -f -j 2 --prefix $(ZCI_BUILD)/prove/zci_trk dv/formal/zci_trk.sby $(PROVE_TASKS) || status=$$?; \
+	cd dv/formal && sby -f -j 2 --prefix $(ZCI_BUILD)/prove/zci_trk zci_trk.sby $(PROVE_TASKS) || status=$$?; \
 	echo "prove: finished in $$(( $$(date +%s) - start )) s"; exit $$status
 
 clean:

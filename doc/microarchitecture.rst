@@ -1328,3 +1328,168 @@ The following was decided for the model where no earlier rule applied.
 The pipeline model gave rules 6 to 9, which are given under Write-pending
 bypass and Back-invalidation and the victim compare. Each counterexample is a
 case of the test plan.
+
+Formal proofs of the tracker
+----------------------------
+
+SymbiYosys checks the tracker's line chain, its victim compare and its
+retirement on ``zci_trk`` itself, with the rest of the slice replaced by the
+harness in ``dv/formal/zci_trk_formal.sv``. The harness sets the tracker count
+and the two reserves through the parameters ``TRACKERS``, ``RESERVE_MU`` and
+``RESERVE_EVICT``, which default to the package values. You run the checks with
+``make prove``, which runs the tasks of ``dv/formal/zci_trk.sby`` two at a time
+and fails on any result but a pass, including an error, a time-out and an
+unreached cover.
+
+Properties
+~~~~~~~~~~
+
+A tracker is a member of a line when it is valid and the line is its own line or
+the failed line it keeps after a handover. An owner of a line holds it and no
+longer waits for a predecessor. The harness keeps the allocation order of the
+live trackers, so that "older" and "youngest" below are exact.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Property
+     - Statement
+   * - One owner
+     - Two trackers that share a line are never both owners.
+   * - Waits behind holder
+     - A tracker with an older member of its line that still holds the line
+       holds the line itself and waits for its predecessor.
+   * - Release at the head
+     - A tracker stops holding its line only when, in the cycle before, it did
+       not wait and no older member of the line held it.
+   * - Link to the youngest
+     - An allocation takes as predecessor exactly the youngest member of its
+       line, when that member still holds the line, and no tracker otherwise.
+   * - Victim untracked
+     - When a victim way is taken, for an eviction or a handover, no tracker is
+       a member of the victim line, the request allocated in that cycle is not
+       of the victim line, and no tracker holds a lock on the victim way.
+   * - Retirement
+     - A counter per tracker runs from its allocation, and an immediate
+       assertion checks that it stays below ``RETIRE_LIMIT``.
+
+The same chain and victim properties are concurrent assertions at the end of
+``zci_trk`` (``a_one_owner``, ``a_waits_behind_holder``, ``a_release_at_head``,
+``a_link_youngest``, ``a_victim_untracked_line``, ``a_victim_way_unlocked``
+and ``a_victim_not_allocated``), so every unit and top-level test checks them
+at the full size. In simulation the retirement counter is ``a_retire_bound``
+with a limit of 100,000 cycles.
+
+Harness
+~~~~~~~
+
+The harness drives every input of the tracker from free values under these
+assumptions.
+
+* Allocations follow the arbiter's rules. A request takes a type that its port
+  kind may send, and a normal request or a memory-update write is allocated
+  only when ``o_can_alloc_normal`` or ``o_can_alloc_mu`` was high in the cycle
+  before. The quota is the tracker count.
+* Every line is in set 0 of slice 0 and differs from the others only in the
+  low ``LINE_TAGS_W`` bits of its tag, so all trackers compete for one set.
+* The filter answers each lookup three cycles after it is taken. Its free way
+  and victim way are never among the ways that the lookup masked, the victim
+  is never poisoned and lies in the same few lines, and two answers within two
+  cycles that name the same victim line name the same way, because a line
+  sits in one way.
+* The snoop engine, the memory interface and the ports answer only requests
+  they were given. Memory returns four beats per read with the last flag on
+  the fourth. A done pulse follows a completion, and RACK or WACK follows the
+  done pulse of a line-holding request from an ACE port. W data is reported
+  only for trackers that carry it. Every event names a tracker that exists.
+* The other answer fields are free: hit, presence, poison, degraded and stale
+  flags from the filter, and kept, dirty, data, write-pending, error and
+  time-out masks from the snoop engine.
+
+For the retirement task, the harness also bounds every wait. A ready signal
+is low for fewer than ``ANSWER_LIMIT`` cycles in a row, and an owed answer of
+each kind (snoop result, read beat, memory B, done pulse, RACK, WACK, W data)
+arrives within ``ANSWER_LIMIT`` cycles of the first one owed. The filter gives
+no stale or corrected answer, no snoop answers write-pending, and no write is
+cancelled, because each of those waits on a request the harness does not make.
+Allocation stops after ``ALLOC_CYCLES`` cycles, so that the depth of the check
+covers the whole life of every tracker.
+
+For the retirement task the harness also offers a free way or a victim to
+every lookup, and keeps each line in the way numbered by its tag, so that a
+lookup whose victims clash with active lines soon runs out of such victims.
+
+Results
+~~~~~~~
+
+Every result below is a bounded check. An unbounded proof was tried with
+``abc pdr`` on the chain and victim properties at eight trackers. It was still
+undecided at frame 7 after 20 minutes and was stopped, so it is not a task.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 34 16 36
+
+   * - Task
+     - Size
+     - Engine
+     - Result
+   * - ``hazard``
+     - 8 trackers, reserves 1 and 1, 4 lines in one set
+     - ``abc bmc3``
+     - No failure within 14 cycles of reset.
+   * - ``cover``
+     - as ``hazard``
+     - ``smtbmc``
+     - Reaches an allocation with a predecessor (cycle 5), a release and an
+       eviction (cycle 10), a hand-off to the next tracker in a chain
+       (cycle 11) and a write-pending bypass (cycle 12).
+   * - ``retire``
+     - 3 trackers, reserves 1 and 1, 2 lines, allocations in the first 4
+       cycles, every answer in the cycle it is owed, ``RETIRE_LIMIT`` 24
+     - ``abc bmc3``
+     - Fails. A tracker is still live after 24 cycles in cycle 29. The
+       trace is not yet read, so it is not known whether this is a long
+       legal flow or a tracker that never retires.
+
+``make prove`` runs ``hazard`` and ``cover``, and both pass. The ``retire``
+task fails as listed above and is run on its own with
+``make prove PROVE_TASKS=retire``.
+
+Depth 14 covers about ten cycles of traffic after the first allocation, which
+is enough for chains of up to four trackers, evictions, releases and a bypass,
+but not for a handover after a failed eviction or for a tracker that retires
+and is allocated again. Those cases are checked only in simulation, by the
+concurrent assertions.
+
+Each property was shown to fail on a broken copy of the RTL, outside the
+repository, with the ``hazard`` task:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Change
+     - Failing property
+     - Cycle
+   * - No predecessor at allocation
+     - Link to the youngest
+     - 5
+   * - Victim compare without the live trackers
+     - Victim untracked
+     - 10
+   * - Victim compare without the allocation of the same cycle
+     - Victim untracked (allocation)
+     - 10
+   * - Victim check without the registered locks
+     - Victim untracked (lock)
+     - 12
+   * - A waiting tracker releases its line at once
+     - Waits behind holder
+     - 7
+
+Dropping only the wait condition from the release did not fail within 14
+cycles, because the one tracker that can be done while it waits is a bypassing
+write, which needs more cycles. The retirement check fails at small limits, as
+shown by its result above.

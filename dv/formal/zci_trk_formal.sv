@@ -416,6 +416,14 @@ module zci_trk_formal
       // No replay by the filter's own stale or corrected answers, no write-pending answer
       // and no cancelled write, which would each wait on a request outside this harness
       if (lkp_rsp_valid) assume (!i_lkp_rsp.stale && !i_lkp_rsp.ecc_corrected);
+
+      // Offer a way to every lookup, and keep each line in the way of its tag, so a lookup
+      // that avoids the ways of active lines runs out of victims that clash
+      if (lkp_rsp_valid) begin
+        assume (i_lkp_rsp.free_valid || i_lkp_rsp.victim_valid);
+        assume (!i_lkp_rsp.victim_valid ||
+                i_lkp_rsp.victim_way == SF_WAY_W'(i_lkp_rsp.victim_entry.tag));
+      end
       if (i_snp_rsp_valid) assume (i_snp_rsp.wpend == '0);
       assume (i_wcancel_valid == '0);
     end
