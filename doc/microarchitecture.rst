@@ -1453,9 +1453,10 @@ undecided at frame 7 after 20 minutes and was stopped, so it is not a task.
        trace is not yet read, so it is not known whether this is a long
        legal flow or a tracker that never retires.
 
-``make prove`` runs ``hazard`` and ``cover``, and both pass. The ``retire``
-task fails as listed above and is run on its own with
-``make prove PROVE_TASKS=retire``.
+``make prove`` runs ``hazard`` and ``cover``, and both pass. It took 21
+minutes of wall time at a load average of about 47 on eight threads, with 5.5
+minutes of processor time (``hazard`` 97 s). The ``retire`` task fails as listed
+above and is run on its own with ``make prove PROVE_TASKS=retire``.
 
 Depth 14 covers about ten cycles of traffic after the first allocation, which
 is enough for chains of up to four trackers, evictions, releases and a bypass,
