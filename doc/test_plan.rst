@@ -80,8 +80,10 @@ Targets and properties
      - Progress: every tracker retires within a bound
      - test watchdogs, assertion ``a_retire_bound`` in ``zci_trk``
        (100,000 cycles), liveness in both protocol models
-     - partly covered, the SymbiYosys proof of hazard and retirement is not
-       written yet
+     - partly covered, the bounded retirement check of ``make prove
+       PROVE_TASKS=retire`` fails at 3 trackers and a limit of 24 cycles and
+       is not yet diagnosed. The line chain and victim rules pass a bounded
+       check to 14 cycles at 8 trackers in ``make prove``.
    * - P-5
      - Reset alone, in mid-traffic, and an access in the first cycle after
        reset and init
