@@ -16,35 +16,35 @@ module zci_trk_formal
     input logic i_clk,
 
     // Free inputs, constrained below
-    input logic                           i_alloc_valid,
-    input req_t                           i_alloc_req,
-    input logic                           i_wdata_done_valid,
-    input trk_t                           i_wdata_done_trk,
-    input logic                           i_lkp_ready,
-    input sf_lkp_rsp_t                    i_lkp_rsp,
-    input logic                           i_upd_ready,
-    input logic                           i_snp_ready,
-    input logic                           i_snp_rsp_valid,
-    input snp_rsp_t                       i_snp_rsp,
-    input logic                           i_mem_rd_ready,
-    input logic                           i_mem_wr_ready,
-    input logic                           i_mem_rbeat_valid,
-    input mem_rbeat_t                     i_mem_rbeat,
-    input logic                           i_mem_b_valid,
-    input mem_b_t                         i_mem_b,
-    input logic                           i_cpl_ready,
-    input logic       [  NUM_PORTS-1:0]   i_rdone_valid,
-    input trk_ref_t   [  NUM_PORTS-1:0]   i_rdone,
-    input logic       [  NUM_PORTS-1:0]   i_bdone_valid,
-    input trk_ref_t   [  NUM_PORTS-1:0]   i_bdone,
-    input logic       [    NUM_ACE-1:0]   i_rack_valid,
-    input trk_ref_t   [    NUM_ACE-1:0]   i_rack,
-    input logic       [    NUM_ACE-1:0]   i_wack_valid,
-    input trk_ref_t   [    NUM_ACE-1:0]   i_wack,
-    input logic       [    NUM_ACE-1:0]   i_wcancel_valid,
-    input wcancel_t   [    NUM_ACE-1:0]   i_wcancel,
-    input logic       [    NUM_ACE-1:0]   i_mu_bdone_valid,
-    input wcancel_t   [    NUM_ACE-1:0]   i_mu_bdone
+    input logic                        i_alloc_valid,
+    input req_t                        i_alloc_req,
+    input logic                        i_wdata_done_valid,
+    input trk_t                        i_wdata_done_trk,
+    input logic                        i_lkp_ready,
+    input sf_lkp_rsp_t                 i_lkp_rsp,
+    input logic                        i_upd_ready,
+    input logic                        i_snp_ready,
+    input logic                        i_snp_rsp_valid,
+    input snp_rsp_t                    i_snp_rsp,
+    input logic                        i_mem_rd_ready,
+    input logic                        i_mem_wr_ready,
+    input logic                        i_mem_rbeat_valid,
+    input mem_rbeat_t                  i_mem_rbeat,
+    input logic                        i_mem_b_valid,
+    input mem_b_t                      i_mem_b,
+    input logic                        i_cpl_ready,
+    input logic        [NUM_PORTS-1:0] i_rdone_valid,
+    input trk_ref_t    [NUM_PORTS-1:0] i_rdone,
+    input logic        [NUM_PORTS-1:0] i_bdone_valid,
+    input trk_ref_t    [NUM_PORTS-1:0] i_bdone,
+    input logic        [  NUM_ACE-1:0] i_rack_valid,
+    input trk_ref_t    [  NUM_ACE-1:0] i_rack,
+    input logic        [  NUM_ACE-1:0] i_wack_valid,
+    input trk_ref_t    [  NUM_ACE-1:0] i_wack,
+    input logic        [  NUM_ACE-1:0] i_wcancel_valid,
+    input wcancel_t    [  NUM_ACE-1:0] i_wcancel,
+    input logic        [  NUM_ACE-1:0] i_mu_bdone_valid,
+    input wcancel_t    [  NUM_ACE-1:0] i_mu_bdone
 );
 
   localparam int SLICE = 0;
@@ -61,29 +61,29 @@ module zci_trk_formal
   assign rst_n = started_r;
 
   // Tracker under proof
-  trk_t                          alloc_idx;
-  logic                          can_alloc_normal;
-  logic                          can_alloc_mu;
-  logic       [   NUM_PORTS-1:0] port_ok;
-  logic                          lkp_valid;
-  sf_lkp_req_t                   lkp;
-  logic                          upd_valid;
-  sf_upd_t                       upd;
-  logic                          snp_valid;
-  snp_req_t                      snp;
-  logic                          mem_rd_valid;
-  mem_req_t                      mem_rd;
-  logic                          mem_wr_valid;
-  mem_req_t                      mem_wr;
-  logic                          cpl_valid;
-  cpl_t                          cpl;
-  logic                          lbuf_clear_valid;
-  trk_t                          lbuf_clear_trk;
-  logic                          flt_valid;
-  flt_t                          flt;
-  logic       [     NUM_ACE-1:0] port_wait;
-  sf_lkp_rsp_t                   lkp_rsp;
-  logic                          lkp_rsp_valid;
+  trk_t                        alloc_idx;
+  logic                        can_alloc_normal;
+  logic                        can_alloc_mu;
+  logic        [NUM_PORTS-1:0] port_ok;
+  logic                        lkp_valid;
+  sf_lkp_req_t                 lkp;
+  logic                        upd_valid;
+  sf_upd_t                     upd;
+  logic                        snp_valid;
+  snp_req_t                    snp;
+  logic                        mem_rd_valid;
+  mem_req_t                    mem_rd;
+  logic                        mem_wr_valid;
+  mem_req_t                    mem_wr;
+  logic                        cpl_valid;
+  cpl_t                        cpl;
+  logic                        lbuf_clear_valid;
+  trk_t                        lbuf_clear_trk;
+  logic                        flt_valid;
+  flt_t                        flt;
+  logic        [  NUM_ACE-1:0] port_wait;
+  sf_lkp_rsp_t                 lkp_rsp;
+  logic                        lkp_rsp_valid;
 
   zci_trk #(
       .SLICE        (SLICE),
@@ -183,19 +183,19 @@ module zci_trk_formal
   end
 
   // Answers owed to the tracker, one flag per tracker
-  trk_vec_t                      owe_wdata_r;
-  trk_vec_t                      owe_rd_r;
-  logic     [TRACKERS-1:0][ 1:0] rd_beat_r;
-  trk_vec_t                      owe_b_r;
-  trk_vec_t                      owe_snp_r;
-  trk_vec_t                      owe_rdone_r;
-  trk_vec_t                      owe_bdone_r;
-  trk_vec_t                      owe_rack_r;
-  trk_vec_t                      owe_wack_r;
-  trk_vec_t                      cpl_seen_r;
-  trk_vec_t                      lkp_pipe_r  [3];
-  logic     [ SF_WAYS-1:0]       mask_pipe_r [3];
-  logic                          lkp_sent;
+  trk_vec_t                     owe_wdata_r;
+  trk_vec_t                     owe_rd_r;
+  logic     [TRACKERS-1:0][1:0] rd_beat_r;
+  trk_vec_t                     owe_b_r;
+  trk_vec_t                     owe_snp_r;
+  trk_vec_t                     owe_rdone_r;
+  trk_vec_t                     owe_bdone_r;
+  trk_vec_t                     owe_rack_r;
+  trk_vec_t                     owe_wack_r;
+  trk_vec_t                     cpl_seen_r;
+  trk_vec_t                     lkp_pipe_r  [3];
+  logic     [ SF_WAYS-1:0]      mask_pipe_r [3];
+  logic                         lkp_sent;
 
   assign lkp_sent = lkp_valid && i_lkp_ready;
 
@@ -245,33 +245,48 @@ module zci_trk_formal
       rd_beat_r   <= '0;
       for (int s = 0; s < 3; s++) lkp_pipe_r[s] <= '0;
     end else begin
-      lkp_pipe_r[0]  <= pick(lkp_sent, lkp.trk);
-      lkp_pipe_r[1]  <= lkp_pipe_r[0];
-      lkp_pipe_r[2]  <= lkp_pipe_r[1];
+      lkp_pipe_r[0] <= pick(lkp_sent, lkp.trk);
+      lkp_pipe_r[1] <= lkp_pipe_r[0];
+      lkp_pipe_r[2] <= lkp_pipe_r[1];
       mask_pipe_r[0] <= lkp.lock_mask;
       mask_pipe_r[1] <= mask_pipe_r[0];
       mask_pipe_r[2] <= mask_pipe_r[1];
 
-      owe_wdata_r    <= owe_wdata_r & ~pick(i_wdata_done_valid, i_wdata_done_trk);
-      owe_rd_r       <= owe_rd_r & ~pick(i_mem_rbeat_valid && i_mem_rbeat.last, i_mem_rbeat.trk)
-          | pick(mem_rd_valid && i_mem_rd_ready, mem_rd.trk);
-      owe_b_r        <= owe_b_r & ~pick(i_mem_b_valid, i_mem_b.trk)
-          | pick(mem_wr_valid && i_mem_wr_ready, mem_wr.trk);
-      owe_snp_r      <= owe_snp_r & ~pick(i_snp_rsp_valid, i_snp_rsp.trk)
-          | pick(snp_valid && i_snp_ready, snp.trk);
-      owe_rdone_r    <= owe_rdone_r & ~rdone_pick | (cpl.is_write ? '0 : cpl_take);
-      owe_bdone_r    <= owe_bdone_r & ~bdone_pick | (cpl.is_write && !cpl_retires ? cpl_take : '0);
-      owe_rack_r     <= owe_rack_r & ~rack_pick;
-      owe_wack_r     <= owe_wack_r & ~wack_pick;
-      cpl_seen_r     <= cpl_seen_r | cpl_take;
+      owe_wdata_r <= owe_wdata_r & ~pick(i_wdata_done_valid, i_wdata_done_trk);
+      owe_rd_r <= owe_rd_r & ~pick(
+          i_mem_rbeat_valid && i_mem_rbeat.last, i_mem_rbeat.trk
+      ) | pick(
+          mem_rd_valid && i_mem_rd_ready, mem_rd.trk
+      );
+      owe_b_r <= owe_b_r & ~pick(
+          i_mem_b_valid, i_mem_b.trk
+      ) | pick(
+          mem_wr_valid && i_mem_wr_ready, mem_wr.trk
+      );
+      owe_snp_r <= owe_snp_r & ~pick(
+          i_snp_rsp_valid, i_snp_rsp.trk
+      ) | pick(
+          snp_valid && i_snp_ready, snp.trk
+      );
+      owe_rdone_r <= owe_rdone_r & ~rdone_pick | (cpl.is_write ? '0 : cpl_take);
+      owe_bdone_r <= owe_bdone_r & ~bdone_pick | (cpl.is_write && !cpl_retires ? cpl_take : '0);
+      owe_rack_r <= owe_rack_r & ~rack_pick;
+      owe_wack_r <= owe_wack_r & ~wack_pick;
+      cpl_seen_r <= cpl_seen_r | cpl_take;
       if (i_mem_rbeat_valid) rd_beat_r[i_mem_rbeat.trk] <= rd_beat_r[i_mem_rbeat.trk] + 2'd1;
       if (i_alloc_valid) begin
         owe_wdata_r[alloc_idx] <= txn_has_wdata(i_alloc_req.txn);
-        owe_rack_r[alloc_idx]  <= txn_holds_line(i_alloc_req.txn) &&
-            !txn_is_write(i_alloc_req.txn) && i_alloc_req.port < PORT_W'(NUM_ACE);
-        owe_wack_r[alloc_idx]  <= txn_holds_line(i_alloc_req.txn) &&
-            txn_is_write(i_alloc_req.txn) && i_alloc_req.port < PORT_W'(NUM_ACE);
-        cpl_seen_r[alloc_idx]  <= 1'b0;
+        owe_rack_r[alloc_idx] <= txn_holds_line(
+            i_alloc_req.txn
+        ) && !txn_is_write(
+            i_alloc_req.txn
+        ) && i_alloc_req.port < PORT_W'(NUM_ACE);
+        owe_wack_r[alloc_idx] <= txn_holds_line(
+            i_alloc_req.txn
+        ) && txn_is_write(
+            i_alloc_req.txn
+        ) && i_alloc_req.port < PORT_W'(NUM_ACE);
+        cpl_seen_r[alloc_idx] <= 1'b0;
       end
     end
   end
@@ -306,8 +321,9 @@ module zci_trk_formal
         assume (line_in_scope(i_alloc_req.addr[ADDR_W-1:LINE_OFS_W]));
         assume (i_alloc_req.addr[LINE_OFS_W-1:0] == '0);
         assume (alloc_mu ? can_mu_r : can_normal_r);
-        assume (!(txn_is_write(i_alloc_req.txn) && i_alloc_req.port < PORT_W'(NUM_ACE)) ||
-                i_alloc_req.slot < SLOT_W'(ACE_WR_SLOTS));
+        assume (!(txn_is_write(
+            i_alloc_req.txn
+        ) && i_alloc_req.port < PORT_W'(NUM_ACE)) || i_alloc_req.slot < SLOT_W'(ACE_WR_SLOTS));
       end
       assume (!i_wdata_done_valid || owe_wdata_r[i_wdata_done_trk]);
 
@@ -374,25 +390,47 @@ module zci_trk_formal
   // conflicts with the handshake rules.
   localparam int WAITS = 14;
 
-  logic [WAITS-1:0]             waiting;
-  logic [WAITS-1:0]             answered;
-  logic [WAITS-1:0][WAIT_W-1:0] wait_r;
-  trk_vec_t                     rack_open;
-  trk_vec_t                     wack_open;
+  logic     [WAITS-1:0]             waiting;
+  logic     [WAITS-1:0]             answered;
+  logic     [WAITS-1:0][WAIT_W-1:0] wait_r;
+  trk_vec_t                         rack_open;
+  trk_vec_t                         wack_open;
 
   assign rack_open = owe_rack_r & cpl_seen_r & ~owe_rdone_r;
   assign wack_open = owe_wack_r & cpl_seen_r & ~owe_bdone_r;
 
   always_comb begin
-    waiting  = {
-      1'b1, 1'b1, 1'b1, 1'b1, 1'b1, 1'b1,
-      owe_wdata_r != '0, owe_rd_r != '0, owe_b_r != '0, owe_snp_r != '0,
-      owe_rdone_r != '0, owe_bdone_r != '0, rack_open != '0, wack_open != '0
+    waiting = {
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      1'b1,
+      owe_wdata_r != '0,
+      owe_rd_r != '0,
+      owe_b_r != '0,
+      owe_snp_r != '0,
+      owe_rdone_r != '0,
+      owe_bdone_r != '0,
+      rack_open != '0,
+      wack_open != '0
     };
     answered = {
-      i_lkp_ready, i_upd_ready, i_snp_ready, i_mem_rd_ready, i_mem_wr_ready, i_cpl_ready,
-      i_wdata_done_valid, i_mem_rbeat_valid, i_mem_b_valid, i_snp_rsp_valid,
-      i_rdone_valid != '0, i_bdone_valid != '0, i_rack_valid != '0, i_wack_valid != '0
+      i_lkp_ready,
+      i_upd_ready,
+      i_snp_ready,
+      i_mem_rd_ready,
+      i_mem_wr_ready,
+      i_cpl_ready,
+      i_wdata_done_valid,
+      i_mem_rbeat_valid,
+      i_mem_b_valid,
+      i_snp_rsp_valid,
+      i_rdone_valid != '0,
+      i_bdone_valid != '0,
+      i_rack_valid != '0,
+      i_wack_valid != '0
     };
   end
 
@@ -519,11 +557,11 @@ module zci_trk_formal
   line_addr_t victim_line;
   sf_way_t    victim_way;
 
-  assign alloc_line  = i_alloc_req.addr[ADDR_W-1:LINE_OFS_W];
+  assign alloc_line = i_alloc_req.addr[ADDR_W-1:LINE_OFS_W];
   assign victim_take = u_trk.evict_go ||
       (u_trk.cmd_valid[CMD_VICTIM] && u_trk.cmd[CMD_VICTIM].handover);
   assign victim_line = u_trk.evict_info.line;
-  assign victim_way  = u_trk.u_decide.v2_r.way;
+  assign victim_way = u_trk.u_decide.v2_r.way;
 
   always_ff @(posedge i_clk) begin
     if (rst_n) begin
@@ -536,8 +574,9 @@ module zci_trk_formal
             end
 
             // A tracker behind a holder of its line holds it and waits
-            assert (!(valid[j] && holds[i] && older_r[i][j] && share(i, j)) ||
-                    (holds[j] && wait_pred[j]));
+            assert (!(valid[j] && holds[i] && older_r[i][j] && share(
+                i, j
+            )) || (holds[j] && wait_pred[j]));
           end
         end
 
@@ -552,8 +591,11 @@ module zci_trk_formal
         // A way is replaced only when no tracker of its line is active and no lock is on it
         if (victim_take) begin
           assert (!member(i, victim_line));
-          assert (!(lock[i] && line_set(line[i]) == line_set(victim_line) &&
-                    lock_way[i] == victim_way));
+          assert (!(lock[i] && line_set(
+              line[i]
+          ) == line_set(
+              victim_line
+          ) && lock_way[i] == victim_way));
         end
 
         // Every tracker retires within the bound
