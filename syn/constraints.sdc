@@ -1,16 +1,29 @@
 # Zander-CI timing constraints
 
 set clock_period 2222
-set io_max [expr {$clock_period * 0.30}]
-set io_min [expr {$clock_period * 0.05}]
 
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
 set_clock_uncertainty 50 [get_clocks core_clock]
 
+# Split each cross-unit path between the two units. The driving unit may use
+# 40 % of the period up to its output port and the receiving unit 60 % from its
+# input port, so the two budgets add up to exactly one period. A port-to-port
+# path through a unit is left no time, because it belongs to three units.
+set send_share 0.40
+set recv_share [expr {1.0 - $send_share}]
+set input_max  [expr {$clock_period * $send_share}]
+set output_max [expr {$clock_period * $recv_share}]
+
+# Hold the other way round. A driving unit must not change its outputs earlier
+# than 2 % of the period after the edge, and a receiving unit relies on no more.
+set hold_share 0.02
+set input_min  [expr {$clock_period * $hold_share}]
+set output_min [expr {-$clock_period * $hold_share}]
+
 # Budget the ports
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 
-set_input_delay -max $io_max -clock core_clock $data_inputs
-set_input_delay -min $io_min -clock core_clock $data_inputs
-set_output_delay -max $io_max -clock core_clock [all_outputs]
-set_output_delay -min $io_min -clock core_clock [all_outputs]
+set_input_delay -max $input_max -clock core_clock $data_inputs
+set_input_delay -min $input_min -clock core_clock $data_inputs
+set_output_delay -max $output_max -clock core_clock [all_outputs]
+set_output_delay -min $output_min -clock core_clock [all_outputs]
