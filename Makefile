@@ -137,3 +137,23 @@ MUTANT_ARGS ?=
 .PHONY: mutants
 mutants:
 	ZCI_BUILD=$(ZCI_BUILD) PYTHONUNBUFFERED=1 $(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) $(MUTANT_ARGS)
+
+# Layout of one unit in the OpenROAD flow, from synthesis to GDS
+PNR_DIR   := $(ZCI_BUILD)/pnr
+PNR_CORES ?= 4
+PNR_FLOW   = $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
+             DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-report
+
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+	@test "$(SYN_DESIGN)" != zci_top || { echo "pnr: set SYN_DESIGN to a unit"; exit 1; }
+	@mkdir -p $(PNR_DIR)
+	@echo "pnr: $(SYN_DESIGN) in $(PNR_DIR) on $(PNR_CORES) cores"
+	$(PNR_FLOW) finish
+	$(MAKE) --no-print-directory pnr-report SYN_DESIGN=$(SYN_DESIGN)
+
+pnr-report:
+	$(PYTHON) syn/layout_report.py $(PNR_DIR) $(SYN_DESIGN)

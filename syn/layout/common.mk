@@ -1,0 +1,8 @@
+# Layout settings of every unit
+
+# Repair hold a little past zero at the fast corner, so that routing detours
+# do not bring it back below zero.
+export HOLD_SLACK_MARGIN ?= 20
+
+# Write the figures that the layout report reads
+export POST_FINAL_REPORT_TCL = $(ZCI_ROOT)/syn/layout/final_figures.tcl
