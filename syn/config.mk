@@ -38,3 +38,7 @@ export ADDER_MAP_FILE  :=
 export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY    ?= 0.55
+
+# Add the layout settings, then those of a unit that needs its own
+include $(ZCI_ROOT)/syn/layout/common.mk
+-include $(ZCI_ROOT)/syn/layout/$(DESIGN_NAME).mk
