@@ -20,10 +20,22 @@ set hold_share 0.02
 set input_min  [expr {$clock_period * $hold_share}]
 set output_min [expr {-$clock_period * $hold_share}]
 
+# Time the ports against the clock at one register of the unit. The chip's
+# clock tree reaches the registers of every unit at about the same time, so the
+# insertion delay of a unit's own tree must not count against one side only.
+set clock_refs {}
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  set name [get_full_name $pin]
+  if {[string match */CLK $name]} {
+    lappend clock_refs $name
+  }
+}
+set clock_ref [get_pins [lindex [lsort $clock_refs] 0]]
+
 # Budget the ports
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
 
-set_input_delay -max $input_max -clock core_clock $data_inputs
-set_input_delay -min $input_min -clock core_clock $data_inputs
-set_output_delay -max $output_max -clock core_clock [all_outputs]
-set_output_delay -min $output_min -clock core_clock [all_outputs]
+set_input_delay -max $input_max -clock core_clock -reference_pin $clock_ref $data_inputs
+set_input_delay -min $input_min -clock core_clock -reference_pin $clock_ref $data_inputs
+set_output_delay -max $output_max -clock core_clock -reference_pin $clock_ref [all_outputs]
+set_output_delay -min $output_min -clock core_clock -reference_pin $clock_ref [all_outputs]
