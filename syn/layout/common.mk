@@ -6,3 +6,6 @@ export HOLD_SLACK_MARGIN ?= 20
 
 # Write the figures that the layout report reads
 export POST_FINAL_REPORT_TCL = $(ZCI_ROOT)/syn/layout/final_figures.tcl
+
+# Place the clock pin
+export IO_CONSTRAINTS = $(ZCI_ROOT)/syn/layout/io_pins.tcl
