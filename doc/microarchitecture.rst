@@ -92,6 +92,17 @@ Every transfer between units uses valid and ready unless the text says
 by slice and index (``trk_ref_t``). A tracker index is also the memory AXI ID
 and the line of the line buffer that the tracker owns.
 
+Each unit is placed and routed on its own, so its ports carry the budget of a
+path between two units. The driving unit may use 40 percent of the 2,222 ps
+period from its register to its output port, and the receiving unit 60 percent
+from its input port to its register. The two shares add up to one period, so
+no path between units is left untimed, and a path from an input straight to an
+output of one unit gets no time at all. For hold, an output must not change
+earlier than 2 percent of the period after the clock edge, and an input relies
+on no more. Both budgets are counted from the clock at one register of the
+unit, because the chip's clock tree reaches the registers of every unit at
+about the same time.
+
 Port to arbiter
 ~~~~~~~~~~~~~~~
 
