@@ -93,9 +93,10 @@ clean:
 
 SYN_DESIGN ?= zci_top
 SYN_DIR    := $(ZCI_BUILD)/syn
+SYN_CORES  ?= $(shell nproc)
 SYN_FLOW    = $(MAKE) --no-print-directory -C $(SYN_DIR) -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_DIR) \
-              DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(shell nproc)
+              DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(SYN_CORES)
 
 .PHONY: synth
 

@@ -17,6 +17,12 @@ export SYNTH_HDL_FRONTEND = slang
 # minutes on the tracker without finishing. The RTL state encoding is kept.
 export SYNTH_ARGS = -noabc -nofsm -noshare
 
+# Keep the units and tracker entries through flattening, so that ABC maps one
+# module at a time, because on the flat netlist it runs for hours. The flow's
+# hierarchical mode is not used, because its first pass extracts FSMs and
+# shares resources whatever SYNTH_ARGS says.
+export SYNTH_CANONICALIZE_TCL = $(ZCI_ROOT)/syn/keep.tcl
+
 # Give ABC the clock period because the flow does not read it from the SDC
 export ABC_CLOCK_PERIOD_IN_PS = 2222
 
