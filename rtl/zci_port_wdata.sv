@@ -304,15 +304,27 @@ module zci_port_wdata
   );
 
   // Count lines in use or promised to accepted AWs
+  localparam int AMOUNTS = 2 ** PROM_W;
+
   logic [CNT_W-1:0] used_r;
   logic [CNT_W-1:0] used_nxt;
   logic [CNT_W-1:0] normal_r;
   logic [CNT_W-1:0] normal_nxt;
+  logic [CNT_W-1:0] used_base;
+  logic [CNT_W-1:0] normal_base;
   logic [CNT_W-1:0] drop_all;
   logic [CNT_W-1:0] drop_normal;
-  logic [CNT_W-1:0] used_next_beat;
-  logic             room_worst;
-  logic             room_offered;
+  logic [PROM_W-1:0] add_used;
+  logic [PROM_W-1:0] add_normal;
+  logic [AMOUNTS-1:0] full_after;
+  logic [AMOUNTS-1:0] used_fits_worst[2];
+  logic [AMOUNTS-1:0] normal_fits_worst[2];
+  logic [AMOUNTS-1:0] used_fits_offered;
+  logic [AMOUNTS-1:0] normal_fits_offered;
+  logic next_beat;
+  logic next_beat_idle;
+  logic room_worst;
+  logic room_offered;
 
   always_comb begin
     drop_all = '0;
@@ -323,12 +335,16 @@ module zci_port_wdata
     end
   end
 
+  // Count without the AW of this cycle, whose lines are added last
   always_comb begin
-    used_nxt = used_r + CNT_W'(i_alloc ? i_lines : '0) + CNT_W'(extra) -
-               CNT_W'(i_free_valid) - drop_all - CNT_W'(cancel ? returned : '0);
-    normal_nxt = normal_r + CNT_W'(i_alloc && !i_mu ? i_lines : '0) + CNT_W'(extra) -
-                 CNT_W'(i_free_valid && !line_mu_r[i_free_line]) - drop_normal -
-                 CNT_W'(cancel && !steer_head.mu ? returned : '0);
+    used_base = used_r + CNT_W'(extra) - CNT_W'(i_free_valid) - drop_all -
+                CNT_W'(cancel ? returned : '0);
+    normal_base = normal_r + CNT_W'(extra) - CNT_W'(i_free_valid && !line_mu_r[i_free_line]) -
+                  drop_normal - CNT_W'(cancel && !steer_head.mu ? returned : '0);
+    add_used = i_alloc ? i_lines : '0;
+    add_normal = i_alloc && !i_mu ? i_lines : '0;
+    used_nxt = used_base + CNT_W'(add_used);
+    normal_nxt = normal_base + CNT_W'(add_normal);
   end
 
   always_ff @(posedge i_clk) begin
@@ -341,22 +357,43 @@ module zci_port_wdata
     end
   end
 
+  // Compare the counts with the room for every line count an AW can add.
+  // The AW's own decode then only selects among the results, because it
+  // arrives late from the port inputs through the checker.
+  always_comb begin
+    for (int k = 0; k < AMOUNTS; k++) begin
+      full_after[k] = used_base + CNT_W'(k) >= CNT_W'(LINES);
+      for (int b = 0; b < 2; b++) begin
+        used_fits_worst[b][k] = used_base + CNT_W'(k + b + WORST_LINES) <= CNT_W'(LINES);
+        normal_fits_worst[b][k] = normal_base + CNT_W'(k + b + WORST_LINES) <= CNT_W'(NORMAL_LINES);
+      end
+    end
+  end
+
   // A beat that needs a line beyond its write's promise waits for a free one
   assign wready_nxt = i_init_done &&
-                      (i_quar || (steer_count_nxt != '0 &&
-                                  !(next_extra && used_nxt >= CNT_W'(LINES))));
+                      (i_quar || (steer_count_nxt != '0 && !(next_extra && full_after[add_used])));
+  assign next_beat = next_extra && wready_nxt;
 
   // Take an AW only when its slot and buffer room are certain. After a
   // handshake the next AW is unknown, so room for the largest one is needed;
   // otherwise the AW being offered is held by AXI and its own room decides.
-  assign used_next_beat = used_nxt + CNT_W'(next_extra && wready_nxt);
-  assign room_worst = used_next_beat + CNT_W'(WORST_LINES) <= CNT_W'(LINES) &&
-                      normal_nxt + CNT_W'(next_extra && wready_nxt) + CNT_W'(WORST_LINES) <=
-                      CNT_W'(NORMAL_LINES);
-  assign room_offered = i_mu ? used_next_beat + CNT_W'(1) <= CNT_W'(LINES) :
-                        used_next_beat + CNT_W'(i_lines) <= CNT_W'(LINES) &&
-                        normal_nxt + CNT_W'(next_extra && wready_nxt) + CNT_W'(i_lines) <=
-                        CNT_W'(NORMAL_LINES);
+  assign room_worst = used_fits_worst[next_beat][add_used] &&
+                      normal_fits_worst[next_beat][add_normal];
+
+  // The offered AW matters only without a handshake, so no lines are added
+  assign next_beat_idle = next_extra && i_init_done &&
+                          (i_quar || (steer_count_nxt != '0 && !full_after[0]));
+  always_comb begin
+    for (int k = 0; k < AMOUNTS; k++) begin
+      used_fits_offered[k] = used_base + CNT_W'(next_beat_idle) + CNT_W'(k) <= CNT_W'(LINES);
+      normal_fits_offered[k] = normal_base + CNT_W'(next_beat_idle) + CNT_W'(k) <=
+          CNT_W'(NORMAL_LINES);
+    end
+  end
+
+  assign room_offered = i_mu ? used_fits_offered[1] :
+                        used_fits_offered[i_lines] && normal_fits_offered[i_lines];
   assign o_room_worst = room_worst;
   assign o_room_offered = room_offered;
 
