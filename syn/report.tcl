@@ -22,7 +22,9 @@ if {[info exists ::env(ZCI_UNIT_NETLISTS)]} {
     read_verilog $netlist
   }
 }
-link_design $::env(DESIGN_NAME)
+# Link with the hierarchy, so that the paths across units can be named by
+# their unit ports
+link_design -hier $::env(DESIGN_NAME)
 read_sdc $::env(SDC_FILE)
 
 # Leave out the paths from i_rst_n because the reset tree is only buffered
@@ -31,24 +33,16 @@ if {[llength [get_ports -quiet i_rst_n]] > 0} {
   set_false_path -from [get_ports i_rst_n]
 }
 
-# Count cells and area
-set insts [[ord::get_db_block] getInsts]
-set macros 0
-foreach inst $insts {
-  if {[[$inst getMaster] isBlock]} {
-    incr macros
+# Stop on a missing figure, so that a report never passes without it
+proc require {condition what} {
+  if {![uplevel 1 [list expr $condition]]} {
+    error "report: $what is missing"
   }
 }
-puts "report: [llength $insts] cells, $macros of them macros"
-report_design_area
 
-# Report setup slack
-puts "report: worst setup slack (ps)"
-report_worst_slack -max -digits 1
-report_tns -digits 1
-
-# Name the unit that owns a pin
+# Name the unit that owns an instance or pin
 proc unit_of {name} {
+  regsub -all {\\} $name "" name
   if {[regexp {^(g_\w+\[\d+\]\.u_\w+)[./]} $name -> unit]} {
     return $unit
   }
@@ -60,48 +54,110 @@ proc unit_of {name} {
 
 # Strip the cell suffix Yosys adds to a register name
 proc rtl_name {name} {
+  regsub -all {\\} $name "" name
   if {[string first "/" $name] < 0} {
     return "$name (port)"
   }
-  regsub {\$.*$} $name "" name
-  regsub {/[^/]*$} $name "" name
+  if {![regsub {\$.*$} $name "" name]} {
+    regsub {/[^/]*$} $name "" name
+  }
   return $name
 }
 
-# Count cells and flops by unit
-set unit_cells {}
-foreach inst $insts {
-  dict incr unit_cells [unit_of [$inst getName]]
-}
-set unit_flops {}
+# Count cells, flops, macros and area by unit
+set block [ord::get_db_block]
+set dbu [expr {double([$block getDbUnitsPerMicron])}]
+set flop_insts {}
 foreach reg [all_registers -cells] {
-  dict incr unit_flops [unit_of [get_full_name $reg]]
-}
-puts "report: cells and flops by unit (ABC names the gates of a flat netlist anew, so they count under (top))"
-foreach unit [lsort [dict keys $unit_cells]] {
-  set flops [expr {[dict exists $unit_flops $unit] ? [dict get $unit_flops $unit] : 0}]
-  puts [format "  %-28s %9d cells %9d flops" $unit [dict get $unit_cells $unit] $flops]
-}
-puts "report: [llength [all_registers -cells]] flops in all"
-
-# Group the worst endpoints by unit
-set paths [find_timing_paths -path_delay max -group_path_count 20 \
-  -endpoint_path_count 1 -sort_by_slack]
-set units {}
-foreach path $paths {
-  set end_pin [get_full_name [get_property $path endpoint]]
-  set start_pin [get_full_name [get_property $path startpoint]]
-  set slack [format %.1f [get_property $path slack]]
-  dict lappend units [unit_of $end_pin] \
-    [list $slack [rtl_name $start_pin] [rtl_name $end_pin]]
-}
-
-puts "report: [llength $paths] worst endpoints by unit (slack ps, from, to)"
-dict for {unit rows} $units {
-  puts "  $unit"
-  foreach row $rows {
-    puts [format "    %8s  %s -> %s" {*}$row]
+  set inst [sta::sta_to_db_inst $reg]
+  if {![[$inst getMaster] isBlock]} {
+    dict set flop_insts $inst 1
   }
+}
+set units {}
+set macro_types {}
+foreach key {cells flops macros area} {
+  set total($key) 0
+}
+foreach inst [$block getInsts] {
+  set name [$inst getName]
+  set master [$inst getMaster]
+  set area [expr {[$master getWidth] * [$master getHeight] / $dbu / $dbu}]
+  set unit [unit_of $name]
+  if {[lsearch -exact $units $unit] < 0} {
+    lappend units $unit
+    foreach key {cells flops macros area} {
+      set count($unit,$key) 0
+    }
+  }
+  if {[$master isBlock]} {
+    dict incr macro_types [$master getName]
+    set kinds {macros area}
+  } elseif {[dict exists $flop_insts $inst]} {
+    set kinds {cells flops area}
+  } else {
+    set kinds {cells area}
+  }
+  foreach key $kinds {
+    set value [expr {$key eq "area" ? $area : 1}]
+    set count($unit,$key) [expr {$count($unit,$key) + $value}]
+    set total($key) [expr {$total($key) + $value}]
+  }
+}
+require {$total(cells) > 0 && $total(flops) > 0} "the cell and flop count"
+require {$total(flops) == [dict size $flop_insts]} "the unit of every flop"
+
+puts "report: $total(cells) standard cells, $total(flops) flops,\
+  $total(macros) macros, [format %.1f $total(area)] um2"
+puts "report: macros by type"
+dict for {type number} $macro_types {
+  puts [format "  %-24s %5d" $type $number]
+}
+report_design_area
+
+puts "report: cells, flops, macros and area by unit"
+puts [format "  %-22s %9s %7s %6s %12s" unit cells flops macros "area (um2)"]
+foreach unit [lsort $units] {
+  puts [format "  %-22s %9d %7d %6d %12.1f" $unit $count($unit,cells) \
+    $count($unit,flops) $count($unit,macros) $count($unit,area)]
+}
+
+# Report setup slack
+set wns [worst_slack -max]
+require {$wns ne "" && $wns < 1e29} "the worst setup slack"
+puts "report: worst setup slack [format %.1f $wns] ps"
+report_tns -digits 1
+
+# List the ten worst paths, one per endpoint
+set paths [find_timing_paths -path_delay max -group_path_count 10 \
+  -endpoint_path_count 1 -sort_by_slack]
+require {[llength $paths] == 10} "the list of ten worst paths"
+puts "report: ten worst paths (slack ps, start unit, end unit, from, to)"
+foreach path $paths {
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  puts [format "  %8.1f  %-18s %-18s %s -> %s" [get_property $path slack] \
+    [unit_of $start] [unit_of $end] [rtl_name $start] [rtl_name $end]]
+}
+
+# Time the paths that cross units
+proc report_crossing {what args} {
+  set paths [find_timing_paths -path_delay max {*}$args]
+  require {[llength $paths] > 0} "the path $what"
+  puts "report: $what, worst slack [format %.1f [get_property [lindex $paths 0] slack]] ps"
+  report_checks -path_delay max -format full -digits 1 {*}$args
+}
+
+if {$::env(DESIGN_NAME) eq "zci_top"} {
+  report_crossing "from the AW inputs through the piece count to AWREADY" \
+    -from [get_ports {i_ace_aw* i_lite_aw*}] \
+    -to [get_cells -hierarchical *o_awready*]
+  report_crossing "from the allocation register through the quota checks into the pick" \
+    -through [get_pins u_arb/o_alloc_req*] \
+    -through [get_pins {g_slice*.u_trk/o_port_ok* g_slice*.u_trk/o_can_alloc*}]
+  report_crossing "from the port beat request to the line buffer macro address" \
+    -through [get_pins u_resp/i_lbr*] \
+    -to [get_pins -hierarchical */raddr_in*]
 }
 
 # Show the worst path in full
