@@ -703,6 +703,87 @@ in each ACE port, the memory interface's two staged lines, the 16-entry
 syndrome log, and in each slice the 32 exclusive monitors and the 64 records of
 memory-update writes past their completion.
 
+Area
+----
+
+The figures in this section come from the OpenROAD flow's synthesis at the
+slow corner, read from its statistics and from ``syn/report.tcl``. ASAP7 maps
+every flop to ``DFFHQx4`` (0.36 um2 each), so flops are about a third of the
+area of a port. You can break one unit down by its submodules with
+``make synth SYN_DESIGN=<unit> ZCI_KEEP="<modules>"``, which keeps the named
+modules through mapping and reports each of them as a row. A unit mapped with
+its submodules kept is somewhat larger than the same unit mapped whole,
+because no logic is merged across the kept boundaries.
+
+.. list-table:: One ACE port, submodules kept (``SYN_DESIGN=zci_ace_port``)
+   :header-rows: 1
+   :widths: 40 15 15 15 15
+
+   * - Module
+     - Cells
+     - Flops
+     - Area (um2)
+     - Share
+   * - ``zci_port_rd`` without its slot table
+     - 56,603
+     - 4,299
+     - 6,257
+     - 45%
+   * - read slot table (``zci_slot_table``)
+     - 2,389
+     - 322
+     - 319
+     - 2%
+   * - ``zci_port_wr`` without slot table and data steering
+     - 24,437
+     - 2,150
+     - 2,908
+     - 21%
+   * - write slot table (``zci_slot_table``)
+     - 2,505
+     - 512
+     - 387
+     - 3%
+   * - ``zci_port_wdata`` without the buffer
+     - 6,064
+     - 961
+     - 812
+     - 6%
+   * - write buffer (``zci_wbuf``, five lines in flops)
+     - 15,981
+     - 3,029
+     - 2,235
+     - 16%
+   * - ``zci_port_flt``
+     - 4,476
+     - 907
+     - 671
+     - 5%
+   * - ``zci_ace_snoop``
+     - 2,919
+     - 583
+     - 429
+     - 3%
+   * - Total
+     - 115,376
+     - 12,764
+     - 14,019
+     -
+
+The same port mapped whole has 108,996 cells, 12,185 flops and 13,174 um2.
+
+Nearly half of an ACE port is its read unit, and most of its cells are logic
+rather than state. Each of the 19 read slots selects its four beat valid bits
+from the 256-bit line buffer vectors of both slices, which takes far more
+cells than the unit's 4,621 flops need. Replacing the vectors by beat notices
+removes this selection. The slot tables themselves are small, about 5% of the
+port for both channels together.
+
+The write buffer holds five lines of data and strobes in flops (2,880 bits)
+with its write decode and its read multiplexer, and is 16% of the port. In a
+register-file macro behind ``zci_ram_1r1w``, as on the ACE-Lite port, its
+flops shrink to the strobes and the line state.
+
 Trackers
 --------
 
