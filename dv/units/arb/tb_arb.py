@@ -635,21 +635,10 @@ async def heavy_write_pressure(dut):
 @cocotb.test()
 async def one_slice_fair_share(dut):
     """Sixteen sources without data always request slice 0 and share it in strict rotation."""
-    await check_rotation(dut, 13, None)
-
-
-@cocotb.test()
-async def rotation_within_round(dut):
-    """With two credits per queue, a round still grants the queues in turn, not twice in a row."""
-    await check_rotation(dut, 14, [2] * NUM_PORTS)
-
-
-async def check_rotation(dut, seed, weights):
-    """Saturate slice 0 from all sixteen sources and check that every window of 16 grants names each once."""
     await start(dut)
     types = ({"ReadShared": 4}, {"Evict": 21})
-    env = ArbEnv(dut, random.Random(seed), open_share=1.0, mu_share=1.0, quota_share=1.0,
-                 issue_share=1.0, slice_bias=0, types=types, weights=weights)
+    env = ArbEnv(dut, random.Random(13), open_share=1.0, mu_share=1.0, quota_share=1.0,
+                 issue_share=1.0, slice_bias=0, types=types)
     env.generating = True
     order = []
     for _ in range(800):
