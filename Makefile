@@ -68,14 +68,14 @@ test:
 	ZCI_BUILD=$(ZCI_BUILD) PYTHONUNBUFFERED=1 $(PYTHON) -m pytest -v -n $(TEST_JOBS) --dist load \
 	  --durations=10 --junitxml=$(TEST_RESULTS) dv
 
-# Run every test again with line and branch coverage, then report per unit
+# Run every test of make test with line and branch coverage, then report per unit
 COVERAGE_BUILD ?= $(ZCI_BUILD)/coverage
 
 coverage:
 	@mkdir -p $(COVERAGE_BUILD)
-	@rm -f $(COVERAGE_BUILD)/*/runs/*/coverage.dat
-	ZCI_BUILD=$(COVERAGE_BUILD) ZCI_COVERAGE=1 PYTHONUNBUFFERED=1 $(PYTHON) -m pytest -q -n $(TEST_JOBS) \
-	  --dist load --junitxml=$(COVERAGE_BUILD)/test-results.xml dv
+	@rm -f $(COVERAGE_BUILD)/*/runs/*/coverage.dat $(COVERAGE_BUILD)/*/runs/*/fcov.json
+	ZCI_BUILD=$(COVERAGE_BUILD) ZCI_COVERAGE=1 PYTHONUNBUFFERED=1 $(PYTHON) -m pytest -v -n $(TEST_JOBS) \
+	  --dist load --durations=10 --junitxml=$(COVERAGE_BUILD)/test-results.xml dv
 	$(PYTHON) dv/common/coverage_report.py $(COVERAGE_BUILD) --uncovered $(COVERAGE_BUILD)/uncovered.txt
 
 model:

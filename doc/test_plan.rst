@@ -583,6 +583,36 @@ failing case and its fix.
      - ``BarrierAfterMissTest``, ``LiteReadBarrierTest``,
        ``tb_ace_port_rd.test_barrier_holds_reads``
      - covered
+   * - DR-25
+     - A port's four monitors are filled, one is cleared and taken again, and a
+       further exclusive read must replace the monitor set longest ago
+     - ``tb_excl.replace_oldest_after_refill``, the reference model's
+       ``test_monitor_refilled_after_clear_is_newest``
+     - covered at unit level
+   * - DR-26
+     - A barrier AR half taken, the port disabled, the AW half answered
+       locally, the port enabled again and later barriers
+     - ``tb_ace_port.test_port_disabled``
+     - covered at unit level
+   * - DR-27
+     - A failing exclusive CleanUnique leaves the line's monitors as they are
+     - ``test_trk_excl`` exclusive CleanUnique tests, the assertion
+       ``a_excl_fail_quiet``
+     - covered at unit level
+   * - DR-28
+     - An exclusive WriteUnique missing in a degraded set whose victim check
+       replays and fails
+     - ``tb_trk.held_write_replayed``
+     - covered at unit level
+   * - DR-29
+     - An Evict taken behind a normal write that a barrier holds
+     - none
+     - not tested, the specification was changed to match the design
+   * - DR-30
+     - A disabled ACE port receives a DVM Sync and its master sends the DVM
+       Complete
+     - ``tb_ace_port.test_port_disabled``
+     - covered at unit level
    * - SR-1
      - A dirty line shared while memory writes are held, then a read of memory
      - ``HeldMemoryWriteTest``

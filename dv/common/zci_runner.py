@@ -40,6 +40,15 @@ if COVERAGE:
 cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("ZCI_BUILD_JOBS", os.cpu_count() or 4))
 
 
+TRK_MODULES = ["zci_pkg", "zci_trk_pkg", "zci_rr_pick", "zci_excl", "zci_trk_entry", "zci_trk_decide",
+               "zci_trk_snoop", "zci_trk_issue", "zci_trk_note", "zci_trk_flt", "zci_trk"]
+
+
+def trk_sources():
+    """Sources of a tracker slice built alone, for its unit testbenches."""
+    return [REPO / "rtl" / f"{name}.sv" for name in TRK_MODULES]
+
+
 def read_filelist(name):
     """Return the source paths of an rtl or dv file list, relative to the repository."""
     path = REPO / name

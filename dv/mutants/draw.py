@@ -28,6 +28,7 @@ SNP = ("zci_snp", "dv/units/snp/test_snp.py::test_snp")
 TRK = ("zci_trk", "dv/units/trk/test_trk.py::test_trk")
 BAR_DVM = ("zci_bar_dvm", "dv/units/dvm/test_dvm.py")
 EXCL = ("zci_excl", "dv/units/excl/test_excl.py::test_excl")
+PORT_RD = ("zci_ace_port", "dv/units/resp/test_resp.py::test_port_rd")
 
 # Shared submodules are charged to the first unit test that builds them.
 OWNER = {
@@ -35,6 +36,7 @@ OWNER = {
     "zci_ace_port": ACE, "zci_ace_snoop": ACE, "zci_fifo": ACE, "zci_port_check": ACE,
     "zci_port_flt": ACE, "zci_port_rd": ACE, "zci_port_wr": ACE, "zci_slot_table": ACE,
     "zci_wbuf": ACE, "zci_lite_port": LITE,
+    "zci_port_rd_req": PORT_RD, "zci_port_rd_slots": PORT_RD, "zci_port_rd_engine": PORT_RD,
     "zci_lbuf": LBUF, "zci_mem_if": MEM_IF, "zci_regs": REGS, "zci_resp": RESP,
     "zci_sf": SF, "zci_sf_ecc_dec": SF, "zci_sf_ecc_enc": SF, "zci_sf_plru": SF,
     "zci_snp": SNP, "zci_bar_dvm": BAR_DVM, "zci_excl": EXCL,

@@ -360,28 +360,40 @@ def write_barrier(env, wid, sync=False):
 @cocotb.test()
 async def test_barrier(dut):
     """A barrier pair waits for every piece of earlier split bursts, W data still arriving included."""
-    env = await make_env(dut, seed=36)
+    await barrier_case(dut, 36, sync=True)
+
+
+@cocotb.test()
+async def test_memory_barrier(dut):
+    """A memory barrier (AxBAR 01) is taken as a barrier half and waits like a synchronization barrier."""
+    await barrier_case(dut, 37, sync=False)
+
+
+async def barrier_case(dut, seed, sync):
+    """Split, unique and read requests, then a barrier pair of the given kind and later requests."""
+    kind = "synchronization" if sync else "memory"
+    env = await make_env(dut, seed=seed)
     env.p_w_gap = 0.6
     split = env.write(WNS, addr=addr_in(0, 310, 0x10), wid=0x11, length=15, cpl_delay=40)
     unique = env.write(WU, addr=addr_in(1, 312), wid=0x12, cpl_delay=5)
     read = env.read(RNS, addr=addr_in(1, 313, 0x20), rid=0x21, length=11, cpl_delay=50)
-    rbar = read_barrier(env, rid=0x30, sync=True)
-    wbar = write_barrier(env, wid=0x30, sync=True)
+    rbar = read_barrier(env, rid=0x30, sync=sync)
+    wbar = write_barrier(env, wid=0x30, sync=sync)
     later_write = env.write(WNS, addr=addr_in(0, 315), wid=0x13, length=3, cpl_delay=1)
     later_read = env.read(RNS, addr=addr_in(0, 316), rid=0x22, length=3, cpl_delay=1)
     await env.run()
     release = getattr(wbar, "release_cycle", None)
     if release is None or len(env.bar_log) != 1:
-        env.error(f"barrier pair released {len(env.bar_log)} times, expected once")
+        env.error(f"{kind} barrier pair released {len(env.bar_log)} times, expected once")
     else:
         if not release > max(split.cpl_cycle, unique.cpl_cycle, read.cpl_cycle):
-            env.error("barrier released before every piece of the earlier requests completed")
+            env.error(f"{kind} barrier released before every piece of the earlier requests completed")
         if not later_write.present_cycle > release or not later_read.present_cycle > release:
-            env.error("a later request entered the fabric before the barrier completed")
+            env.error(f"a later request entered the fabric before the {kind} barrier completed")
     if not (rbar.delivered and wbar.delivered):
-        env.error("barrier halves not answered")
+        env.error(f"{kind} barrier halves not answered")
     if env.seen_flt:
-        env.error(f"fault events {env.seen_flt} for a well-formed barrier")
-    dut._log.info("ACE-Lite barrier: released at %s after the split write completed at %d",
+        env.error(f"fault events {env.seen_flt} for a well-formed {kind} barrier")
+    dut._log.info("ACE-Lite %s barrier: released at %s after the split write completed at %d", kind,
                   env.bar_log, split.cpl_cycle)
     env.finish()

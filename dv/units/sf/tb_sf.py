@@ -41,6 +41,7 @@ NUM_ACE = 4
 # costs at most 19 cycles, and the last write lands three cycles after its read.
 WALK_WAIT = 15
 WALK_BOUND = SETS * (WALK_WAIT + 4) + 3
+DRAIN_BOUND = 100_000
 
 SYN_ECC_CORRECTED = 23
 SYN_ECC_UNCORRECTABLE = 24
@@ -215,8 +216,12 @@ class Harness:
         cocotb.start_soon(self.loop())
 
     async def drain(self, extra=8):
+        start = self.cycle
         while self.lkp_queue or self.upd_queue or self.lkp_cur or self.upd_cur or self.inflight:
             await RisingEdge(self.dut.i_clk)
+            if self.cycle - start > DRAIN_BOUND:
+                self.check(False, f"requests not drained after {DRAIN_BOUND} cycles")
+                break
         for _ in range(extra):
             await RisingEdge(self.dut.i_clk)
 
@@ -850,8 +855,10 @@ async def test_random(dut):
                 harness.inject(way, set_index, sum(1 << b for b in bits))
         if n % 500 == 0:
             dut._log.info("random: %d requests queued, %d lookups answered", n, len(harness.done))
+        start = harness.cycle
         while len(harness.lkp_queue) + len(harness.upd_queue) > 16:
             await RisingEdge(dut.i_clk)
+            assert harness.cycle - start <= DRAIN_BOUND, f"requests not taken for {DRAIN_BOUND} cycles"
     await harness.stop()
     stale = sum(item.rsp["stale"] for item in harness.done)
     corrected = sum(item.rsp["ecc_corrected"] for item in harness.done)
@@ -886,6 +893,7 @@ async def test_first_cycle(dut):
         if int(dut.o_init_done.value):
             break
         assert not int(dut.o_lkp_ready.value) and not int(dut.o_upd_ready.value)
+        assert cycle <= INIT_BOUND, "init did not finish"
     dut._log.info("init done at cycle %d, lookup and update offered", cycle)
     assert int(dut.o_lkp_ready.value) and int(dut.o_upd_ready.value)
     await RisingEdge(dut.i_clk)
@@ -1112,8 +1120,10 @@ async def test_second_quarantine(dut):
     harness.update(early, 1, tag=0x8, presence=0b1001)
     await harness.drain()
     harness.quar = 0b0001
+    start = harness.cycle
     while harness.walk_reads < 600:
         await RisingEdge(dut.i_clk)
+        assert harness.cycle - start <= WALK_BOUND, "the walker made fewer than 600 reads in a walk's bound"
     first_reads = harness.walk_reads
     harness.quar = 0b1001
     dut._log.info("port 3 quarantined after %d walker reads", first_reads)

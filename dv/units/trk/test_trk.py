@@ -7,20 +7,7 @@ import zci_runner  # noqa: E402
 
 
 def test_trk():
-    rtl = zci_runner.REPO / "rtl"
-    sources = [
-        rtl / "zci_pkg.sv",
-        rtl / "zci_trk_pkg.sv",
-        rtl / "zci_rr_pick.sv",
-        rtl / "zci_excl.sv",
-        rtl / "zci_trk_entry.sv",
-        rtl / "zci_trk_decide.sv",
-        rtl / "zci_trk_snoop.sv",
-        rtl / "zci_trk_issue.sv",
-        rtl / "zci_trk_note.sv",
-        rtl / "zci_trk_flt.sv",
-        rtl / "zci_trk.sv",
-    ]
+    sources = zci_runner.trk_sources()
     tests, failures = zci_runner.run("zci_trk", sources, "unit_trk", "tb_trk", test_dir=HERE)
     print(f"zci_trk: {tests} tests, {failures} failures")
     assert failures == 0

@@ -55,12 +55,17 @@ Software sees the registers through `sw/zci_regs.h`.
   quarantine and release a port.
 - A port R engine that picks any ready slot each cycle, interleaves IDs across
   both slices (per port, by register) and returns a memory error on the beat
-  it hit; a line buffer banked by beat parity.
+  it hit; a line buffer banked by beat parity. Ports learn which beats are
+  present from short notices (port, slot, beat) that the slices send for every
+  line buffer write of read data, never from the line buffers' valid vectors.
 - QoS arbitration per slice: AxQOS class, weighted round robin with per-port
   weights and an age limit.
-- Memory and synchronization barriers on the ACE ports, completed across both
-  slices, with WriteBack, WriteClean, WriteEvict, Evict and DVM Complete passing
-  a pending barrier.
+- Memory and synchronization barriers on every port, ACE and ACE-Lite,
+  completed across both slices, with WriteBack, WriteClean, WriteEvict, Evict
+  and DVM Complete passing a pending barrier. Halves pair by ID and barrier
+  type, a failed, lone or mismatched half is answered DECERR and logged as
+  BAR_PROTOCOL, and a read counts for a barrier only once its last R beat is
+  taken.
 - DVM messages, two-part messages included, forwarded to the other ACE ports,
   and DVM Sync with per-target DVM Complete bookkeeping, three read slots kept
   for DVM Complete on each ACE port, and a DVM Complete timeout that pauses
@@ -70,6 +75,9 @@ Software sees the registers through `sw/zci_regs.h`.
   port with four monitors per port in each slice.
 - Memory-update trackers that retire at memory B, with the port keeping their B
   and WACK order.
+- A RACK or WACK that arrives after its timeout retired the transaction is
+  absorbed and logged as LATE_ACK, and an offered AC stays valid through a
+  quarantine until its handshake.
 - APB registers: version, status, port enables, quota, timeouts, QoS weights and
   age, interleave control, interrupts, quarantine and release, the 16-entry
   syndrome log, per-port fault counters and ECC counters.
@@ -81,14 +89,17 @@ the packages pinned in `dv/requirements.txt`, and rumur for the protocol models.
 
 | Command | What it does |
 |---|---|
-| `make lint elab test mutants` | the checks that CI runs (`.ci/run` installs the packages and calls them, with the mutants of every unit whose tests passed) |
+| `make lint elab model prove coverage mutants` | the checks that CI runs (`.ci/run` installs the packages and calls them, with the mutants of every unit whose tests passed) |
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make elab` | Yosys elaboration with checks for latches, loops and driver faults |
 | `make test` | every unit and top-level test under `dv/` with pytest on `TEST_JOBS` workers (default `nproc`), each model built once |
-| `make model` | the rumur models in `dv/murphi/`, outside CI |
+| `make coverage` | every test of `make test` once more with Verilator line and branch coverage, then the coverage of each unit and the functional bins of the top-level tests (`dv/common/coverage_report.py`) |
+| `make model` | the rumur models in `dv/murphi/` |
+| `make prove` | the SymbiYosys checks of the tracker in `dv/formal/` (`PROVE_TASKS` picks the tasks) |
 | `make mutants` | the mutant table in `dv/mutants/`, each mutant against its unit test, `MUTANT_JOBS` at a time |
 | `make synth` | OpenROAD-flow synthesis and timing at the slow corner, outside CI |
 | `make synth-hier` | every unit synthesized alone, then `zci_top` around them, timed together, outside CI |
+| `make pnr SYN_DESIGN=<unit>` | one unit placed and routed on its own by the OpenROAD flow at the WC and BC corners through GDS, then its layout figures (`syn/layout_report.py`), outside CI |
 
 `make lint TOP=<unit>` and `make elab TOP=<unit>` check one unit alone. Build
 output goes to `build/` (set `ZCI_BUILD` to move it).
@@ -109,7 +120,7 @@ each row is the one that measured it.
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
 | Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 38 rows (8 of them drawn on the barrier and DVM unit and the exclusive monitors): 34 killed, 3 proved equivalent with eqy, 1 survivor waived (M19) | `mutants` |
-| Unit synthesis, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | `zci_ace_port` +495.7 ps (62,053 cells, 9,199 flops); the other units were not resynthesized after this release's changes | `synth SYN_DESIGN=<unit>` |
+| Unit synthesis, worst setup slack at the slow corner before placement, each unit alone with 30% of the period on each side of its ports | no negative slack at 2,222 ps | `zci_ace_port` -232.7 ps (82,238 cells, 11,511 flops, with the beat notices but before the write buffer moved into register files; 108,799 cells on the RTL before the notices), `zci_lite_port` +198.4 ps (96,203 cells), `zci_lbuf` +175.2 ps (49,435 cells), `zci_trk` -960.6 ps (270,358 cells, 20,030 flops); see the known issues | `synth SYN_DESIGN=<unit>` |
 | Whole-design synthesis | timed at 450 MHz | not finished, see the known issues | `synth` |
 
 L is the memory latency measured at the memory port (AR handshake to the first R
@@ -125,13 +136,13 @@ every row is `dv/mutants/mutants.tsv`.
 
 | Model | What it covers | States | Time |
 |---|---|---|---|
-| `dv/murphi/zci_msg.m` | two ACE masters with caches, one ACE-Lite master, the PoC and an AXI memory that reorders reads past open writes, one line; ReadShared, ReadClean, ReadUnique, CleanUnique, MakeUnique, ReadOnce, WriteUnique, WriteLineUnique, WriteBack, WriteClean, Evict, RACK and WACK, the CleanUnique race, the write-pending race in both orders, a snoop timeout with poison | 208,780 | 5 to 10 s |
-| `dv/murphi/zci_pipe.m` | one slice cycle by cycle with two request trackers and one eviction tracker, one set of two ways, three lines: the CAM chain, way locks, lookup timing and stale answers, victim choice, back-invalidation and the WriteBack bypass | 164,776 | 68 to 125 s |
+| `dv/murphi/zci_msg.m` | two ACE masters with caches, one ACE-Lite master, the PoC and an AXI memory that reorders reads past open writes, one line; ReadShared, ReadClean, ReadUnique, CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid, ReadOnce, WriteUnique, WriteLineUnique, WriteBack, WriteClean, Evict, RACK and WACK, the CleanUnique race, the write-pending race in both orders, a snoop timeout with poison | 703,236 | 15 s with the other cores busy |
+| `dv/murphi/zci_pipe.m` | one slice cycle by cycle with two request trackers and one eviction tracker, one set of two ways, three lines: the CAM chain, way locks, lookup timing and stale answers, victim choice, back-invalidation and the WriteBack bypass | 164,776 | 68 to 125 s on a quiet machine, 281 s on a loaded one |
 
 Both check single writer, data value, filter inclusion and deadlock freedom. They
 leave out more than one line in the message model (so DR-1 and the same-ID part
-of DR-2), ReadNotSharedDirty, ReadNoSnoop, WriteNoSnoop, WriteEvict, cache
-maintenance, barriers, DVM, exclusives, CRRESP Error, memory errors and ECC, and
+of DR-2), ReadNotSharedDirty, ReadNoSnoop, WriteNoSnoop, WriteEvict,
+barriers, DVM, exclusives, CRRESP Error, memory errors and ECC, and
 in the pipeline model poison, the degraded flag and a pseudo-LRU wider than one
 bit. The microarchitecture document lists the rules they produced and the
 decisions made where the plan was silent.
@@ -142,23 +153,26 @@ A test named here is run by `make test` and reported as an expected failure.
 
 | Item | Reason |
 |---|---|
-| `test_random_flow_reset` | after a reset under random traffic of every type, ReadOnce and ReadShared on two lines return a whole line that no write since the reset produced; not yet isolated between a fabric write path that keeps a write through reset and the testbench's memory delay |
+| Whole-design synthesis | `make synth` now keeps every unit and one tracker entry as modules through mapping, so ABC maps one module at a time, but no whole-design run finished on this machine within the time it was given; see Synthesis and layout for the unit figures |
+| Tracker allocation fan-out | in `zci_trk` synthesized alone the arbiter's allocation request drives all 64 entries through one unbuffered net, worst setup slack -960.6 ps at the slow corner before placement (`synth SYN_DESIGN=zci_trk`); buffering or a per-group copy of the request is not done yet |
+| Beat-read pass-through | the port's registered beat request passes through the reader pick of `zci_resp` to the line buffer read address in one cycle; laid out alone under the 40/60 budget `zci_resp` misses setup by 508 ps after global route (`pnr SYN_DESIGN=zci_resp`); a register stage there would add a cycle that the port R engine must expect |
+| DVM Complete report | `o_dvm_cpl` of the port read unit is combinational from the AR inputs, the worst path of `zci_ace_port` synthesized alone with 30% budgets on both sides at -232.7 ps (`synth SYN_DESIGN=zci_ace_port`); at the top level it ends in the barrier and DVM unit |
+| Layout | no unit finished layout: `zci_sf` was stopped in detailed routing (setup -0.11 ps and hold met after global route) and `zci_resp` in detailed routing with the miss above; the other units were not laid out, and `zci_ace_port` (108,996 cells) and `zci_trk` are over the size that routes on these machines |
+| Tracker retirement proof | the bounded retirement check (`make prove PROVE_TASKS=retire`, 3 trackers, 24-cycle limit) fails and is not yet diagnosed, and the hazard properties are proved only to depth 14 at 8 trackers, not unbounded |
 | Barrier cost | a memory barrier waits for the completion of every earlier transaction, as a synchronization barrier does, which is later than the point at which they become observable; while a barrier AW half is pending an ACE port takes AWs every other cycle, and a second barrier AW waits until the first completes |
-| Barrier half with an illegal encoding | a barrier half that fails a check other than PORT_ENABLE (an illegal AxDOMAIN or AxSNOOP, AxLOCK set) is answered locally and never paired, so that port's later barriers pair with the wrong half until the port is quarantined or the fabric is reset; other ports are not affected |
-| Monitor clear of a bypassing write | the monitor clear of a WriteBack or WriteClean that bypasses waits for a cycle in which no lookup decision clears monitors, and its waiting tracker waits with it; a clearing decision in every cycle would delay it without bound (found by reasoning, never seen in a run) |
+| Barrier pairing queue | a lone barrier half from a faulty master holds a pairing queue entry for ACK_TIMEOUT cycles; with ACK_TIMEOUT = 0 four such halves stop that channel of the port until quarantine (found by reasoning, not tested) |
 | DVM cost | each DVM message takes one extra cycle in the barrier and DVM unit, which registers its decode before taking it, and the fabric forwards one DVM message at a time |
-| QUOTA change under traffic | the one-cycle overshoot of a lowered QUOTA (DR-19) is fixed and was checked by a run outside the suite, but no test in the suite changes QUOTA under traffic |
-| QoS test | `test_qos` saturates the AR requests of one slice only; AW arbitration under QoS load is covered by the arbiter's unit tests alone |
-| Whole-design synthesis | `make synth` on `zci_top` did not finish in two attempts; the second ran flat for over two hours on a machine loaded by other runs and was still in ABC when stopped, with no cell count or slack. Of the units synthesized alone on this release only `zci_ace_port` finished (62,053 cells, 9,199 flops, worst setup slack +495.7 ps at the slow corner before placement). `make synth-hier` was added to synthesize unit by unit but has not been run to the end |
-| Timing risks | not timed across units: the path from the AW inputs through the checker's piece count to AWREADY, the short select from the arbiter's allocation register through the tracker's registered quota checks back into the pick, and the response path from the port beat request to the line buffer macro address |
-| File size | `zci_port_rd.sv` (1,154 lines), `zci_trk.sv` (979), `zci_port_wr.sv` (964), `zci_trk_entry.sv` (887) and `zci_snp.sv` (812), counted with declarations, comments and assertions, are past the 600-line split guideline |
+| R and B at quarantine | at quarantine, or after an R or B acceptance timeout, the port lowers RVALID or BVALID of a beat it has already offered without a handshake (found by reading the RTL, not tested) |
+| CR after release | a CR that the master sends after its reset for an AC taken before it, arriving after RELEASE has taken effect, is taken as the answer to the port's next snoop (found by reasoning, not tested) |
+| Owed acknowledge never sent | with the acknowledge timeouts only logged, a master that never sends an owed RACK or WACK has each later acknowledge absorbed in its place, so every later transaction on that channel waits out its timeout until quarantine or reset, as the specification describes |
+| ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
+| Degraded clear window | a way that breaks after the cache flush but before DEGRADED_CLEAR is written, and is allocated again before the clear walk reaches its set, still lets the flag clear while its lost line may be cached (found by reasoning, not tested) |
+| Lost poisoned way | in a set whose broken way held poison, a line whose last holder writes it back or evicts it is rebuilt poisoned by its next snooping request although memory is current, a ReadNoSnoop of a line with no entry returns memory data with OKAY, and a full-line WriteNoSnoop cannot clear such a line because it never snoops (found by reasoning) |
+| Direct read completion | a read completion sent straight from a data beat takes has_data and RRESP from that beat's error only (found by reading the RTL, not tested) |
+| DR-19 at the ports | the one-cycle overshoot of a lowered QUOTA cannot be seen at the ports, so `test_quota_change` checks only that no request taken after a QUOTA write finds its port above the new value |
+| Untested cases | memory read errors are injected only in the unit tests |
 | ACE AW acceptance | an ACE port takes AWs back to back only while its write buffer has room for the largest write it accepts (four lines), so two ordinary writes in a row at most; Evicts can come every cycle |
-| Late RACK or WACK after a timeout | after an ack timeout retires a transaction, a late RACK or WACK from the master is taken as the acknowledge of the next one |
-| AC withdrawn at quarantine | the snoop engine masks ACVALID in the cycle a port is quarantined, so an offered snoop can be withdrawn without a handshake |
-| Degraded clear | a new double-bit error in an already degraded set during a clear walk, with the broken way overwritten before the walker reaches the set, lets the flag be cleared while a line that lost its entry may be untracked (found by reasoning, not tested) |
-| ECC events | the walker scrubs and finds errors without raising events, two lookups in flight to one set can both count one uncorrectable error, and a corrected error in the lookup that also finds a new uncorrectable one is not counted |
-| Tracker lock hazard | a memory write error in the same cycle as the tracker's filter-update completion can clear its way lock just before the poison update is queued (found by reasoning, not tested) |
-| Untested cases | a failed memory write of a dirty victim (the memory model cannot inject write errors), a rebuild of a lost poisoned way at the top level, a split burst with a poisoned piece, AW traffic in the QoS test; no tracker test checks `has_data` after a memory read error on a queued completion |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
-| CI time | on a quiet machine `.ci/run` took 22 minutes: lint and elab about 4 minutes, `make test` 421 s and `make mutants` 661 s, against the half-hour aim; the tracker and filter mutants dominate `make mutants` because each builds its large unit model again |
+| File size | `zci_trk.sv` (1,131 lines), `zci_top.sv` (901), `zci_trk_entry.sv` (899), `zci_snp.sv` (812), `zci_port_wr.sv` (662) and `zci_sf.sv` (655), counted with declarations, comments and assertions, are past the 600-line split guideline |
+| CI time | CI_TIME_PLACEHOLDER |
