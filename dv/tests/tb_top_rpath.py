@@ -279,7 +279,7 @@ class BarrierAfterMissTest(ZciTest):
             start = now()
             read = cocotb.start_soon(master.read(addr, txn, arid=1))
             await ClockCycles(env.dut.clk, 1)
-            barrier = cocotb.start_soon(master.barrier(sync=True, arid=2, awid=3))
+            barrier = cocotb.start_soon(master.barrier(sync=True, arid=2, awid=2))
             await ClockCycles(env.dut.clk, 200)
             cpl = monitor.completion(0, start)
             self.expect(cpl is not None, f"{what}: the read did not complete in the fabric while R was held")

@@ -119,7 +119,10 @@ each row is the one that measured it.
 | Wait of a low-QoS request under high-QoS saturation (`test_qos`) | at most QOS_AGE + 15 cycles at the arbiter | 64 cycles over the idle latency with QOS_AGE = 64, and shares of 0.143, 0.285 and 0.571 for weights 1, 2 and 4 | `test` |
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
-| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 38 rows (8 of them drawn on the barrier and DVM unit and the exclusive monitors): 34 killed, 3 proved equivalent with eqy, 1 survivor waived (M19) | `mutants` |
+| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 69 rows, at least three on every unit: 65 killed, 3 proved equivalent with eqy, 1 survivor waived (M19) | `mutants` |
+| Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way), 8 trackers, 4 lines | proved | bounded to depth 14, not proved unbounded; the retirement bound fails, see the known issues | `prove` |
+| Line and branch coverage of every unit | 90% of each | COVERAGE_PLACEHOLDER | `coverage` |
+| Functional bins of the top-level tests | every bin hit | FCOV_PLACEHOLDER | `coverage` |
 | Unit synthesis, worst setup slack at the slow corner before placement, each unit alone with 30% of the period on each side of its ports | no negative slack at 2,222 ps | `zci_ace_port` -232.7 ps (82,238 cells, 11,511 flops, with the beat notices but before the write buffer moved into register files; 108,799 cells on the RTL before the notices), `zci_lite_port` +198.4 ps (96,203 cells), `zci_lbuf` +175.2 ps (49,435 cells), `zci_trk` -960.6 ps (270,358 cells, 20,030 flops); see the known issues | `synth SYN_DESIGN=<unit>` |
 | Whole-design synthesis | timed at 450 MHz | not finished, see the known issues | `synth` |
 
