@@ -910,7 +910,9 @@ module zci_trk
   );
 
   // Notices of line buffer beats written for reads
-  zci_trk_note u_note (
+  zci_trk_note #(
+      .TRACKERS(TRACKERS)
+  ) u_note (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_state     (st),

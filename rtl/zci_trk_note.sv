@@ -3,16 +3,18 @@
 module zci_trk_note
   import zci_pkg::*;
   import zci_trk_pkg::*;
-(
+#(
+    parameter int TRACKERS = NUM_TRK
+) (
     input logic i_clk,
     input logic i_rst_n,
 
     // Only the requester fields and the type are read
     /* verilator lint_off UNUSEDSIGNAL */
-    input trk_state_t i_state[NUM_TRK],
+    input trk_state_t i_state[TRACKERS],
     /* verilator lint_on UNUSEDSIGNAL */
-    input trk_vec_t   i_alloc,
-    input trk_vec_t   i_rdone,
+    input logic       [TRACKERS-1:0] i_alloc,
+    input logic       [TRACKERS-1:0] i_rdone,
 
     input logic     [LBUF_BANKS-1:0] i_wr_valid,
     input lbuf_rd_t [LBUF_BANKS-1:0] i_wr,
@@ -20,6 +22,8 @@ module zci_trk_note
     output logic     [LBUF_BANKS-1:0] o_note_valid,
     output rd_note_t [LBUF_BANKS-1:0] o_note
 );
+
+  typedef logic [TRACKERS-1:0] trk_vec_t;
 
   // Trackers whose requester has taken its last beat
   // A tracker stops sending notices in the cycle its port reports the last
@@ -35,7 +39,7 @@ module zci_trk_note
   end
 
   always_comb begin
-    for (int t = 0; t < NUM_TRK; t++) begin
+    for (int t = 0; t < TRACKERS; t++) begin
       open_vec[t] = i_state[t].valid && txn_reads_data(i_state[t].txn) && !quiet_r[t] &&
           !i_rdone[t];
     end
@@ -74,7 +78,7 @@ module zci_trk_note
   trk_vec_t valid_vec;
 
   always_comb begin
-    for (int t = 0; t < NUM_TRK; t++) valid_vec[t] = i_state[t].valid;
+    for (int t = 0; t < TRACKERS; t++) valid_vec[t] = i_state[t].valid;
   end
 
   a_rdone_valid :

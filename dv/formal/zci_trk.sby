@@ -29,6 +29,7 @@ prep -top zci_trk_formal
 ../../rtl/zci_trk_entry.sv
 ../../rtl/zci_trk_decide.sv
 ../../rtl/zci_trk_issue.sv
+../../rtl/zci_trk_note.sv
 ../../rtl/zci_trk_snoop.sv
 ../../rtl/zci_trk_flt.sv
 ../../rtl/zci_rr_pick.sv

@@ -34,7 +34,12 @@ module zci_trk_formal
     input mem_b_t                      i_mem_b,
     input logic                        i_cpl_ready,
     input logic        [NUM_PORTS-1:0] i_rdone_valid,
+
     input trk_ref_t    [NUM_PORTS-1:0] i_rdone,
+    // Line buffer writes only produce read-data notices, which nothing here checks
+    input logic     [LBUF_BANKS-1:0] i_lbuf_wr_valid,
+    input lbuf_rd_t [LBUF_BANKS-1:0] i_lbuf_wr,
+
     input logic        [NUM_PORTS-1:0] i_bdone_valid,
     input trk_ref_t    [NUM_PORTS-1:0] i_bdone,
     input logic        [  NUM_ACE-1:0] i_rack_valid,
@@ -128,6 +133,10 @@ module zci_trk_formal
       .o_cpl_valid       (cpl_valid),
       .o_cpl             (cpl),
       .i_cpl_ready       (i_cpl_ready),
+      .i_lbuf_wr_valid   (i_lbuf_wr_valid),
+      .i_lbuf_wr         (i_lbuf_wr),
+      .o_note_valid      (),
+      .o_note            (),
       .i_rdone_valid     (i_rdone_valid),
       .i_rdone           (i_rdone),
       .i_bdone_valid     (i_bdone_valid),
