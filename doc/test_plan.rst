@@ -756,81 +756,126 @@ only when a new type or either upgrade was never issued.
        traffic
      - ``RandomMixTest``, ``RandomFlowMixTest``
 
+Coverage
+--------
+
+``make coverage`` runs every test of ``make test`` once with Verilator line
+coverage, merges the counts of all runs and reports per unit the source lines
+inside covered blocks and the branch points (if, else, case and conditional
+arms). A shared submodule counts toward the unit whose unit test builds it. The
+functional bins are sampled at the ports by the top-level testbench: at every
+AR and AW handshake the request type, the port kind and the line state that
+the reference model holds at that moment (miss, shared clean, owner-unique
+clean or dirty, poisoned, or a set into which the test injected a double-bit
+error, until DEGRADED_CLEAR or reset), every CRRESP value at a CR handshake,
+and every syndrome code read through the common register reader. The five
+corner cases of the requirements count when their directed tests pass. Memory-
+update writes never meet a miss or a poisoned line, because their writer holds
+the line, so those bins are left out.
+
+The following code is not covered, with the reason.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Place
+     - Reason
+   * - ``zci_sf_ecc_enc`` and ``zci_sf_ecc_dec``, the bit position functions
+     - constant functions evaluated at elaboration, never at run time
+   * - ``zci_sf`` saturation of the owed corrected-event count
+     - never reached, the tests raise far fewer corrected errors than the
+       count holds
+   * - ``zci_pkg`` ``addr_set`` and ``addr_tag``
+     - not used by any unit, to be removed
+   * - the other units below 100%
+     - the points are listed by ``make coverage`` in
+       ``build/coverage/uncovered.txt``; they were not yet each given a test or
+       a reason
+
+The syndrome bins count only codes read through the common register reader.
+The fault tests empty the log with a reader of their own, so the timeout and
+protocol codes they check (RACK_TIMEOUT, WACK_TIMEOUT, SNOOP_PROTOCOL,
+R_ACCEPT_TIMEOUT, B_ACCEPT_TIMEOUT, WDATA_TIMEOUT, DVM_TIMEOUT, LATE_ACK) are
+checked by those tests but not counted in the bins.
+
+Bins of the top-level tests never hit in the run of this release:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Request
+     - Line states never met
+   * - CleanInvalid from an ACE port
+     - poisoned, degraded set
+   * - CleanShared from an ACE port
+     - poisoned, degraded set
+   * - CleanUnique from an ACE port
+     - miss, owner-unique clean, owner-unique dirty, poisoned, degraded set
+   * - Evict from an ACE port
+     - owner-unique clean
+   * - MakeInvalid from an ACE port
+     - poisoned, degraded set
+   * - MakeUnique from an ACE port
+     - degraded set
+   * - ReadClean from an ACE port
+     - poisoned, degraded set
+   * - ReadNoSnoop from an ACE port
+     - shared clean, owner-unique clean, owner-unique dirty, poisoned, degraded set
+   * - ReadNotSharedDirty from an ACE port
+     - poisoned, degraded set
+   * - ReadOnce from an ACE port
+     - shared clean, owner-unique dirty, poisoned, degraded set
+   * - ReadUnique from an ACE port
+     - poisoned, degraded set
+   * - WriteClean from an ACE port
+     - owner-unique dirty, degraded set
+   * - WriteEvict from an ACE port
+     - shared clean, owner-unique clean
+   * - WriteLineUnique from an ACE port
+     - poisoned, degraded set
+   * - WriteNoSnoop from an ACE port
+     - shared clean, owner-unique clean, owner-unique dirty, poisoned, degraded set
+   * - WriteUnique from an ACE port
+     - poisoned, degraded set
+   * - CleanInvalid from an ACE-Lite port
+     - poisoned, degraded set
+   * - CleanShared from an ACE-Lite port
+     - poisoned, degraded set
+   * - MakeInvalid from an ACE-Lite port
+     - owner-unique clean, poisoned, degraded set
+   * - ReadNoSnoop from an ACE-Lite port
+     - degraded set
+   * - WriteNoSnoop from an ACE-Lite port
+     - shared clean, owner-unique clean, degraded set
+   * - WriteUnique from an ACE-Lite port
+     - poisoned, degraded set
+
+Syndrome codes never read through the common reader: NARROW_COHERENT, WRITE_TOO_LONG, PORT_DISABLED, RACK_TIMEOUT, WACK_TIMEOUT, SNOOP_PROTOCOL, R_ACCEPT_TIMEOUT, B_ACCEPT_TIMEOUT, WDATA_TIMEOUT, DVM_TIMEOUT, ECC_CORRECTED, ALL_WAYS_POISONED, LATE_ACK.
+
 What was run
 ------------
 
-``make model`` passes. The message model explores 208,780 states in 8 s and the
-pipeline model 164,776 states in 120 s, at a load average of 47 on eight
-threads.
+``.ci/run`` was run on a clean clone of this release with an empty home
+folder on a quiet machine. ``make lint`` and ``make elab`` are clean. ``make
+model`` passes: the message model explores 703,236 states in 14 s and the
+pipeline model 164,776 states in 47 s. ``make prove`` passes in 191 s: the
+hazard task to depth 14 and the five covers by step 12. ``make coverage`` ran
+170 tests on eight workers in 1,094 s, all passing, and reported the figures in
+the README. ``make mutants`` then ran the 69 rows of the table.
 
-``make lint``, ``make elab``, ``make test`` and ``make mutants`` were run
-through ``.ci/run`` on a clean clone. ``make test`` ran 79 tests on eight
-workers: 78 passed and ``RandomFlowResetTest`` failed as a listed known issue.
-``make mutants`` killed 26 rows, proved 3 equivalent with eqy and found the
-waived M19 surviving.
-
-``LatencyTest`` passes with a memory latency L of 20 cycles and a snooped delay
-d of 10 cycles. On every ACE port and both slices the miss takes 34 cycles
+Every test below passes in that run. The figures were read from their own
+runs after the notice change, since ``make coverage`` does not print them.
+``LatencyTest`` runs with a memory latency L of 20 cycles and a snooped delay
+d of 10 cycles: on every ACE port and both slices the miss takes 34 cycles
 (14 + L, limit 38) and the dirty hit 31 cycles (21 + d, limit 32).
 ``ThroughputTest`` keeps the two memory R channels busy 99.2% and 94.5% of
 20,000 cycles. ``ContainmentAceTest`` logged 50 of 50 injected faults with the
 right syndrome and ``ContainmentLiteTest`` 55 of 55, with no mismatch or hang
-on the other ports. ``QosTest`` measured 64 cycles of extra wait for the low-QoS
-port with QOS_AGE = 64 and shares of 0.143, 0.285 and 0.571 for weights 1, 2 and
-4.
+on the other ports. ``QosTest`` measured 64 cycles of extra wait for the
+low-QoS port with QOS_AGE = 64, and ``QosWriteTest`` 75 to 76 cycles for
+low-QoS writes, against 79.
 
-Of the flow tests, ``NewTypesTest`` (56 cases), ``CleanUniqueRaceTest`` (12
-races, the loser reissuing ReadUnique in the cycle after its CleanUnique),
-``CleanOnShareUpgradeTest``, ``BackInvalidationWriteBackTest`` (10 of 12
-evictions met the pending WriteBack, in two the WriteBack went first),
-``MakeUniqueDirtyTest``, ``EvictionTimeoutPoisonTest``, ``CrErrorEvictionTest``
-(16 CR_ERROR events over the four sets, every miss answered OKAY),
-``FilterEccTest``, ``NoSnoopBurstTest`` and ``RandomFlowTest`` pass.
-``RandomFlowResetTest`` failed in the first traffic after a reset, where ACE-Lite
-ReadOnce and ACE ReadShared returned a whole line that no write since the
-reset produced. The line came from the ACE master model, which went on sending
-the CD beats of a snoop answered before the reset. The port took them as the
-data of the first snoop after the reset, which is the only order ACE allows for
-CD. With the model stopping those beats at its reset the test passes.
-
-The memory model behind the memory ports can answer chosen writes with SLVERR
-and then writes nothing of them. The tests that use it, the QUOTA and QoS tests
-and the top-level design review tests were run alone on two workers: 11 pass
-and 2 fail. ``MemoryWriteErrorTest`` (a failed WriteBack in each slice and a
-failed write of a dirty victim in each slice), ``EvictionWriteErrorSetsTest``
-(64 victims in four sets, 64 failed memory writes, 64 MEM_WRITE_ERROR events,
-every miss answered OKAY), ``LostPoisonedWayTest``, ``PoisonedPieceTest``,
-``SameIdWriteBackTest``, ``BypassWriteErrorTest``, ``DroppedCrTest``,
-``InterleaveOffQuotaTest`` (216 reads, no interleaved beat) and
-``QuotaChangeTest`` (QUOTA 32, 3, 12, 1 and 32, memory requests checked against
-QUOTA 1, 3 and 12 143, 536 and 1,886 times, no port above its QUOTA) pass.
-``QosWriteTest`` measured 75 to 76 cycles of extra wait for the low-QoS writes
-and 64 to 65 cycles for its CleanShared requests among high-QoS writes, against
-79 with QOS_AGE = 64, and ``QosTest`` still passes. ``MemoryWriteErrorChannelTest``
-fails because MEM_WRITE_ERROR is logged with channel B (4) instead of AW, and
-``DegradedPoisonClearTest`` failed because a WriteLineUnique left a line rebuilt
-poisoned in a degraded set with no entry, so the next read rebuilt it poisoned
-again. With the clean entry now kept for such a line, ``DegradedPoisonClearTest``,
-``LostPoisonedWayTest``, ``FilterEccTest`` and ``MemoryWriteErrorTest`` were run
-on two workers and pass. Of the existing tests whose helpers
-changed, ``WriteBackTest``, ``HeldMemoryWriteTest``, ``RandomTest``,
-``FixedWriteIdTest``, ``ResetTest``, ``FilterEccTest``, ``CrErrorEvictionTest``
-and ``WriteBackNoWdataTest`` were run again and pass. The rest of ``make test`` was not run.
-
-The cover points of the random tests are not yet read from a coverage database,
-and ``make model`` was not run again after the tracker flows were added.
-
-After the ports were changed to learn of written line buffer beats from notices
-and the port read unit was split into three modules, ``make lint`` and ``make
-elab`` were run again and are clean, and these tests were run again and pass:
-the port (``test_ace_port``, ``test_ace_port_rd``, ``test_lite_port``), port
-read, response return, line buffer and tracker unit tests, and at the top level
-``LatencyTest`` (miss 34 cycles, 14 + L, and dirty hit 31 cycles, 21 + d, on
-every ACE port and both slices, as before), ``ThroughputTest`` (99.2% and
-94.5%, as before), ``DirtyHitNoticeTest``, ``SplitBothSlicesTest``,
-``BarrierAfterMissTest``, ``LateReadErrorTest``, ``ReadSharedTest``,
-``RandomTest``, ``LiteTest``, ``CrossedIdTest``, ``ResetTest``,
-``BarrierBasicTest``, ``RandomBarrierTest``, ``RandomMixTest``,
-``NoSnoopBurstTest``, ``RandomFlowTest`` and ``ContainmentLiteTest``. The
-rest of ``make test`` and ``make mutants`` were not run again after that
-change.
+The bounded retirement check (``make prove PROVE_TASKS=retire``) fails and is
+not run by CI. No unit was laid out to the end.

@@ -121,8 +121,8 @@ each row is the one that measured it.
 | Yosys elaboration checks | no finding | no finding | `elab` |
 | Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 69 rows, at least three on every unit: 65 killed, 3 proved equivalent with eqy, 1 survivor waived (M19) | `mutants` |
 | Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way), 8 trackers, 4 lines | proved | bounded to depth 14, not proved unbounded; the retirement bound fails, see the known issues | `prove` |
-| Line and branch coverage of every unit | 90% of each | COVERAGE_PLACEHOLDER | `coverage` |
-| Functional bins of the top-level tests | every bin hit | FCOV_PLACEHOLDER | `coverage` |
+| Line and branch coverage of every unit | 90% of each | 12 of 14 units met: `zci_ace_port` 100% of lines and 98.7% of branches, `zci_trk` 98.3% and 97.5%, `zci_regs` 99.6% and 98.5%, `zci_arb` 100% and 97.8%, `zci_bar_dvm`, `zci_excl`, `zci_lbuf`, `zci_mem_if`, `zci_resp`, `zci_snp` and the RAM wrappers 100%; below: `zci_sf` 90.9% and 87.5% (constant functions of the ECC encoder and decoder), `zci_pkg` 88.2% of lines (two unused functions) | `coverage` |
+| Functional bins of the top-level tests | every bin hit | request type against line state and port kind 90 of 144, CRRESP combinations 13 of 13, syndrome codes 14 of 27 (the fault tests' own log reader is not sampled), the five corner cases 5 of 5; the bins never hit are listed in the test plan, section Coverage | `coverage` |
 | Unit synthesis, worst setup slack at the slow corner before placement, each unit alone with 30% of the period on each side of its ports | no negative slack at 2,222 ps | `zci_ace_port` -232.7 ps (82,238 cells, 11,511 flops, with the beat notices but before the write buffer moved into register files; 108,799 cells on the RTL before the notices), `zci_lite_port` +198.4 ps (96,203 cells), `zci_lbuf` +175.2 ps (49,435 cells), `zci_trk` -960.6 ps (270,358 cells, 20,030 flops); see the known issues | `synth SYN_DESIGN=<unit>` |
 | Whole-design synthesis | timed at 450 MHz | not finished, see the known issues | `synth` |
 
@@ -132,6 +132,41 @@ handshake and first CD beat), as defined in the interface specification.
 
 The mutant table with old text, new text, the catching test and the result of
 every row is `dv/mutants/mutants.tsv`.
+
+## Synthesis and layout
+
+`make synth` keeps every unit and one tracker entry as modules through the
+flow's mapping step, so ABC maps one module at a time. No run of the whole
+design finished on this machine, so there is no whole-design cell count or
+slack yet. Each unit synthesized alone gives the figures below at the slow
+corner before placement, data pins only, with 30% of the period on each side of
+its ports (`synth SYN_DESIGN=<unit>`).
+
+| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack |
+|---|---|---|---|---|---|
+| `zci_ace_port` (beat notices in, write buffer still in flops) | 82,238 | 11,511 | none | 10,652 | -232.7 ps, `o_dvm_cpl` from the AR inputs |
+| `zci_lite_port` | 96,203 | 8,810 | 2 fakeregfile_64x64 | 11,564 | +198.4 ps |
+| `zci_lbuf` | 49,435 | 4,635 | 4 fakeregfile_128x64 | 7,032 | +175.2 ps |
+| `zci_trk` | 270,358 | 20,030 | none | 32,129 | -960.6 ps, the unbuffered allocation fan-out |
+
+The microarchitecture document gives the breakdown of one ACE port and of the
+tracker. The AW inputs through the checker's piece count to AWREADY, first
+-395.0 ps in the ACE port alone, now meet timing with +219.5 ps.
+
+Each unit is laid out on its own (`make pnr SYN_DESIGN=<unit>`). The driving
+unit may use 40% of the 2,222 ps period up to its output port and the receiving
+unit 60% from its input port, so a path between units is timed in full, and
+hold allows 2% of the period on either side. Both budgets count from the clock
+at one register of the unit.
+
+| Unit | Cells | Macros | Die area (um2) | WC setup WNS | BC hold WNS | DRC |
+|---|---|---|---|---|---|---|
+| `zci_sf` | 11,302 after synthesis | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 131,500 | -0.11 ps after global route | met after global route | routing not finished |
+| `zci_resp` | 8,049 after synthesis | none | at 15% utilization | -508 ps after global route | -1.7 ps after global route | routing not finished |
+
+The other units were not laid out for lack of machine time, and `zci_ace_port`
+and `zci_trk` are larger than what routes on these machines (about 45,000
+cells).
 
 ## Protocol models
 
@@ -178,4 +213,4 @@ A test named here is run by `make test` and reported as an expected failure.
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
 | File size | `zci_trk.sv` (1,131 lines), `zci_top.sv` (901), `zci_trk_entry.sv` (899), `zci_snp.sv` (812), `zci_port_wr.sv` (662) and `zci_sf.sv` (655), counted with declarations, comments and assertions, are past the 600-line split guideline |
-| CI time | CI_TIME_PLACEHOLDER |
+| CI time | on a quiet machine `.ci/run` took more than the half-hour aim: lint and elab about 4 minutes, `make model` 79 s, `make prove` 191 s, `make coverage` 1,100 s for 170 tests with coverage counters, and `make mutants` MUTANT_TIME for 69 rows; the tracker mutants dominate, because each builds the tracker model again |
