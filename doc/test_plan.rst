@@ -863,7 +863,7 @@ model`` passes: the message model explores 703,236 states in 14 s and the
 pipeline model 164,776 states in 47 s. ``make prove`` passes in 191 s: the
 hazard task to depth 14 and the five covers by step 12. ``make coverage`` ran
 170 tests on eight workers in 1,094 s, all passing, and reported the figures in
-the README. ``make mutants`` then ran the 69 rows of the table.
+the README. ``make mutants`` then ran the 69 rows of the table in 1,063 s: 65 killed, 3 proved equivalent with eqy and the waived M19 surviving. The whole run took 44 minutes.
 
 Every test below passes in that run. The figures were read from their own
 runs after the notice change, since ``make coverage`` does not print them.
