@@ -282,7 +282,6 @@ A test named here is run by `make test` and reported as an expected failure.
 | ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
 | Degraded clear window | a way that breaks after the cache flush but before DEGRADED_CLEAR is written, and is allocated again before the clear walk reaches its set, still lets the flag clear while its lost line may be cached (found by reasoning, not tested) |
 | Lost poisoned way | in a set whose broken way held poison, a line whose last holder writes it back or evicts it is rebuilt poisoned by its next snooping request although memory is current, a ReadNoSnoop of a line with no entry returns memory data with OKAY, and a full-line WriteNoSnoop cannot clear such a line because it never snoops (found by reasoning) |
-| Direct read completion | a read completion sent straight from a data beat takes has_data and RRESP from that beat's error only; a memory error on the first beat of a line that no cache holds returns SLVERR and zero data on all four beats instead of on the first beat alone, for ReadShared and ReadOnce on ACE ports and ReadOnce on ACE-Lite ports |
 | DR-19 at the ports | the one-cycle overshoot of a lowered QUOTA cannot be seen at the ports, so `test_quota_change` checks only that no request taken after a QUOTA write finds its port above the new value |
 | Functional bins at quarantine | a request that a quarantined port answers locally is still sampled in the request bins, because the testbench does not follow quarantines caused by POLICY |
 | Pending WriteEvict in the master model | the ACE master model answers a snoop of a line whose WriteEvict is pending as not holding it (CRRESP 0), where the specification asks for IsShared without data, so the fabric's write-pending path is not exercised for WriteEvict (found by reading the testbench, not tested) |
