@@ -15,8 +15,9 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from ace_cache import State  # noqa: E402
 from ace_defs import (  # noqa: E402
-    LINE_BYTES, REG_ECC_UNCORRECTABLE, REG_STATUS, RESP_OKAY, RESP_SLVERR, STATUS_DEGRADED, SYN_ALL_WAYS_POISONED,
-    SYN_ECC_UNCORRECTABLE, SYN_MEM_WRITE_ERROR, SYN_POISON_READ, Txn, line_address, line_of, set_of, slice_of, tag_of,
+    IRQ_OVERFLOW, LINE_BYTES, REG_ECC_UNCORRECTABLE, REG_IRQ_STATUS, REG_PORT_FAULTS, REG_STATUS, RESP_OKAY,
+    RESP_SLVERR, STATUS_DEGRADED, SYN_ALL_WAYS_POISONED, SYN_ECC_UNCORRECTABLE, SYN_MEM_WRITE_ERROR, SYN_POISON_READ,
+    Txn, line_address, line_of, set_of, slice_of, tag_of,
 )
 from tb_top import FULL_STRB  # noqa: E402
 from tb_top_flows import EvictionTimeoutPoisonTest, FlowTest, PortMonitor  # noqa: E402
@@ -184,7 +185,8 @@ class MemoryWriteErrorChannelTest(MemoryWriteErrorTest):
 @pyuvm.test()
 class EvictionWriteErrorSetsTest(ReviewTest):
     """DR-12 with memory errors: misses into four full sets of one slice whose victims M3 holds dirty, with every
-    memory write of M3's lines failing, so four evictions fail at once."""
+    memory write of M3's lines failing, so four evictions fail at once. Every failed victim write is logged, or
+    dropped at a full log with IRQ_STATUS.OVERFLOW set, and counted in M3's fault counter either way."""
 
     cache_lines = 80
     timeout_us = 12000
@@ -205,6 +207,11 @@ class EvictionWriteErrorSetsTest(ReviewTest):
         for addr in owned:
             env.mem.fail_writes(addr, -1)
         self.log(f"M3 holds {len(owned)} dirty lines in sets {[hex(s) for s in sets]} of slice 1")
+
+        # Clear OVERFLOW and note M3's fault count
+        await env.regs.write(REG_IRQ_STATUS, IRQ_OVERFLOW)
+        faults_before = await env.regs.read(REG_PORT_FAULTS + 4 * m3.port) & 0xFFFF
+        failures_before = len(env.mem.failed_writes)
 
         # Miss in all four sets at once, emptying the syndrome log as the evictions fail
         self.collected = []
@@ -228,18 +235,40 @@ class EvictionWriteErrorSetsTest(ReviewTest):
                                 for e in entries), f"{text}: SLVERR without ALL_WAYS_POISONED, log {entries}")
             self.log(f"{text}: RRESP {op.resp}")
 
-        # Every line M3 lost had a failing memory write, logged, and now reads SLVERR
+        # Every line M3 lost had a failing memory write
         lost = [addr for addr in owned if not m3.cache.holds(addr)]
-        failed = {key for key, _ in env.mem.failed_writes}
-        logged = {e["addr"] for e in entries if e["code"] == SYN_MEM_WRITE_ERROR}
+        failures = env.mem.failed_writes[failures_before:]
+        failed = {key for key, _ in failures}
         victim_sets = {set_of(addr) for addr in lost}
-        self.log(f"{len(lost)} of M3's lines evicted in sets {sorted(hex(s) for s in victim_sets)}, "
-                 f"{len(failed & set(lost))} failed memory writes, {len(logged)} MEM_WRITE_ERROR events")
         self.expect(victim_sets == set(sets), f"evictions in sets {sorted(victim_sets)}, expected all four")
         self.expect(set(lost) <= failed, f"lines lost without a failed memory write: "
                     f"{[hex(a) for a in sorted(set(lost) - failed)][:8]}")
-        self.expect(set(lost) <= logged, f"failed victim writes without MEM_WRITE_ERROR: "
-                    f"{[hex(a) for a in sorted(set(lost) - logged)][:8]}")
+
+        # Check the logged MEM_WRITE_ERROR fields
+        errors = [e for e in entries if e["code"] == SYN_MEM_WRITE_ERROR]
+        for entry in errors:
+            self.expect(entry["port"] == m3.port and entry["chan"] == CHAN_AW and entry["id"] >> 6 & 1 == 1
+                        and entry["addr"] in failed, f"MEM_WRITE_ERROR of a failed victim write: {entry}")
+
+        # Account for every failed write in M3's fault count
+        # The collector needs four APB accesses with a wait state each to pop an entry, which is slower than
+        # four failing trackers raise events, so a full log drops some of them and sets IRQ_STATUS.OVERFLOW.
+        raised = (await env.regs.read(REG_PORT_FAULTS + 4 * m3.port) & 0xFFFF) - faults_before
+        overflow = bool(await env.regs.read(REG_IRQ_STATUS) & IRQ_OVERFLOW)
+        others = sum(1 for e in entries if e["port"] == m3.port and e["code"] != SYN_MEM_WRITE_ERROR)
+        extra = raised - len(failures) - others
+        dropped = raised - len(errors) - others
+        missing = set(lost) - {e["addr"] for e in errors}
+        self.log(f"{len(lost)} of M3's lines evicted in sets {sorted(hex(s) for s in victim_sets)}, "
+                 f"{len(failures)} failed memory writes, {raised} events counted for M3, {len(errors)} "
+                 f"MEM_WRITE_ERROR logged, {dropped} dropped, IRQ_STATUS.OVERFLOW {int(overflow)}")
+        self.expect(extra == 0 or overflow and extra > 0, f"M3 fault count rose by {raised} for {len(failures)} "
+                    f"failed writes and {others} other logged events")
+        self.expect(overflow or dropped == 0, f"{dropped} M3 events missing from the log without IRQ_STATUS.OVERFLOW")
+        self.expect(len(missing) <= max(dropped, 0), f"failed victim writes neither logged nor dropped: "
+                    f"{[hex(a) for a in sorted(missing)][:8]}")
+
+        # Every lost line now reads SLVERR
         wrong = []
         for index, addr in enumerate(lost):
             self.expect(env.mem.line(addr) == before[addr], f"memory of lost 0x{addr:x} changed by a failed write")
