@@ -236,7 +236,9 @@ Flows and interface rules
    * - F-21
      - Syndrome log order, overflow, counters and interrupt
      - ``tb_regs.test_log_fill_and_overflow``, ``tb_regs.test_counters``,
-       ``tb_regs.test_pop_when_full``
+       ``tb_regs.test_pop_when_full``, ``tb_regs.test_log_outrun_by_stream``
+       (one source raising an event about every ten cycles while the log is
+       drained over APB, so that some events find the log full)
      - covered
    * - F-22
      - Barriers, DVM messages and Sync, and exclusives
@@ -455,7 +457,9 @@ Corner cases of the requirements
        eviction trackers fail at once, with no hang and every lost line
        answering SLVERR
      - ``CrErrorEvictionTest``, and ``EvictionWriteErrorSetsTest`` with every
-       memory write of the victims failing instead
+       memory write of the victims failing instead, each failed write counted
+       in the port's fault counter and either logged or dropped at a full log
+       with IRQ_STATUS.OVERFLOW set
      - covered
 
 Deadlock rules

@@ -909,3 +909,80 @@ async def test_apb_wait_state(dut):
     dut.i_psel.value = 0
     dut.i_penable.value = 0
     assert bench.errors == 0, f"{bench.errors} mismatches"
+
+
+@cocotb.test()
+async def test_log_outrun_by_stream(dut):
+    """A stream faster than the APB drain drops only the events that find the log full, and counts every one."""
+    bench = Bench(dut)
+    await bench.start()
+    rng = random.Random(97)
+    source = NUM_PORTS + 2
+    stream = []
+    for _ in range(160):
+        event = random_event(rng)
+        event.update(code=21, port=3, chan=1)
+        stream.append(event)
+    expected = []
+    popped = []
+    driven = [None]
+    running = True
+
+    # Follow the log cycle by cycle, with each event registered a cycle before it meets a pop
+    async def follow():
+        while running:
+            await RisingEdge(dut.i_clk)
+            await ReadOnly()
+            pop = (int(dut.i_psel.value) and int(dut.i_penable.value) and int(dut.o_pready.value)
+                   and int(dut.i_pwrite.value) and not int(dut.o_pslverr.value)
+                   and int(dut.i_paddr.value) & ~3 == REGS["SYN_POP"])
+            if pop and bench.model.log:
+                expected.append(bench.model.log[0])
+            events = {source: driven[0]} if int(dut.i_flt_valid.value) >> source & 1 else {}
+            bench.model.cycle(events, pop=bool(pop))
+
+    # Raise events from a single source about every ten cycles, with jitter so that some meet a pop
+    async def produce():
+        for event in stream:
+            await FallingEdge(dut.i_clk)
+            driven[0] = event
+            bench.drive_events({source: event})
+            await FallingEdge(dut.i_clk)
+            dut.i_flt_valid.value = 0
+            for _ in range(rng.randrange(4, 15)):
+                await RisingEdge(dut.i_clk)
+
+    async def pop_all():
+        count = await bench.read(REGS["SYN_COUNT"]) & 0x1F
+        for _ in range(count):
+            info = await bench.read(REGS["SYN_INFO"])
+            low = await bench.read(REGS["SYN_ADDR_LO"])
+            high = await bench.read(REGS["SYN_ADDR_HI"])
+            await bench.write(REGS["SYN_POP"], 0)
+            popped.append((info, high << 32 | low))
+
+    dut._log.info(f"{len(stream)} events about every ten cycles while the log is drained")
+    follower = cocotb.start_soon(follow())
+    producer = cocotb.start_soon(produce())
+    while not producer.done():
+        await pop_all()
+    await bench.settle()
+    await pop_all()
+    await bench.settle()
+    running = False
+    await follower
+
+    # Compare what was read with what the log had room for
+    dropped = len(stream) - len(expected) - len(bench.model.log)
+    dut._log.info(f"{len(popped)} entries read, {dropped} dropped at a full log")
+    if dropped <= 0:
+        bench.fail("the stream never found the log full, so nothing was tested")
+    if len(popped) != len(expected):
+        bench.fail(f"{len(popped)} entries read, expected {len(expected)}")
+    for (info, addr), event in zip(popped, expected):
+        want = event["code"] | event["port"] << 8 | event["chan"] << 12 | event["id"] << 16
+        if info != want or addr != event["addr"]:
+            bench.fail(f"syndrome {info:#x} {addr:#x}, expected {want:#x} {event['addr']:#x}")
+    await bench.expect(REGS["IRQ_STATUS"], IRQ_OVERFLOW, "IRQ_STATUS after the stream")
+    await bench.check_counters()
+    assert bench.errors == 0, f"{bench.errors} mismatches"
