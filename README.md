@@ -278,6 +278,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Late snoop answer with the timeout logged | with SNOOP_TIMEOUT cleared in POLICY the port is not quarantined, so its timed-out snoop stays open and takes the late CR and CD as its own, which the snoop engine ignores, and no LATE_SNOOP is logged (found by reasoning, not tested) |
 | Release with SNOOP_TIMEOUT 0 | owed snoop answers lapse only after SNOOP_TIMEOUT cycles of silence, so with SNOOP_TIMEOUT at 0 the release of a port whose master was reset with an answer owed waits until SNOOP_TIMEOUT is set again (tested in the port unit test) |
 | Late snoop events | like LATE_ACK, LATE_SNOOP does not wait for room in the port's fault queue and can be lost in a burst (found by reasoning, not tested) |
+| Eviction fault fields | a tracker's fault event takes its address and port from the tracker when its fault picker logs it, not when it is raised; an eviction tracker whose victim write fails looks its line up again at once and hands over to the next victim at that decision, so a MEM_WRITE_ERROR that waits in the picker past the decision, because many trackers of the slice hold events at once, names the next victim's line, and one that waits through a second failed write of the same tracker is merged with it (found by reasoning, not tested) |
 | ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
 | Degraded clear window | a way that breaks after the cache flush but before DEGRADED_CLEAR is written, and is allocated again before the clear walk reaches its set, still lets the flag clear while its lost line may be cached (found by reasoning, not tested) |
 | Lost poisoned way | in a set whose broken way held poison, a line whose last holder writes it back or evicts it is rebuilt poisoned by its next snooping request although memory is current, a ReadNoSnoop of a line with no entry returns memory data with OKAY, and a full-line WriteNoSnoop cannot clear such a line because it never snoops (found by reasoning) |
