@@ -150,9 +150,7 @@ Flows and interface rules
        WriteNoSnoop and WriteUnique, and which of them poison),
        ``MemoryWriteErrorTest``, ``EvictionWriteErrorSetsTest``,
        ``PoisonedPieceTest``, ``MemoryWriteErrorChannelTest``
-     - covered, with memory read errors at unit level only, except that
-       ``MemoryWriteErrorChannelTest`` fails: MEM_WRITE_ERROR is logged with
-       channel B where the interface specification gives AW
+     - covered, with memory read errors at unit level only
    * - F-7
      - CRRESP Error from a clean holder, memory data used and no syndrome other
        than CR_ERROR
