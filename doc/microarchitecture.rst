@@ -869,12 +869,28 @@ A tracker sends its lookup in its allocation cycle when the lookup register is
 free, else through a staging register that also carries replays and chain heads.
 The lookup carries the locks of its set at issue and the ways that the tracker
 has marked to avoid. Because locks taken after issue are missing from that
-mask, the decision adds the locks registered one cycle before the answer and the
-lock taken by each decision of the previous cycle. A free or victim way that is
+mask, the decision adds the locks registered one cycle before the answer, the
+locks taken by the lookup decisions of the two previous cycles and the lock
+taken by the victim decision of the previous cycle. A free or victim way that is
 locked by then is not taken, and the lookup replays. A stale answer, a
 correctable error or a miss with no usable way also replays. The answer of a
 tracker that waits on its predecessor, or has entered the write-pending bypass,
 is dropped, and that tracker sends its lookup again once it may start.
+
+The lookup decision is registered before it reaches the entries, so an entry
+applies it one cycle after the decision. The register has one copy for every
+group of 16 entries, and a copy is cleared outside its group so that synthesis
+keeps the copies apart and no decision net drives all 64 entries. The direct
+memory read and snoop are still issued in the decision cycle. A lock taken by a
+lookup decision therefore shows in the registered locks two cycles after the
+decision, which is why the decision and the victim check keep the locks of the
+two previous lookup decisions. In the cycle an entry applies the decision, its
+snoop, read, write, update, completion and retirement requests are held,
+because the grant would read fields that the decision is about to change. The
+requester of a snoop decided in the previous cycle is counted in the ports that
+wait for snoops. Assertions check that in that cycle the entry is not looked up
+again, gets no grant, read beat, bypass start or allocation, receives no snoop
+or victim decision, and that no victim is taken on the way the decision locks.
 
 Memory and snoop paths
 ~~~~~~~~~~~~~~~~~~~~~~

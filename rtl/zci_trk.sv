@@ -95,6 +95,13 @@ module zci_trk
   localparam int CNT_W = TRK_CNT_W + 1;
   localparam int WSLOT_W = $clog2(ACE_WR_SLOTS);
 
+  // Entries that share one registered copy of the lookup decision
+  localparam int CMD_GROUP_W = 4;
+  localparam int CMD_GROUPS = (TRACKERS + (1 << CMD_GROUP_W) - 1) >> CMD_GROUP_W;
+
+  typedef logic [CMD_GROUPS-1:0] group_vec_t;
+  typedef trk_cmd_t [CMD_GROUPS-1:0] group_cmd_t;
+
   trk_state_t                st              [TRACKERS];
   trk_vec_t                  valid_vec;
   trk_vec_t                  holds_vec;
@@ -167,8 +174,23 @@ module zci_trk
   trk_vec_t                  req_clr;
   trk_vec_t                  flt_busy;
   trk_vec_t                  snp_open_vec;
+  trk_vec_t                  lkp_apply;
+  group_vec_t                lkp_cmd_valid_r;
+  group_cmd_t                lkp_cmd_r;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_entry
+    trk_cmd_t entry_cmd[CMD_SRCS];
+
+    // Take the lookup decision from the registered copy of this group
+    assign entry_cmd[CMD_LKP] = lkp_cmd_r[t>>CMD_GROUP_W];
+    assign entry_cmd[CMD_VICTIM] = cmd[CMD_VICTIM];
+    assign entry_cmd[CMD_SNOOP] = cmd[CMD_SNOOP];
+
+    assign cmd_sel[t][CMD_LKP] = lkp_cmd_valid_r[t>>CMD_GROUP_W] &&
+        lkp_cmd_r[t>>CMD_GROUP_W].trk == trk_t'(t);
+    assign cmd_sel[t][CMD_VICTIM] = cmd_valid[CMD_VICTIM] && cmd[CMD_VICTIM].trk == trk_t'(t);
+    assign cmd_sel[t][CMD_SNOOP] = cmd_valid[CMD_SNOOP] && cmd[CMD_SNOOP].trk == trk_t'(t);
+
     zci_trk_entry #(
         .TRACKERS(TRACKERS)
     ) u_entry (
@@ -183,7 +205,7 @@ module zci_trk
         .i_holds        (holds_vec),
         .i_lkp_rsp      (lkp_rsp_sel[t]),
         .i_cmd_valid    (cmd_sel[t]),
-        .i_cmd          (cmd),
+        .i_cmd          (entry_cmd),
         .i_grant_lkp    (grant_lkp[t]),
         .i_grant_snp    (grant_snp[t]),
         .i_grant_rd     (grant_rd[t]),
@@ -237,19 +259,19 @@ module zci_trk
         st[t].port
     ) : '0;
     assign wpend_port[t] = st[t].valid ? st[t].wpend_wait : '0;
+    assign lkp_apply[t] = cmd_sel[t][CMD_LKP];
     assign req_lkp[t] = st[t].valid && st[t].req_lkp;
-    assign req_snp[t] = st[t].valid && st[t].req_snp;
-    assign req_rd[t] = st[t].valid && st[t].req_rd;
-    assign req_wr[t] = st[t].valid && st[t].req_wr;
-    assign req_upd[t] = st[t].valid && st[t].req_upd;
-    assign req_cpl[t] = st[t].valid && st[t].req_cpl;
-    assign req_retire[t] = st[t].req_retire && !flt_busy[t];
+
+    // Hold the queues of an entry in the cycle it applies a lookup decision, because its
+    // state does not show that decision yet and a grant would read the old fields
+    assign req_snp[t] = st[t].valid && st[t].req_snp && !lkp_apply[t];
+    assign req_rd[t] = st[t].valid && st[t].req_rd && !lkp_apply[t];
+    assign req_wr[t] = st[t].valid && st[t].req_wr && !lkp_apply[t];
+    assign req_upd[t] = st[t].valid && st[t].req_upd && !lkp_apply[t];
+    assign req_cpl[t] = st[t].valid && st[t].req_cpl && !lkp_apply[t];
+    assign req_retire[t] = st[t].req_retire && !flt_busy[t] && !lkp_apply[t];
     assign req_clr[t] = st[t].valid && st[t].req_clr;
     assign snp_open_vec[t] = st[t].valid && st[t].snp_open;
-
-    for (genvar c = 0; c < CMD_SRCS; c++) begin : g_cmd
-      assign cmd_sel[t][c] = cmd_valid[c] && cmd[c].trk == trk_t'(t);
-    end
   end
 
   // Allocation and CAM
@@ -669,6 +691,32 @@ module zci_trk
       .o_mon_clr         (mon_clr)
   );
 
+  // Register the lookup decision before it reaches the entries, one copy per group of
+  // entries. A copy is cleared outside its own group so that synthesis cannot merge the
+  // copies back into one net of fanout 64. The direct memory read and snoop still leave
+  // from the decision itself, and the entries apply it in the next cycle.
+  logic  lkp_cmd_snoop_r;
+  port_t lkp_cmd_port_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lkp_cmd_valid_r <= '0;
+      lkp_cmd_snoop_r <= 1'b0;
+    end else begin
+      for (int g = 0; g < CMD_GROUPS; g++) begin
+        lkp_cmd_valid_r[g] <= cmd_valid[CMD_LKP] && (cmd[CMD_LKP].trk >> CMD_GROUP_W) == trk_t'(g);
+      end
+      lkp_cmd_snoop_r <= cmd_valid[CMD_LKP] && cmd[CMD_LKP].snoop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < CMD_GROUPS; g++) begin
+      lkp_cmd_r[g] <= ((cmd[CMD_LKP].trk >> CMD_GROUP_W) == trk_t'(g)) ? cmd[CMD_LKP] : '0;
+    end
+    lkp_cmd_port_r <= a3_r.port;
+  end
+
   // Snoop results
   zci_trk_snoop #(
       .TRACKERS(TRACKERS)
@@ -870,6 +918,9 @@ module zci_trk
     for (int t = 0; t < TRACKERS; t++) begin
       if (snp_open_vec[t]) port_wait_nxt = port_wait_nxt | port_mask(st[t].port);
     end
+
+    // Count a snoop decided in the previous cycle, which its entry does not show yet
+    if (lkp_cmd_snoop_r) port_wait_nxt = port_wait_nxt | port_mask(lkp_cmd_port_r);
   end
 
   always_ff @(posedge i_clk) begin
@@ -1010,6 +1061,33 @@ module zci_trk
                    bypass_clr_r |-> bypass_clr_line_r == line_vec[trk_index(
       grant_clr_r
   )]);
+
+  // Entry that applies a lookup decision one cycle after it was made
+  logic    lkp_cmd_lock_r;
+  sf_way_t lkp_cmd_way_r;
+  sf_set_t lkp_cmd_set_r;
+
+  always_ff @(posedge i_clk) begin
+    lkp_cmd_lock_r <= i_rst_n && cmd_valid[CMD_LKP] && cmd[CMD_LKP].lock;
+    lkp_cmd_way_r  <= cmd[CMD_LKP].way;
+    lkp_cmd_set_r  <= line_set(a3_r.line);
+  end
+
+  a_lkp_cmd_one_group :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lkp_cmd_valid_r));
+  a_lkp_apply_no_lookup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (lkp_apply & (req_lkp | grant_lkp)) == '0);
+  a_lkp_apply_no_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (lkp_apply & (grant_snp | grant_rd | grant_wr | grant_upd | grant_cpl |
+                                 grant_retire)) == '0);
+  a_lkp_apply_no_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (lkp_apply & (rbeat_sel | cpl_direct_sel | bypass_start | alloc_sel | evict_sel)) == '0);
+  a_lkp_apply_no_decision :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(cmd_valid[CMD_SNOOP] && lkp_apply[cmd[CMD_SNOOP].trk]) &&
+                   !(cmd_valid[CMD_VICTIM] && lkp_apply[cmd[CMD_VICTIM].trk]));
   a_record_after_completion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    done_set |-> o_cpl.port < PORT_W'(NUM_ACE) && o_cpl.slot < SLOT_W'(ACE_WR_SLOTS));
@@ -1117,6 +1195,11 @@ module zci_trk
   a_victim_not_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !victim_take || !(i_alloc_valid && alloc_line == victim_line));
+  a_lkp_apply_lock_seen :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   victim_take |-> !(lkp_cmd_lock_r && lkp_cmd_set_r == line_set(
+      victim_line
+  ) && lkp_cmd_way_r == victim_way));
 `endif
 
 endmodule

@@ -51,6 +51,7 @@ module zci_trk_decide
 );
 
   lock_note_t               note_lkp_r;
+  lock_note_t               note_lkp_late_r;
   lock_note_t               note_victim_r;
   lock_note_t               note_lkp_nxt;
   lock_note_t               note_victim_nxt;
@@ -98,7 +99,8 @@ module zci_trk_decide
     requester = port_mask(i_lkp.port);
     others = hit_presence & ~requester;
     dropped = i_dropped;
-    locks_now = i_locks | note_mask(note_lkp_r, set) | note_mask(note_victim_r, set);
+    locks_now = i_locks | note_mask(note_lkp_r, set) | note_mask(note_lkp_late_r, set) |
+        note_mask(note_victim_r, set);
     whole_line = i_lkp.full_line || txn == TXN_WRITE_LINE_UNIQUE;
 
     // Keep a clean entry with no holder for a line that a full-line write leaves unheld in a set
@@ -458,7 +460,7 @@ module zci_trk_decide
     handover = v2_r.txn == TXN_BACK_INVAL;
     victim_clash = v2_conflict_r || (i_alloc_valid && i_alloc_line == v2_line);
     victim_locked = v2_locks_r[v2_r.way] || note_mask(note_lkp_r, set) [v2_r.way] ||
-        note_mask(note_victim_r, set) [v2_r.way];
+        note_mask(note_lkp_late_r, set) [v2_r.way] || note_mask(note_victim_r, set) [v2_r.way];
     o_evict_go = v2_r.valid && !victim_clash && !victim_locked && i_evict_room && !handover;
     take = o_evict_go || (v2_r.valid && handover && !victim_clash && !victim_locked);
 
@@ -546,19 +548,24 @@ module zci_trk_decide
     o_evict.owner_unique = v2_r.victim.owner_unique;
   end
 
+  // Keep a lookup decision's lock for two cycles, because the entries apply that decision
+  // one cycle late and the registered locks show it only from the second cycle on
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      note_lkp_r.valid    <= 1'b0;
-      note_victim_r.valid <= 1'b0;
+      note_lkp_r.valid      <= 1'b0;
+      note_lkp_late_r.valid <= 1'b0;
+      note_victim_r.valid   <= 1'b0;
     end else begin
-      note_lkp_r.valid    <= note_lkp_nxt.valid;
-      note_victim_r.valid <= note_victim_nxt.valid;
+      note_lkp_r.valid      <= note_lkp_nxt.valid;
+      note_lkp_late_r.valid <= note_lkp_r.valid;
+      note_victim_r.valid   <= note_victim_nxt.valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    {note_lkp_r.set, note_lkp_r.way}       <= {note_lkp_nxt.set, note_lkp_nxt.way};
-    {note_victim_r.set, note_victim_r.way} <= {note_victim_nxt.set, note_victim_nxt.way};
+    {note_lkp_r.set, note_lkp_r.way}           <= {note_lkp_nxt.set, note_lkp_nxt.way};
+    {note_lkp_late_r.set, note_lkp_late_r.way} <= {note_lkp_r.set, note_lkp_r.way};
+    {note_victim_r.set, note_victim_r.way}     <= {note_victim_nxt.set, note_victim_nxt.way};
   end
 
 `ifndef SYNTHESIS
