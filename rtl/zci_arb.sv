@@ -17,12 +17,13 @@ module zci_arb
     output logic [NUM_PORTS-1:0] o_aw_ready,
 
     // Tracker allocation
-    output logic [NUM_SLICES-1:0]                o_alloc_valid,
-    output req_t [NUM_SLICES-1:0]                o_alloc_req,
-    input  trk_t [NUM_SLICES-1:0]                i_alloc_idx,
-    input  logic [NUM_SLICES-1:0]                i_can_alloc_normal,
-    input  logic [NUM_SLICES-1:0]                i_can_alloc_mu,
-    input  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] i_port_ok,
+    output logic [NUM_SLICES-1:0]                  o_alloc_valid,
+    output req_t [NUM_SLICES-1:0]                  o_alloc_req,
+    input  trk_t [NUM_SLICES-1:0]                  i_alloc_idx,
+    input  logic [NUM_SLICES-1:0][ALLOC_KINDS-1:0] i_can_alloc_normal,
+    input  logic [NUM_SLICES-1:0][ALLOC_KINDS-1:0] i_can_alloc_mu,
+    input  logic [NUM_SLICES-1:0][  NUM_PORTS-1:0] i_port_ok,
+    input  logic [NUM_SLICES-1:0][  NUM_PORTS-1:0] i_port_next_ok,
 
     // QoS settings
     input logic [NUM_PORTS-1:0][QOS_WEIGHT_W-1:0] i_qos_weight,
@@ -55,6 +56,7 @@ module zci_arb
   logic   [NUM_SOURCES-1:0]                   src_valid;
   req_t   [NUM_SOURCES-1:0]                   src_req;
   logic   [NUM_SOURCES-1:0]                   src_moves;
+  logic   [NUM_SOURCES-1:0]                   src_mu;
   logic   [NUM_SOURCES-1:0][  NUM_SLICES-1:0] src_class_ok;
   logic   [NUM_SOURCES-1:0][  NUM_SLICES-1:0] src_quota_ok;
   logic   [NUM_SOURCES-1:0][ QOS_CLASS_W-1:0] src_class;
@@ -84,6 +86,15 @@ module zci_arb
   req_t   [ NUM_SLICES-1:0]                   alloc_req_nxt;
   logic   [ NUM_SLICES-1:0]                   alloc_moves_r;
   logic   [ NUM_SLICES-1:0]                   alloc_moves_nxt;
+
+  // Kind of the allocation in flight, kept apart from the request register
+  logic   [ NUM_SLICES-1:0]                   alloc_mu_r;
+  logic   [ NUM_SLICES-1:0]                   alloc_mu_nxt;
+  logic   [ NUM_SLICES-1:0][   NUM_PORTS-1:0] alloc_normal_r;
+  logic   [ NUM_SLICES-1:0][   NUM_PORTS-1:0] alloc_normal_nxt;
+  logic   [ NUM_SLICES-1:0]                   can_normal;
+  logic   [ NUM_SLICES-1:0]                   can_mu;
+  logic   [ NUM_SLICES-1:0][   NUM_PORTS-1:0] port_ok;
 
   // Movers
   logic   [ NUM_SLICES-1:0]                   move_room;
@@ -125,17 +136,37 @@ module zci_arb
     end
     for (int i = 0; i < NUM_SOURCES; i++) begin
       src_class[i] = src_req[i].qos[QOS_W-1-:QOS_CLASS_W];
+      src_mu[i]    = txn_is_mem_update(src_req[i].txn) && (i / 2) < NUM_ACE;
     end
     for (int i = 0; i < NUM_SOURCES; i++) begin
       for (int s = 0; s < NUM_SLICES; s++) begin
         // Let memory-update writes past a full quota, so the reserved trackers stay reachable
-        if (txn_is_mem_update(src_req[i].txn) && (i / 2) < NUM_ACE) begin
-          src_class_ok[i][s] = i_can_alloc_mu[s];
+        if (src_mu[i]) begin
+          src_class_ok[i][s] = can_mu[s];
           src_quota_ok[i][s] = 1'b1;
         end else begin
-          src_class_ok[i][s] = i_can_alloc_normal[s];
-          src_quota_ok[i][s] = i_port_ok[s][i/2];
+          src_class_ok[i][s] = can_normal[s];
+          src_quota_ok[i][s] = port_ok[s][i/2];
         end
+      end
+    end
+  end
+
+  // Select the tracker checks by the allocation in flight
+  always_comb begin
+    for (int s = 0; s < NUM_SLICES; s++) begin
+      if (alloc_mu_r[s]) begin
+        can_normal[s] = i_can_alloc_normal[s][ALLOC_MU];
+        can_mu[s]     = i_can_alloc_mu[s][ALLOC_MU];
+      end else if (|alloc_normal_r[s]) begin
+        can_normal[s] = i_can_alloc_normal[s][ALLOC_NORMAL];
+        can_mu[s]     = i_can_alloc_mu[s][ALLOC_NORMAL];
+      end else begin
+        can_normal[s] = i_can_alloc_normal[s][ALLOC_NONE];
+        can_mu[s]     = i_can_alloc_mu[s][ALLOC_NONE];
+      end
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        port_ok[s][p] = alloc_normal_r[s][p] ? i_port_next_ok[s][p] : i_port_ok[s][p];
       end
     end
   end
@@ -226,6 +257,11 @@ module zci_arb
       alloc_valid_nxt[s] = |grant[s];
       alloc_moves_nxt[s] = grant_moves[s];
       alloc_req_nxt[s]   = grant_req[s];
+      alloc_mu_nxt[s]    = |(grant[s] & src_mu);
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        alloc_normal_nxt[s][p] = (grant[s][2*p] && !src_mu[2*p]) ||
+            (grant[s][2*p+1] && !src_mu[2*p+1]);
+      end
     end
   end
 
@@ -322,6 +358,8 @@ module zci_arb
     if (!i_rst_n) begin
       alloc_valid_r     <= '0;
       alloc_moves_r     <= '0;
+      alloc_mu_r        <= '0;
+      alloc_normal_r    <= '0;
       rd_prio_r         <= '0;
       wbuf_free_valid_r <= '0;
       wait_r            <= '0;
@@ -332,6 +370,8 @@ module zci_arb
     end else begin
       alloc_valid_r     <= alloc_valid_nxt;
       alloc_moves_r     <= alloc_moves_nxt;
+      alloc_mu_r        <= alloc_mu_nxt;
+      alloc_normal_r    <= alloc_normal_nxt;
       rd_prio_r         <= rd_prio_nxt;
       wbuf_free_valid_r <= wbuf_free_valid_nxt;
       wait_r            <= wait_nxt;
@@ -385,6 +425,12 @@ module zci_arb
     assert property (@(posedge i_clk) disable iff (!i_rst_n) |grant[s] |-> addr_slice(
         grant_req[s].addr
     ) == 1'(s));
+    a_alloc_kind :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     alloc_mu_r[s] == (o_alloc_valid[s] && txn_is_mem_update(o_alloc_req[s].txn) &&
+                     o_alloc_req[s].port < PORT_W'(NUM_ACE)) &&
+                     alloc_normal_r[s] == ((o_alloc_valid[s] && !alloc_mu_r[s]) ?
+                     NUM_PORTS'(1) << o_alloc_req[s].port : '0));
     a_alloc_follows_grant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      |grant[s] |=> o_alloc_valid[s] && o_alloc_req[s] == $past(

@@ -61,6 +61,12 @@ package zci_pkg;
   localparam int TRK_CNT_W = 7;
   localparam int QUOTA_DEFAULT = 32;
 
+  // Allocation in flight at a slice, which selects among the tracker checks
+  localparam int ALLOC_KINDS = 3;
+  localparam int ALLOC_NONE = 0;
+  localparam int ALLOC_NORMAL = 1;
+  localparam int ALLOC_MU = 2;
+
   // Snoop filter, per slice
   localparam int SF_SETS = 2048;
   localparam int SF_SET_W = 11;

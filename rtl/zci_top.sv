@@ -245,9 +245,10 @@ module zci_top
   logic [NUM_SLICES-1:0]                alloc_valid;
   req_t [NUM_SLICES-1:0]                alloc_req;
   trk_t [NUM_SLICES-1:0]                alloc_idx;
-  logic [NUM_SLICES-1:0]                can_alloc_normal;
-  logic [NUM_SLICES-1:0]                can_alloc_mu;
-  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] port_ok;
+  logic [NUM_SLICES-1:0][ALLOC_KINDS-1:0] can_alloc_normal;
+  logic [NUM_SLICES-1:0][ALLOC_KINDS-1:0] can_alloc_mu;
+  logic [NUM_SLICES-1:0][  NUM_PORTS-1:0] port_ok;
+  logic [NUM_SLICES-1:0][  NUM_PORTS-1:0] port_next_ok;
   logic [NUM_SLICES-1:0]                wdata_done_valid;
   trk_t [NUM_SLICES-1:0]                wdata_done_trk;
 
@@ -593,6 +594,7 @@ module zci_top
     .i_can_alloc_normal   (can_alloc_normal),
     .i_can_alloc_mu       (can_alloc_mu),
     .i_port_ok            (port_ok),
+    .i_port_next_ok       (port_next_ok),
     .i_qos_weight         (qos_weight),
     .i_qos_age            (qos_age),
     .o_wbuf_rd_valid      (wbuf_rd_valid),
@@ -622,6 +624,7 @@ module zci_top
       .o_can_alloc_normal (can_alloc_normal[s]),
       .o_can_alloc_mu     (can_alloc_mu[s]),
       .o_port_ok          (port_ok[s]),
+      .o_port_next_ok     (port_next_ok[s]),
       .i_quota            (quota),
       .i_wdata_done_valid (wdata_done_valid[s]),
       .i_wdata_done_trk   (wdata_done_trk[s]),

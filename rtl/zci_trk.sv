@@ -18,11 +18,12 @@ module zci_trk
     /* verilator lint_off UNUSEDSIGNAL */
     input  req_t                 i_alloc_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    output trk_t                 o_alloc_idx,
-    output logic                 o_can_alloc_normal,
-    output logic                 o_can_alloc_mu,
-    output logic [NUM_PORTS-1:0] o_port_ok,
-    input  logic [TRK_CNT_W-1:0] i_quota,
+    output trk_t                   o_alloc_idx,
+    output logic [ALLOC_KINDS-1:0] o_can_alloc_normal,
+    output logic [ALLOC_KINDS-1:0] o_can_alloc_mu,
+    output logic [  NUM_PORTS-1:0] o_port_ok,
+    output logic [  NUM_PORTS-1:0] o_port_next_ok,
+    input  logic [  TRK_CNT_W-1:0] i_quota,
     input  logic                 i_wdata_done_valid,
     input  trk_t                 i_wdata_done_trk,
 
@@ -373,31 +374,33 @@ module zci_trk
   logic [TRK_CNT_W-1:0]            quota_r;
   logic                            quota_changed;
   int                              normal_reserve_mu;
-  logic [          1:0]            check_step;
 
   // Keep the eviction and memory-update reserves out of reach of normal requests.
   // The checks are computed a cycle early from the counts after this cycle's
   // allocation and victim, without the retirement of this cycle, which only frees.
-  // They then need only a select by the next allocation and victim, so the
-  // arbiter's pick sees no arithmetic across the unit boundary.
+  // The outputs give the check for each kind of allocation that the arbiter may
+  // have in flight, selected only by the registered victim flag, because the
+  // arbiter selects among them with its own copy of the allocation register.
   always_comb begin
     mu_after = int'(mu_cnt_r) + int'(i_alloc_valid && alloc_mu);
     free_after = int'(free_cnt_r) - int'(i_alloc_valid) - int'(victim_pending);
     reserve_evict = (int'(evict_cnt_r) < RESERVE_EVICT) ? RESERVE_EVICT - int'(evict_cnt_r) : 0;
     reserve_mu = (mu_after < RESERVE_MU) ? RESERVE_MU - mu_after : 0;
     normal_reserve_mu = (mu_after + 1 < RESERVE_MU) ? RESERVE_MU - mu_after - 1 : 0;
-    check_step = 2'(i_alloc_valid) + 2'(victim_pending);
-    o_can_alloc_normal = (i_alloc_valid && alloc_mu) ? normal_mu_ok_r[check_step] :
-        normal_ok_r[check_step];
-    o_can_alloc_mu = mu_ok_r[check_step];
+
+    // Select by the victim of this cycle
+    o_can_alloc_normal[ALLOC_NONE]   = victim_pending ? normal_ok_r[1] : normal_ok_r[0];
+    o_can_alloc_normal[ALLOC_NORMAL] = victim_pending ? normal_ok_r[2] : normal_ok_r[1];
+    o_can_alloc_normal[ALLOC_MU]     = victim_pending ? normal_mu_ok_r[2] : normal_mu_ok_r[1];
+    o_can_alloc_mu[ALLOC_NONE]       = victim_pending ? mu_ok_r[1] : mu_ok_r[0];
+    o_can_alloc_mu[ALLOC_NORMAL]     = victim_pending ? mu_ok_r[2] : mu_ok_r[1];
+    o_can_alloc_mu[ALLOC_MU]         = o_can_alloc_mu[ALLOC_NORMAL];
 
     // Hold every port for the cycle in which a new QUOTA takes effect, because the
     // flops still hold the checks made against the old value, which can be higher.
     quota_changed = i_quota != quota_r;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      o_port_ok[p] = !quota_changed &&
-          ((alloc_normal && i_alloc_req.port == port_t'(p)) ? port_next_ok_r[p] : port_ok_r[p]);
-    end
+    o_port_ok = quota_changed ? '0 : port_ok_r;
+    o_port_next_ok = quota_changed ? '0 : port_next_ok_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -425,14 +428,30 @@ module zci_trk
   end
 
 `ifndef SYNTHESIS
+  logic                 can_normal;
+  logic                 can_mu;
+  logic [NUM_PORTS-1:0] port_ok;
+
+  // Select the checks as the arbiter does
+  always_comb begin
+    int kind;
+    kind = !i_alloc_valid ? ALLOC_NONE : alloc_mu ? ALLOC_MU : ALLOC_NORMAL;
+    can_normal = o_can_alloc_normal[kind];
+    can_mu = o_can_alloc_mu[kind];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_ok[p] = (alloc_normal && i_alloc_req.port == port_t'(p)) ? o_port_next_ok[p] :
+          o_port_ok[p];
+    end
+  end
+
   // Allow no more than the counts of this cycle allow
   a_checks_within_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (!o_can_alloc_normal || free_after > reserve_evict + reserve_mu) &&
-                   (!o_can_alloc_mu || free_after > reserve_evict));
+                   (!can_normal || free_after > reserve_evict + reserve_mu) &&
+                   (!can_mu || free_after > reserve_evict));
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_ok_check
     a_port_ok_within_quota :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_port_ok[p] && $stable(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) port_ok[p] && $stable(
         i_quota
     ) |-> int'(port_cnt_r[p]) + int'(alloc_normal && i_alloc_req.port == port_t'(p)) <
         int'(i_quota));
@@ -976,10 +995,10 @@ module zci_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> valid_vec != '1);
   a_alloc_normal_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_can_alloc_normal == 1'b0 |=> !alloc_normal);
+                   !can_normal |=> !alloc_normal);
   a_alloc_mu_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_can_alloc_mu == 1'b0 |=> !(i_alloc_valid && alloc_mu));
+                   !can_mu |=> !(i_alloc_valid && alloc_mu));
   for (genvar t = 0; t < TRACKERS; t++) begin : g_age
     a_retire_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(age_r[t]) < AGE_LIMIT);

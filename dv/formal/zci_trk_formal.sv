@@ -67,9 +67,10 @@ module zci_trk_formal
 
   // Tracker under proof
   trk_t                        alloc_idx;
-  logic                        can_alloc_normal;
-  logic                        can_alloc_mu;
+  logic      [ALLOC_KINDS-1:0] can_alloc_normal;
+  logic      [ALLOC_KINDS-1:0] can_alloc_mu;
   logic        [NUM_PORTS-1:0] port_ok;
+  logic        [NUM_PORTS-1:0] port_next_ok;
   logic                        lkp_valid;
   sf_lkp_req_t                 lkp;
   logic                        upd_valid;
@@ -104,6 +105,7 @@ module zci_trk_formal
       .o_can_alloc_normal(can_alloc_normal),
       .o_can_alloc_mu    (can_alloc_mu),
       .o_port_ok         (port_ok),
+      .o_port_next_ok    (port_next_ok),
       .i_quota           (TRK_CNT_W'(TRACKERS)),
       .i_wdata_done_valid(i_wdata_done_valid),
       .i_wdata_done_trk  (i_wdata_done_trk),
@@ -180,15 +182,19 @@ module zci_trk_formal
   logic                 can_normal_r;
   logic                 can_mu_r;
 
-  assign alloc_mu = txn_is_mem_update(i_alloc_req.txn) && i_alloc_req.port < PORT_W'(NUM_ACE);
+  int                   alloc_kind;
 
+  assign alloc_mu = txn_is_mem_update(i_alloc_req.txn) && i_alloc_req.port < PORT_W'(NUM_ACE);
+  assign alloc_kind = !i_alloc_valid ? ALLOC_NONE : alloc_mu ? ALLOC_MU : ALLOC_NORMAL;
+
+  // Select the checks by the allocation in flight, as the arbiter does
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
       rec_txn_r[alloc_idx]  <= i_alloc_req.txn;
       rec_port_r[alloc_idx] <= i_alloc_req.port;
     end
-    can_normal_r <= rst_n && can_alloc_normal;
-    can_mu_r     <= rst_n && can_alloc_mu;
+    can_normal_r <= rst_n && can_alloc_normal[alloc_kind];
+    can_mu_r     <= rst_n && can_alloc_mu[alloc_kind];
   end
 
   // Answers owed to the tracker, one flag per tracker

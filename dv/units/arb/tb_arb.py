@@ -18,6 +18,9 @@ LINE_BEATS = 4
 DATA_W = 128
 STRB_W = 16
 MOVE_DEPTH = 4
+# Allocation kinds in flight, each with its own tracker check
+ALLOC_KINDS = 3
+ALLOC_NONE, ALLOC_NORMAL, ALLOC_MU = range(ALLOC_KINDS)
 WBUF_LINES = [16] * NUM_PORTS
 WBUF_W = 4
 
@@ -73,6 +76,14 @@ def pack_array(width, items):
     for i, item in enumerate(items):
         word |= item << (i * width)
     return word
+
+
+def all_kinds(bit):
+    """Check vector with the same value for every kind of allocation in flight."""
+    return ((1 << ALLOC_KINDS) - 1) if bit else 0
+
+
+ALL_KINDS_BOTH_SLICES = (all_kinds(1) << ALLOC_KINDS) | all_kinds(1)
 
 
 def field(word, width, index):
@@ -310,11 +321,18 @@ class ArbEnv:
         dut.i_ar_req.value = pack_array(REQ.width, ar_words)
         dut.i_aw_valid.value = aw_valid
         dut.i_aw_req.value = pack_array(REQ.width, aw_words)
-        dut.i_can_alloc_normal.value = self.can_normal[0] | (self.can_normal[1] << 1)
-        dut.i_can_alloc_mu.value = self.can_mu[0] | (self.can_mu[1] << 1)
-        dut.i_port_ok.value = pack_array(NUM_PORTS, [
+        # Give every kind of allocation in flight the same check, as the model has one
+        dut.i_can_alloc_normal.value = pack_array(ALLOC_KINDS, [
+            all_kinds(self.can_normal[s]) for s in range(NUM_SLICES)
+        ])
+        dut.i_can_alloc_mu.value = pack_array(ALLOC_KINDS, [
+            all_kinds(self.can_mu[s]) for s in range(NUM_SLICES)
+        ])
+        port_ok = pack_array(NUM_PORTS, [
             pack_array(1, self.port_ok[s]) for s in range(NUM_SLICES)
         ])
+        dut.i_port_ok.value = port_ok
+        dut.i_port_next_ok.value = port_ok
         dut.i_alloc_idx.value = pack_array(6, self.trk_offer)
         dut.i_qos_weight.value = pack_array(4, self.weights)
         dut.i_qos_age.value = self.qos_age
@@ -590,6 +608,7 @@ async def reset(dut, cycles=5, qos_age=0):
     dut.i_can_alloc_normal.value = 0
     dut.i_can_alloc_mu.value = 0
     dut.i_port_ok.value = 0
+    dut.i_port_next_ok.value = 0
     dut.i_alloc_idx.value = 0
     dut.i_lbw_ready.value = 0
     dut.i_wbuf_rd_data.value = 0
@@ -958,9 +977,10 @@ async def opening_wait_bound(dut):
     }
 
     def quota_opening(dut, opening):
-        dut.i_can_alloc_normal.value = 0b11
-        dut.i_can_alloc_mu.value = 0b11
+        dut.i_can_alloc_normal.value = ALL_KINDS_BOTH_SLICES
+        dut.i_can_alloc_mu.value = ALL_KINDS_BOTH_SLICES
         dut.i_port_ok.value = (0xFF << 8) | (0xFF if opening else 0xFE)
+        dut.i_port_next_ok.value = (0xFF << 8) | (0xFF if opening else 0xFE)
 
     failures = []
     for age in (0, 16):
@@ -974,9 +994,10 @@ async def opening_wait_bound(dut):
     words[3] = REQ.pack(txn=20, addr=slice0, port=1, full_line=1)
 
     def class_opening(dut, opening):
-        dut.i_can_alloc_normal.value = 0b10 | int(opening)
-        dut.i_can_alloc_mu.value = 0b11
+        dut.i_can_alloc_normal.value = (all_kinds(1) << ALLOC_KINDS) | all_kinds(opening)
+        dut.i_can_alloc_mu.value = ALL_KINDS_BOTH_SLICES
         dut.i_port_ok.value = 0xFFFF
+        dut.i_port_next_ok.value = 0xFFFF
 
     for age in (0, 16):
         grants, errors = await run_openings(dut, age, words, set(), set(ar), class_opening)

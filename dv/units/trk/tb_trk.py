@@ -24,6 +24,8 @@ from trk_model import (  # noqa: E402
 )
 
 VALID_STATES = ("UC", "UD", "SC", "SD")
+# Allocation kinds, the index of the tracker checks
+ALLOC_NONE, ALLOC_NORMAL, ALLOC_MU = range(3)
 RETIRES_AT_B = MEM_UPDATES + (EVICT,)
 HOLDS_LINE = READ_SHARED_FAMILY + (READ_UNIQUE,) + DATALESS + UNIQUE_WRITES
 HOLDS_LINE_READS = READ_SHARED_FAMILY + (READ_UNIQUE,) + DATALESS
@@ -126,6 +128,8 @@ class Harness:
         self.can_normal = 0
         self.can_mu = 0
         self.port_ok = 0
+        self.alloc_kind = ALLOC_NONE
+        self.alloc_port = 0
         self.next_slot = 0
         self.write_slots = [set() for _ in range(NUM_ACE)]
         self.read_error_lines = set()
@@ -353,9 +357,19 @@ class Harness:
             self.deliver()
             self.random_stores()
             await Timer(1, "ns")
-            self.can_normal = int(dut.o_can_alloc_normal.value)
-            self.can_mu = int(dut.o_can_alloc_mu.value)
-            self.port_ok = int(dut.o_port_ok.value)
+            self.sample_checks()
+
+    def sample_checks(self):
+        # Select the tracker checks by the allocation driven this cycle, as the arbiter does
+        dut = self.dut
+        kind = self.alloc_kind
+        self.can_normal = int(dut.o_can_alloc_normal.value) >> kind & 1
+        self.can_mu = int(dut.o_can_alloc_mu.value) >> kind & 1
+        port_ok = int(dut.o_port_ok.value)
+        if kind == ALLOC_NORMAL:
+            port_ok &= ~(1 << self.alloc_port)
+            port_ok |= (int(dut.o_port_next_ok.value) >> self.alloc_port & 1) << self.alloc_port
+        self.port_ok = port_ok
 
     def ready(self):
         return int(self.rng.random() >= self.backpressure)
@@ -695,6 +709,7 @@ class Harness:
                 blocked = True
         if chosen is None:
             dut.i_alloc_valid.value = 0
+            self.alloc_kind = ALLOC_NONE
             return
         self.queue.remove(chosen)
         chosen.trk = alloc_idx
@@ -708,6 +723,9 @@ class Harness:
         dut.i_alloc_req.value = REQ.pack(
             txn=chosen.txn, addr=chosen.line << 6, port=chosen.port, slot=chosen.slot,
             id=chosen.id, prot=chosen.prot, excl=int(chosen.excl), full_line=int(chosen.full_line))
+        mu = chosen.txn in MEM_UPDATES and chosen.port < NUM_ACE
+        self.alloc_kind = ALLOC_MU if mu else ALLOC_NORMAL
+        self.alloc_port = chosen.port
         # Lowering the flags until they are sampled again keeps a second allocation out
         self.can_normal = 0
         self.can_mu = 0
@@ -832,9 +850,7 @@ async def start(dut, clock=True, **kwargs):
     dut.i_rst_n.value = 1
     await FallingEdge(dut.i_clk)
     await Timer(1, "ns")
-    harness.can_normal = int(dut.o_can_alloc_normal.value)
-    harness.can_mu = int(dut.o_can_alloc_mu.value)
-    harness.port_ok = int(dut.o_port_ok.value)
+    harness.sample_checks()
     expect(harness, int(dut.free_cnt_r.value) == NUM_TRK, "trackers busy after reset")
     harness.task = cocotb.start_soon(harness.run())
     return harness
