@@ -147,23 +147,29 @@ Arbiter to tracker
 ``o_alloc_valid`` with ``o_alloc_req`` allocates a tracker in that cycle. The
 tracker returns the chosen index on ``o_alloc_idx`` combinationally in the same
 cycle. ``o_can_alloc_normal`` and ``o_can_alloc_mu`` say whether a request of
-that class may be presented in the next cycle, already counting an allocation
-presented in this cycle and an eviction that may be taken. Memory-update
-writes from ACE ports are of class *mu* and may use the four trackers reserved
-for them or any unreserved one. ``o_port_ok[p]`` does the same for the per-port
-quota (register QUOTA). The quota counts normal trackers only, and the arbiter
-lets memory-update writes past a full quota.
+that class may be presented in the next cycle, already counting an eviction
+that may be taken. Each has one bit for every kind of allocation that can be
+in flight in the cycle (none, normal or memory-update, indexed by
+``ALLOC_NONE``, ``ALLOC_NORMAL`` and ``ALLOC_MU``). Memory-update writes from
+ACE ports are of class *mu* and may use the four trackers reserved for them or
+any unreserved one. ``o_port_ok[p]`` does the same for the per-port quota
+(register QUOTA) when port ``p`` has no normal allocation in flight, and
+``o_port_next_ok[p]`` when it has one. The quota counts normal trackers only,
+and the arbiter lets memory-update writes past a full quota.
 
 The tracker computes these checks one cycle early, from its counts after that
 cycle's allocation and victim, and holds them in flops for every case of the
-next cycle (no allocation, a normal allocation from each port, a memory-update
-allocation, with or without a victim). The outputs only select among the flops
-with the allocation register and the victim flag, so the arbiter's pick sees no
-arithmetic from the tracker. The checks see a retirement one cycle after the
-counters do, which can only hold a request back. A new QUOTA value reaches the
-flops one cycle after it takes effect, so the tracker holds ``o_port_ok`` low
-for every port in that cycle, because a lowered quota would otherwise let one
-more request through. No cycle is added to the request path.
+next cycle. The outputs select among the flops only with the registered victim
+flag, so they never depend on the allocation inputs. The arbiter keeps its own
+flops of the kind and port of the allocation it has in flight (``alloc_mu_r``
+and ``alloc_normal_r``, apart from the request register with its large load)
+and selects the checks with them. The path from the allocation register into
+the pick and back to the ports therefore stays inside the arbiter. The checks
+see a retirement one cycle after the counters do, which can only hold a
+request back. A new QUOTA value reaches the flops one cycle after it takes
+effect, so the tracker holds ``o_port_ok`` and ``o_port_next_ok`` low for
+every port in that cycle, because a lowered quota would otherwise let one more
+request through. No cycle is added to the request path.
 
 The arbiter grants one source per slice per cycle among the sources that are
 eligible by slice, class, quota and mover room, by the rules of the interface
@@ -1177,6 +1183,11 @@ memory-update reserve. Normal requests take the lowest free index and evictions
 the highest. The per-port quota (register QUOTA, 32 after reset) limits the
 normal trackers one port holds in one slice.
 
+The room for an eviction is computed from the counters alone for each kind of
+allocation in the same cycle, and the allocation only selects one of the three
+flags, so no arithmetic lies between the allocation register and the victim
+check.
+
 Flow of a tracker
 ~~~~~~~~~~~~~~~~~
 
@@ -1681,7 +1692,8 @@ Deadlock rules
    * - 2. Four trackers per slice are reserved for memory-update writes and
        four for evictions, and a per-port quota applies.
      - ``zci_trk`` (``o_can_alloc_normal``, ``o_can_alloc_mu``,
-       ``o_port_ok``), ``zci_arb`` (memory-update writes pass a full quota),
+       ``o_port_ok``, ``o_port_next_ok``), ``zci_arb`` (check select,
+       memory-update writes pass a full quota),
        ``zci_port_wr`` (memory-update writes pass earlier writes to other
        lines).
    * - 3. Trackers are allocated at arbitration even when they wait in the
@@ -1972,8 +1984,8 @@ assumptions.
 
 * Allocations follow the arbiter's rules. A request takes a type that its port
   kind may send, and a normal request or a memory-update write is allocated
-  only when ``o_can_alloc_normal`` or ``o_can_alloc_mu`` was high in the cycle
-  before. The quota is the tracker count.
+  only when the bit of ``o_can_alloc_normal`` or ``o_can_alloc_mu`` for the
+  allocation of the cycle before was high in that cycle. The quota is the tracker count.
 * Every line is in set 0 of slice 0 and differs from the others only in the
   low ``LINE_TAGS_W`` bits of its tag, so all trackers compete for one set.
 * The filter answers each lookup three cycles after it is taken. Its free way

@@ -646,12 +646,23 @@ module zci_trk
   assign lkp_rsp_sel = i_lkp_rsp_valid ? trk_vec_t'(1) << i_lkp_rsp.trk : '0;
   assign lkp_dropped = st[a3_r.trk].wait_pred || st[a3_r.trk].bypass;
 
-  // Take a second free tracker for the eviction, leaving the memory-update reserve alone
+  // Take a second free tracker for the eviction, leaving the memory-update reserve alone.
+  // The room for each kind of allocation comes from the counters alone, so that the
+  // allocation only selects one and no arithmetic follows the request into the victim check.
+  logic [ALLOC_KINDS-1:0] evict_room_kind;
+
   always_comb begin
-    int reserve;
-    reserve    = (mu_after < RESERVE_MU) ? RESERVE_MU - mu_after : 0;
-    evict_room = int'(free_cnt_r) - int'(i_alloc_valid) > reserve && evict_free;
+    int reserve_idle;
+    int reserve_after_mu;
+    reserve_idle = (int'(mu_cnt_r) < RESERVE_MU) ? RESERVE_MU - int'(mu_cnt_r) : 0;
+    reserve_after_mu = (int'(mu_cnt_r) + 1 < RESERVE_MU) ? RESERVE_MU - int'(mu_cnt_r) - 1 : 0;
+    evict_room_kind[ALLOC_NONE] = int'(free_cnt_r) > reserve_idle;
+    evict_room_kind[ALLOC_NORMAL] = int'(free_cnt_r) - 1 > reserve_idle;
+    evict_room_kind[ALLOC_MU] = int'(free_cnt_r) - 1 > reserve_after_mu;
   end
+
+  assign evict_room = evict_free && (!i_alloc_valid ? evict_room_kind[ALLOC_NONE] :
+      alloc_mu ? evict_room_kind[ALLOC_MU] : evict_room_kind[ALLOC_NORMAL]);
 
   assign evict_sel = evict_go ? evict_onehot : '0;
 

@@ -188,9 +188,9 @@ if {$::env(DESIGN_NAME) eq "zci_top"} {
   report_crossing "from the AW inputs through the piece count to AWREADY" \
     -from [get_ports {i_ace_aw* i_lite_aw*}] \
     -to [get_cells -hierarchical *o_awready*]
-  report_crossing "from the allocation register through the quota checks into the pick" \
-    -through [get_pins u_arb/o_alloc_req*] \
-    -through [get_pins {g_slice*.u_trk/o_port_ok* g_slice*.u_trk/o_can_alloc*}]
+  report_crossing "from the tracker checks through the pick into the ports" \
+    -through [get_pins {g_slice*.u_trk/o_port_ok* g_slice*.u_trk/o_port_next_ok*
+      g_slice*.u_trk/o_can_alloc*}]
   report_crossing "from the port beat request to the line buffer macro address" \
     -through [get_pins u_resp/i_lbr*] \
     -to [get_pins -hierarchical */raddr_in*]

@@ -1009,3 +1009,70 @@ async def opening_wait_bound(dut):
     for text in failures:
         dut._log.error("%s", text)
     assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+
+
+async def count_select_grants(dut, source, word, normal, mu, port_ok, port_next_ok, cycles=60):
+    """Hold one request of slice 0 and return the cycles in which it was granted."""
+    await reset(dut)
+    ar_words = [0] * NUM_PORTS
+    aw_words = [0] * NUM_PORTS
+    (ar_words if source % 2 == 0 else aw_words)[source // 2] = word
+    dut.i_ar_req.value = pack_array(REQ.width, ar_words)
+    dut.i_aw_req.value = pack_array(REQ.width, aw_words)
+    dut.i_ar_valid.value = (1 << (source // 2)) if source % 2 == 0 else 0
+    dut.i_aw_valid.value = (1 << (source // 2)) if source % 2 == 1 else 0
+    dut.i_lbw_ready.value = 0b11
+    dut.i_can_alloc_normal.value = (all_kinds(1) << ALLOC_KINDS) | normal
+    dut.i_can_alloc_mu.value = (all_kinds(1) << ALLOC_KINDS) | mu
+    dut.i_port_ok.value = (0xFF << NUM_PORTS) | port_ok
+    dut.i_port_next_ok.value = (0xFF << NUM_PORTS) | port_next_ok
+    granted = []
+    for cycle in range(cycles):
+        await ReadOnly()
+        ready = dut.o_ar_ready.value if source % 2 == 0 else dut.o_aw_ready.value
+        if int(ready) >> (source // 2) & 1:
+            granted.append(cycle)
+        await RisingEdge(dut.i_clk)
+        await Timer(1, unit="ps")
+    return granted
+
+
+@cocotb.test()
+async def check_select_by_allocation(dut):
+    """The tracker check of the allocation kind in flight decides the next grant."""
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    slice0 = 0x1000 << 7
+    normal = REQ.pack(txn=0, addr=slice0, port=4)
+    update = REQ.pack(txn=20, addr=slice0, port=0, full_line=1)
+    none_bit = 1 << ALLOC_NONE
+    normal_bit = 1 << ALLOC_NORMAL
+    mu_bit = 1 << ALLOC_MU
+    failures = []
+
+    # Each case: source, request, normal and mu checks, quota now and with one more
+    cases = {
+        "normal room only when idle": (8, normal, none_bit, 0, 0xFF, 0xFF, "alternate"),
+        "normal room only after a normal": (8, normal, normal_bit, 0, 0xFF, 0xFF, "never"),
+        "normal room only after an update": (8, normal, none_bit | mu_bit, 0, 0xFF, 0xFF,
+                                             "alternate"),
+        "quota room only when idle": (8, normal, all_kinds(1), 0, 0xFF, 0x00, "alternate"),
+        "quota room only after a normal": (8, normal, all_kinds(1), 0, 0x00, 0xFF, "never"),
+        "update room only when idle": (1, update, 0, none_bit, 0x00, 0x00, "alternate"),
+        "update room after an update": (1, update, 0, none_bit | mu_bit, 0x00, 0x00, "some"),
+        "update room only after a normal": (1, update, 0, normal_bit, 0x00, 0x00, "never"),
+    }
+    for name, (source, word, normal_check, mu_check, port_ok, port_next_ok,
+               expected) in cases.items():
+        granted = await count_select_grants(dut, source, word, normal_check, mu_check,
+                                            port_ok, port_next_ok)
+        back_to_back = any(b - a == 1 for a, b in zip(granted, granted[1:]))
+        dut._log.info("%s: %d grants, back to back %s", name, len(granted), back_to_back)
+        if expected == "never" and granted:
+            failures.append(f"{name}: granted in cycles {granted[:4]}")
+        if expected == "alternate" and (back_to_back or len(granted) < 10):
+            failures.append(f"{name}: {len(granted)} grants, back to back {back_to_back}")
+        if expected == "some" and not back_to_back:
+            failures.append(f"{name}: no grant right after an update")
+    for text in failures:
+        dut._log.error("%s", text)
+    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
