@@ -1010,6 +1010,10 @@ module zci_trk
   a_alloc_mu_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !can_mu |=> !(i_alloc_valid && alloc_mu));
+  a_evict_room_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   evict_room == (evict_free && int'(free_cnt_r) - int'(i_alloc_valid) >
+                   ((mu_after < RESERVE_MU) ? RESERVE_MU - mu_after : 0)));
   for (genvar t = 0; t < TRACKERS; t++) begin : g_age
     a_retire_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(age_r[t]) < AGE_LIMIT);
