@@ -427,10 +427,10 @@ module zci_arb
     ) == 1'(s));
     a_alloc_kind :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     alloc_mu_r[s] == (o_alloc_valid[s] && txn_is_mem_update(o_alloc_req[s].txn) &&
-                     o_alloc_req[s].port < PORT_W'(NUM_ACE)) &&
-                     alloc_normal_r[s] == ((o_alloc_valid[s] && !alloc_mu_r[s]) ?
-                     NUM_PORTS'(1) << o_alloc_req[s].port : '0));
+                     alloc_mu_r[s] == (o_alloc_valid[s] && txn_is_mem_update(
+        o_alloc_req[s].txn
+    ) && o_alloc_req[s].port < PORT_W'(NUM_ACE)) && alloc_normal_r[s] ==
+        ((o_alloc_valid[s] && !alloc_mu_r[s]) ? NUM_PORTS'(1) << o_alloc_req[s].port : '0));
     a_alloc_follows_grant :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      |grant[s] |=> o_alloc_valid[s] && o_alloc_req[s] == $past(

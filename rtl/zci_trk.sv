@@ -13,10 +13,10 @@ module zci_trk
     input logic i_rst_n,
 
     // Allocation
-    input  logic                 i_alloc_valid,
+    input  logic                   i_alloc_valid,
     // QoS and write buffer fields are for the arbiter
     /* verilator lint_off UNUSEDSIGNAL */
-    input  req_t                 i_alloc_req,
+    input  req_t                   i_alloc_req,
     /* verilator lint_on UNUSEDSIGNAL */
     output trk_t                   o_alloc_idx,
     output logic [ALLOC_KINDS-1:0] o_can_alloc_normal,
@@ -24,8 +24,8 @@ module zci_trk
     output logic [  NUM_PORTS-1:0] o_port_ok,
     output logic [  NUM_PORTS-1:0] o_port_next_ok,
     input  logic [  TRK_CNT_W-1:0] i_quota,
-    input  logic                 i_wdata_done_valid,
-    input  trk_t                 i_wdata_done_trk,
+    input  logic                   i_wdata_done_valid,
+    input  trk_t                   i_wdata_done_trk,
 
     // Snoop filter
     output logic        o_lkp_valid,
@@ -112,9 +112,11 @@ module zci_trk
 
   // Per-tracker strobes
   trk_alloc_t                alloc_info;
+  trk_alloc_t                alloc_entry     [TRACKERS];
   trk_alloc_t                evict_info;
   trk_vec_t                  alloc_sel;
   trk_vec_t                  evict_sel;
+  trk_vec_t                  evict_onehot;
   trk_vec_t                  untail;
   trk_vec_t                  untail_alt;
   // Read by the chain checks only
@@ -176,8 +178,9 @@ module zci_trk
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_alloc_valid  (alloc_sel[t]),
-        .i_alloc        (alloc_info),
+        .i_alloc        (alloc_entry[t]),
         .i_evict_valid  (evict_sel[t]),
+        .i_evict_load   (evict_onehot[t]),
         .i_evict        (evict_info),
         .i_untail       (untail[t]),
         .i_untail_alt   (untail_alt[t]),
@@ -267,7 +270,6 @@ module zci_trk
   trk_t       alloc_bypass_target;
   logic       alloc_mu;
   logic       alloc_normal;
-  trk_vec_t   evict_onehot;
   logic       evict_free;
   trk_vec_t   snp_match;
   ace_mask_t  snp_record_wb;
@@ -347,6 +349,18 @@ module zci_trk
 
   assign alloc_sel = i_alloc_valid ? alloc_onehot : '0;
 
+  // Give each entry its own copy of the late CAM flags, masked by its free pick, so that
+  // a flag drives one gate per entry and not every use inside every entry. An entry reads
+  // them only when it is allocated, which the mask never changes.
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      alloc_entry[t]            = alloc_info;
+      alloc_entry[t].bypass     = alloc_info.bypass && alloc_onehot[t];
+      alloc_entry[t].pred_valid = alloc_info.pred_valid && alloc_onehot[t];
+      alloc_entry[t].lkp_direct = alloc_info.lkp_direct && alloc_onehot[t];
+    end
+  end
+
   // Allocation accounting
 
   logic [    CNT_W-1:0]            free_cnt_r;
@@ -367,7 +381,7 @@ module zci_trk
 
   // Checks for the next cycle, one flop per case of its own allocation and victim
   logic [          2:0]            normal_ok_r;
-  logic [          2:0]            normal_mu_ok_r;
+  logic [          2:1]            normal_mu_ok_r;
   logic [          2:0]            mu_ok_r;
   logic [NUM_PORTS-1:0]            port_ok_r;
   logic [NUM_PORTS-1:0]            port_next_ok_r;
@@ -389,12 +403,12 @@ module zci_trk
     normal_reserve_mu = (mu_after + 1 < RESERVE_MU) ? RESERVE_MU - mu_after - 1 : 0;
 
     // Select by the victim of this cycle
-    o_can_alloc_normal[ALLOC_NONE]   = victim_pending ? normal_ok_r[1] : normal_ok_r[0];
+    o_can_alloc_normal[ALLOC_NONE] = victim_pending ? normal_ok_r[1] : normal_ok_r[0];
     o_can_alloc_normal[ALLOC_NORMAL] = victim_pending ? normal_ok_r[2] : normal_ok_r[1];
-    o_can_alloc_normal[ALLOC_MU]     = victim_pending ? normal_mu_ok_r[2] : normal_mu_ok_r[1];
-    o_can_alloc_mu[ALLOC_NONE]       = victim_pending ? mu_ok_r[1] : mu_ok_r[0];
-    o_can_alloc_mu[ALLOC_NORMAL]     = victim_pending ? mu_ok_r[2] : mu_ok_r[1];
-    o_can_alloc_mu[ALLOC_MU]         = o_can_alloc_mu[ALLOC_NORMAL];
+    o_can_alloc_normal[ALLOC_MU] = victim_pending ? normal_mu_ok_r[2] : normal_mu_ok_r[1];
+    o_can_alloc_mu[ALLOC_NONE] = victim_pending ? mu_ok_r[1] : mu_ok_r[0];
+    o_can_alloc_mu[ALLOC_NORMAL] = victim_pending ? mu_ok_r[2] : mu_ok_r[1];
+    o_can_alloc_mu[ALLOC_MU] = o_can_alloc_mu[ALLOC_NORMAL];
 
     // Hold every port for the cycle in which a new QUOTA takes effect, because the
     // flops still hold the checks made against the old value, which can be higher.
@@ -414,9 +428,13 @@ module zci_trk
     end else begin
       quota_r <= i_quota;
       for (int k = 0; k < 3; k++) begin
-        normal_ok_r[k]    <= free_after - k > reserve_evict + reserve_mu;
+        normal_ok_r[k] <= free_after - k > reserve_evict + reserve_mu;
+        mu_ok_r[k]     <= free_after - k > reserve_evict;
+      end
+
+      // Leave out the step without an allocation, which a memory-update allocation never has
+      for (int k = 1; k < 3; k++) begin
         normal_mu_ok_r[k] <= free_after - k > reserve_evict + normal_reserve_mu;
-        mu_ok_r[k]        <= free_after - k > reserve_evict;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         port_ok_r[p] <= int'(port_cnt_r[p]) +
@@ -434,8 +452,8 @@ module zci_trk
 
   // Select the checks as the arbiter does
   always_comb begin
-    int kind;
-    kind = !i_alloc_valid ? ALLOC_NONE : alloc_mu ? ALLOC_MU : ALLOC_NORMAL;
+    logic [1:0] kind;
+    kind = 2'(!i_alloc_valid ? ALLOC_NONE : alloc_mu ? ALLOC_MU : ALLOC_NORMAL);
     can_normal = o_can_alloc_normal[kind];
     can_mu = o_can_alloc_mu[kind];
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1005,8 +1023,7 @@ module zci_trk
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> valid_vec != '1);
   a_alloc_normal_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   !can_normal |=> !alloc_normal);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !can_normal |=> !alloc_normal);
   a_alloc_mu_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !can_mu |=> !(i_alloc_valid && alloc_mu));

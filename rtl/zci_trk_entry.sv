@@ -13,6 +13,7 @@ module zci_trk_entry
     input logic                      i_alloc_valid,
     input trk_alloc_t                i_alloc,
     input logic                      i_evict_valid,
+    input logic                      i_evict_load,
     input trk_alloc_t                i_evict,
     input logic                      i_untail,
     input logic                      i_untail_alt,
@@ -596,9 +597,10 @@ module zci_trk_entry
     if (i_rack) wait_rack_nxt = 1'b0;
     if (i_wack) wait_wack_nxt = 1'b0;
 
-    // Allocate
-    if (alloc_any) begin
-      valid_nxt = 1'b1;
+    // Load the payload of a new tracker. The eviction candidate takes the victim's payload
+    // in every cycle, so that the late eviction decision drives only the flags. This is safe
+    // because the payload of a free tracker is never read.
+    if (i_alloc_valid || i_evict_load) begin
       txn_nxt = alloc.txn;
       line_nxt = alloc.line;
       port_nxt = alloc.port;
@@ -606,27 +608,36 @@ module zci_trk_entry
       id_nxt = alloc.id;
       prot_nxt = alloc.prot;
       excl_nxt = alloc.excl;
-      exokay_nxt = 1'b0;
       full_line_nxt = alloc.full_line;
-      tail_nxt = 1'b1;
-      holds_nxt = 1'b1;
-      wait_pred_nxt = alloc.pred_valid;
       pred_nxt = alloc.pred;
-      bypass_nxt = alloc_bypass;
       bypass_target_nxt = alloc.bypass_target;
       ahead_wb_nxt = '0;
       ahead_wc_nxt = '0;
+      snoop_type_nxt = SNP_CLEAN_INVALID;
+      targets_nxt = alloc.targets;
+      hit_presence_nxt = alloc.targets;
+      hit_owner_unique_nxt = alloc.owner_unique;
+      hit_poison_nxt = 1'b0;
+      cpl_shared_dyn_nxt = 1'b0;
+      cpl_resp_nxt = {2'b00, RESP_OKAY};
+      cpl_has_data_nxt = 1'b0;
+      bydone_err_nxt = 1'b0;
+    end
+
+    // Allocate
+    if (alloc_any) begin
+      valid_nxt = 1'b1;
+      exokay_nxt = 1'b0;
+      tail_nxt = 1'b1;
+      holds_nxt = 1'b1;
+      wait_pred_nxt = alloc.pred_valid;
+      bypass_nxt = alloc_bypass;
       lkp_pending_nxt = i_alloc_valid && !i_alloc.bypass;
       lkp_busy_nxt = alloc.lkp_direct;
       lock_nxt = 1'b0;
       avoid_nxt = '0;
       need_snp_nxt = evict_snoops;
       snp_busy_nxt = 1'b0;
-      snoop_type_nxt = SNP_CLEAN_INVALID;
-      targets_nxt = alloc.targets;
-      hit_presence_nxt = alloc.targets;
-      hit_owner_unique_nxt = alloc.owner_unique;
-      hit_poison_nxt = 1'b0;
       rebuild_nxt = 1'b0;
       alt_valid_nxt = 1'b0;
       alt_tail_nxt = 1'b0;
@@ -646,14 +657,10 @@ module zci_trk_entry
       cpl_hold_io_nxt = alloc_bypass;
       cpl_on_data_nxt = 1'b0;
       cpl_at_last_nxt = 1'b0;
-      cpl_shared_dyn_nxt = 1'b0;
-      cpl_resp_nxt = {2'b00, RESP_OKAY};
-      cpl_has_data_nxt = 1'b0;
       done_nxt = alloc_done;
 
       // Pass the bypass on at once for a WriteEvict, which leaves memory as it is
       bydone_nxt = alloc_bypass && i_alloc.txn == TXN_WRITE_EVICT;
-      bydone_err_nxt = 1'b0;
       clr_pending_nxt = alloc_clears;
       rel_on_rack_nxt = txn_holds_line(alloc.txn) && alloc.port < PORT_W'(NUM_ACE);
       wait_rdone_nxt = 1'b0;
@@ -863,6 +870,8 @@ module zci_trk_entry
 `ifndef SYNTHESIS
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc_any |-> !valid_r);
+  a_evict_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_evict_valid |-> i_evict_load);
   a_one_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_alloc_valid && i_evict_valid));
   a_evict_no_bypass :

@@ -66,30 +66,30 @@ module zci_trk_formal
   assign rst_n = started_r;
 
   // Tracker under proof
-  trk_t                        alloc_idx;
-  logic      [ALLOC_KINDS-1:0] can_alloc_normal;
-  logic      [ALLOC_KINDS-1:0] can_alloc_mu;
-  logic        [NUM_PORTS-1:0] port_ok;
-  logic        [NUM_PORTS-1:0] port_next_ok;
-  logic                        lkp_valid;
-  sf_lkp_req_t                 lkp;
-  logic                        upd_valid;
-  sf_upd_t                     upd;
-  logic                        snp_valid;
-  snp_req_t                    snp;
-  logic                        mem_rd_valid;
-  mem_req_t                    mem_rd;
-  logic                        mem_wr_valid;
-  mem_req_t                    mem_wr;
-  logic                        cpl_valid;
-  cpl_t                        cpl;
-  logic                        lbuf_clear_valid;
-  trk_t                        lbuf_clear_trk;
-  logic                        flt_valid;
-  flt_t                        flt;
-  logic        [  NUM_ACE-1:0] port_wait;
-  sf_lkp_rsp_t                 lkp_rsp;
-  logic                        lkp_rsp_valid;
+  trk_t                          alloc_idx;
+  logic        [ALLOC_KINDS-1:0] can_alloc_normal;
+  logic        [ALLOC_KINDS-1:0] can_alloc_mu;
+  logic        [  NUM_PORTS-1:0] port_ok;
+  logic        [  NUM_PORTS-1:0] port_next_ok;
+  logic                          lkp_valid;
+  sf_lkp_req_t                   lkp;
+  logic                          upd_valid;
+  sf_upd_t                       upd;
+  logic                          snp_valid;
+  snp_req_t                      snp;
+  logic                          mem_rd_valid;
+  mem_req_t                      mem_rd;
+  logic                          mem_wr_valid;
+  mem_req_t                      mem_wr;
+  logic                          cpl_valid;
+  cpl_t                          cpl;
+  logic                          lbuf_clear_valid;
+  trk_t                          lbuf_clear_trk;
+  logic                          flt_valid;
+  flt_t                          flt;
+  logic        [    NUM_ACE-1:0] port_wait;
+  sf_lkp_rsp_t                   lkp_rsp;
+  logic                          lkp_rsp_valid;
 
   zci_trk #(
       .SLICE        (SLICE),
@@ -184,7 +184,7 @@ module zci_trk_formal
 
   int                   alloc_kind;
 
-  assign alloc_mu = txn_is_mem_update(i_alloc_req.txn) && i_alloc_req.port < PORT_W'(NUM_ACE);
+  assign alloc_mu   = txn_is_mem_update(i_alloc_req.txn) && i_alloc_req.port < PORT_W'(NUM_ACE);
   assign alloc_kind = !i_alloc_valid ? ALLOC_NONE : alloc_mu ? ALLOC_MU : ALLOC_NORMAL;
 
   // Select the checks by the allocation in flight, as the arbiter does
