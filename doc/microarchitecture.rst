@@ -1528,6 +1528,14 @@ the first free tracker within each group. No carry or priority chain runs
 across the 64 trackers, so every path through the CAM is one line compare and
 one 64-way reduction.
 
+The eviction candidate (the highest free tracker) loads the victim's payload in
+every cycle, whether or not the eviction is taken, and only its flags wait for
+the eviction decision. The payload of a free tracker is never read, so this
+changes nothing that can be observed, and the late decision loads only the
+flags of one entry. The CAM flags of the allocation (``bypass``,
+``pred_valid`` and ``lkp_direct``) reach each entry masked by its own free
+pick, so each flag drives one gate per entry.
+
 Write-pending bypass
 --------------------
 
