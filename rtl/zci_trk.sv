@@ -13,18 +13,19 @@ module zci_trk
     input logic i_rst_n,
 
     // Allocation
-    input  logic                 i_alloc_valid,
+    input  logic                   i_alloc_valid,
     // QoS and write buffer fields are for the arbiter
     /* verilator lint_off UNUSEDSIGNAL */
-    input  req_t                 i_alloc_req,
+    input  req_t                   i_alloc_req,
     /* verilator lint_on UNUSEDSIGNAL */
-    output trk_t                 o_alloc_idx,
-    output logic                 o_can_alloc_normal,
-    output logic                 o_can_alloc_mu,
-    output logic [NUM_PORTS-1:0] o_port_ok,
-    input  logic [TRK_CNT_W-1:0] i_quota,
-    input  logic                 i_wdata_done_valid,
-    input  trk_t                 i_wdata_done_trk,
+    output trk_t                   o_alloc_idx,
+    output logic [ALLOC_KINDS-1:0] o_can_alloc_normal,
+    output logic [ALLOC_KINDS-1:0] o_can_alloc_mu,
+    output logic [  NUM_PORTS-1:0] o_port_ok,
+    output logic [  NUM_PORTS-1:0] o_port_next_ok,
+    input  logic [  TRK_CNT_W-1:0] i_quota,
+    input  logic                   i_wdata_done_valid,
+    input  trk_t                   i_wdata_done_trk,
 
     // Snoop filter
     output logic        o_lkp_valid,
@@ -118,9 +119,11 @@ module zci_trk
 
   // Per-tracker strobes
   trk_alloc_t                alloc_info;
+  trk_alloc_t                alloc_entry     [TRACKERS];
   trk_alloc_t                evict_info;
   trk_vec_t                  alloc_sel;
   trk_vec_t                  evict_sel;
+  trk_vec_t                  evict_onehot;
   trk_vec_t                  untail;
   trk_vec_t                  untail_alt;
   // Read by the chain checks only
@@ -197,8 +200,9 @@ module zci_trk
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
         .i_alloc_valid  (alloc_sel[t]),
-        .i_alloc        (alloc_info),
+        .i_alloc        (alloc_entry[t]),
         .i_evict_valid  (evict_sel[t]),
+        .i_evict_load   (evict_onehot[t]),
         .i_evict        (evict_info),
         .i_untail       (untail[t]),
         .i_untail_alt   (untail_alt[t]),
@@ -288,7 +292,6 @@ module zci_trk
   trk_t       alloc_bypass_target;
   logic       alloc_mu;
   logic       alloc_normal;
-  trk_vec_t   evict_onehot;
   logic       evict_free;
   trk_vec_t   snp_match;
   ace_mask_t  snp_record_wb;
@@ -368,6 +371,18 @@ module zci_trk
 
   assign alloc_sel = i_alloc_valid ? alloc_onehot : '0;
 
+  // Give each entry its own copy of the late CAM flags, masked by its free pick, so that
+  // a flag drives one gate per entry and not every use inside every entry. An entry reads
+  // them only when it is allocated, which the mask never changes.
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      alloc_entry[t]            = alloc_info;
+      alloc_entry[t].bypass     = alloc_info.bypass && alloc_onehot[t];
+      alloc_entry[t].pred_valid = alloc_info.pred_valid && alloc_onehot[t];
+      alloc_entry[t].lkp_direct = alloc_info.lkp_direct && alloc_onehot[t];
+    end
+  end
+
   // Allocation accounting
 
   logic [    CNT_W-1:0]            free_cnt_r;
@@ -388,38 +403,40 @@ module zci_trk
 
   // Checks for the next cycle, one flop per case of its own allocation and victim
   logic [          2:0]            normal_ok_r;
-  logic [          2:0]            normal_mu_ok_r;
+  logic [          2:1]            normal_mu_ok_r;
   logic [          2:0]            mu_ok_r;
   logic [NUM_PORTS-1:0]            port_ok_r;
   logic [NUM_PORTS-1:0]            port_next_ok_r;
   logic [TRK_CNT_W-1:0]            quota_r;
   logic                            quota_changed;
   int                              normal_reserve_mu;
-  logic [          1:0]            check_step;
 
   // Keep the eviction and memory-update reserves out of reach of normal requests.
   // The checks are computed a cycle early from the counts after this cycle's
   // allocation and victim, without the retirement of this cycle, which only frees.
-  // They then need only a select by the next allocation and victim, so the
-  // arbiter's pick sees no arithmetic across the unit boundary.
+  // The outputs give the check for each kind of allocation that the arbiter may
+  // have in flight, selected only by the registered victim flag, because the
+  // arbiter selects among them with its own copy of the allocation register.
   always_comb begin
     mu_after = int'(mu_cnt_r) + int'(i_alloc_valid && alloc_mu);
     free_after = int'(free_cnt_r) - int'(i_alloc_valid) - int'(victim_pending);
     reserve_evict = (int'(evict_cnt_r) < RESERVE_EVICT) ? RESERVE_EVICT - int'(evict_cnt_r) : 0;
     reserve_mu = (mu_after < RESERVE_MU) ? RESERVE_MU - mu_after : 0;
     normal_reserve_mu = (mu_after + 1 < RESERVE_MU) ? RESERVE_MU - mu_after - 1 : 0;
-    check_step = 2'(i_alloc_valid) + 2'(victim_pending);
-    o_can_alloc_normal = (i_alloc_valid && alloc_mu) ? normal_mu_ok_r[check_step] :
-        normal_ok_r[check_step];
-    o_can_alloc_mu = mu_ok_r[check_step];
+
+    // Select by the victim of this cycle
+    o_can_alloc_normal[ALLOC_NONE] = victim_pending ? normal_ok_r[1] : normal_ok_r[0];
+    o_can_alloc_normal[ALLOC_NORMAL] = victim_pending ? normal_ok_r[2] : normal_ok_r[1];
+    o_can_alloc_normal[ALLOC_MU] = victim_pending ? normal_mu_ok_r[2] : normal_mu_ok_r[1];
+    o_can_alloc_mu[ALLOC_NONE] = victim_pending ? mu_ok_r[1] : mu_ok_r[0];
+    o_can_alloc_mu[ALLOC_NORMAL] = victim_pending ? mu_ok_r[2] : mu_ok_r[1];
+    o_can_alloc_mu[ALLOC_MU] = o_can_alloc_mu[ALLOC_NORMAL];
 
     // Hold every port for the cycle in which a new QUOTA takes effect, because the
     // flops still hold the checks made against the old value, which can be higher.
     quota_changed = i_quota != quota_r;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      o_port_ok[p] = !quota_changed &&
-          ((alloc_normal && i_alloc_req.port == port_t'(p)) ? port_next_ok_r[p] : port_ok_r[p]);
-    end
+    o_port_ok = quota_changed ? '0 : port_ok_r;
+    o_port_next_ok = quota_changed ? '0 : port_next_ok_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -433,9 +450,13 @@ module zci_trk
     end else begin
       quota_r <= i_quota;
       for (int k = 0; k < 3; k++) begin
-        normal_ok_r[k]    <= free_after - k > reserve_evict + reserve_mu;
+        normal_ok_r[k] <= free_after - k > reserve_evict + reserve_mu;
+        mu_ok_r[k]     <= free_after - k > reserve_evict;
+      end
+
+      // Leave out the step without an allocation, which a memory-update allocation never has
+      for (int k = 1; k < 3; k++) begin
         normal_mu_ok_r[k] <= free_after - k > reserve_evict + normal_reserve_mu;
-        mu_ok_r[k]        <= free_after - k > reserve_evict;
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         port_ok_r[p] <= int'(port_cnt_r[p]) +
@@ -447,14 +468,30 @@ module zci_trk
   end
 
 `ifndef SYNTHESIS
+  logic                 can_normal;
+  logic                 can_mu;
+  logic [NUM_PORTS-1:0] port_ok;
+
+  // Select the checks as the arbiter does
+  always_comb begin
+    logic [1:0] kind;
+    kind = 2'(!i_alloc_valid ? ALLOC_NONE : alloc_mu ? ALLOC_MU : ALLOC_NORMAL);
+    can_normal = o_can_alloc_normal[kind];
+    can_mu = o_can_alloc_mu[kind];
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      port_ok[p] = (alloc_normal && i_alloc_req.port == port_t'(p)) ? o_port_next_ok[p] :
+          o_port_ok[p];
+    end
+  end
+
   // Allow no more than the counts of this cycle allow
   a_checks_within_counts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (!o_can_alloc_normal || free_after > reserve_evict + reserve_mu) &&
-                   (!o_can_alloc_mu || free_after > reserve_evict));
+                   (!can_normal || free_after > reserve_evict + reserve_mu) &&
+                   (!can_mu || free_after > reserve_evict));
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_ok_check
     a_port_ok_within_quota :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_port_ok[p] && $stable(
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) port_ok[p] && $stable(
         i_quota
     ) |-> int'(port_cnt_r[p]) + int'(alloc_normal && i_alloc_req.port == port_t'(p)) <
         int'(i_quota));
@@ -649,12 +686,23 @@ module zci_trk
   assign lkp_rsp_sel = i_lkp_rsp_valid ? trk_vec_t'(1) << i_lkp_rsp.trk : '0;
   assign lkp_dropped = st[a3_r.trk].wait_pred || st[a3_r.trk].bypass;
 
-  // Take a second free tracker for the eviction, leaving the memory-update reserve alone
+  // Take a second free tracker for the eviction, leaving the memory-update reserve alone.
+  // The room for each kind of allocation comes from the counters alone, so that the
+  // allocation only selects one and no arithmetic follows the request into the victim check.
+  logic [ALLOC_KINDS-1:0] evict_room_kind;
+
   always_comb begin
-    int reserve;
-    reserve    = (mu_after < RESERVE_MU) ? RESERVE_MU - mu_after : 0;
-    evict_room = int'(free_cnt_r) - int'(i_alloc_valid) > reserve && evict_free;
+    int reserve_idle;
+    int reserve_after_mu;
+    reserve_idle = (int'(mu_cnt_r) < RESERVE_MU) ? RESERVE_MU - int'(mu_cnt_r) : 0;
+    reserve_after_mu = (int'(mu_cnt_r) + 1 < RESERVE_MU) ? RESERVE_MU - int'(mu_cnt_r) - 1 : 0;
+    evict_room_kind[ALLOC_NONE] = int'(free_cnt_r) > reserve_idle;
+    evict_room_kind[ALLOC_NORMAL] = int'(free_cnt_r) - 1 > reserve_idle;
+    evict_room_kind[ALLOC_MU] = int'(free_cnt_r) - 1 > reserve_after_mu;
   end
+
+  assign evict_room = evict_free && (!i_alloc_valid ? evict_room_kind[ALLOC_NONE] :
+      alloc_mu ? evict_room_kind[ALLOC_MU] : evict_room_kind[ALLOC_NORMAL]);
 
   assign evict_sel = evict_go ? evict_onehot : '0;
 
@@ -1026,11 +1074,14 @@ module zci_trk
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> valid_vec != '1);
   a_alloc_normal_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_can_alloc_normal == 1'b0 |=> !alloc_normal);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !can_normal |=> !alloc_normal);
   a_alloc_mu_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_can_alloc_mu == 1'b0 |=> !(i_alloc_valid && alloc_mu));
+                   !can_mu |=> !(i_alloc_valid && alloc_mu));
+  a_evict_room_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   evict_room == (evict_free && int'(free_cnt_r) - int'(i_alloc_valid) >
+                   ((mu_after < RESERVE_MU) ? RESERVE_MU - mu_after : 0)));
   for (genvar t = 0; t < TRACKERS; t++) begin : g_age
     a_retire_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(age_r[t]) < AGE_LIMIT);

@@ -66,29 +66,30 @@ module zci_trk_formal
   assign rst_n = started_r;
 
   // Tracker under proof
-  trk_t                        alloc_idx;
-  logic                        can_alloc_normal;
-  logic                        can_alloc_mu;
-  logic        [NUM_PORTS-1:0] port_ok;
-  logic                        lkp_valid;
-  sf_lkp_req_t                 lkp;
-  logic                        upd_valid;
-  sf_upd_t                     upd;
-  logic                        snp_valid;
-  snp_req_t                    snp;
-  logic                        mem_rd_valid;
-  mem_req_t                    mem_rd;
-  logic                        mem_wr_valid;
-  mem_req_t                    mem_wr;
-  logic                        cpl_valid;
-  cpl_t                        cpl;
-  logic                        lbuf_clear_valid;
-  trk_t                        lbuf_clear_trk;
-  logic                        flt_valid;
-  flt_t                        flt;
-  logic        [  NUM_ACE-1:0] port_wait;
-  sf_lkp_rsp_t                 lkp_rsp;
-  logic                        lkp_rsp_valid;
+  trk_t                          alloc_idx;
+  logic        [ALLOC_KINDS-1:0] can_alloc_normal;
+  logic        [ALLOC_KINDS-1:0] can_alloc_mu;
+  logic        [  NUM_PORTS-1:0] port_ok;
+  logic        [  NUM_PORTS-1:0] port_next_ok;
+  logic                          lkp_valid;
+  sf_lkp_req_t                   lkp;
+  logic                          upd_valid;
+  sf_upd_t                       upd;
+  logic                          snp_valid;
+  snp_req_t                      snp;
+  logic                          mem_rd_valid;
+  mem_req_t                      mem_rd;
+  logic                          mem_wr_valid;
+  mem_req_t                      mem_wr;
+  logic                          cpl_valid;
+  cpl_t                          cpl;
+  logic                          lbuf_clear_valid;
+  trk_t                          lbuf_clear_trk;
+  logic                          flt_valid;
+  flt_t                          flt;
+  logic        [    NUM_ACE-1:0] port_wait;
+  sf_lkp_rsp_t                   lkp_rsp;
+  logic                          lkp_rsp_valid;
 
   zci_trk #(
       .SLICE        (SLICE),
@@ -104,6 +105,7 @@ module zci_trk_formal
       .o_can_alloc_normal(can_alloc_normal),
       .o_can_alloc_mu    (can_alloc_mu),
       .o_port_ok         (port_ok),
+      .o_port_next_ok    (port_next_ok),
       .i_quota           (TRK_CNT_W'(TRACKERS)),
       .i_wdata_done_valid(i_wdata_done_valid),
       .i_wdata_done_trk  (i_wdata_done_trk),
@@ -180,15 +182,19 @@ module zci_trk_formal
   logic                 can_normal_r;
   logic                 can_mu_r;
 
-  assign alloc_mu = txn_is_mem_update(i_alloc_req.txn) && i_alloc_req.port < PORT_W'(NUM_ACE);
+  int                   alloc_kind;
 
+  assign alloc_mu   = txn_is_mem_update(i_alloc_req.txn) && i_alloc_req.port < PORT_W'(NUM_ACE);
+  assign alloc_kind = !i_alloc_valid ? ALLOC_NONE : alloc_mu ? ALLOC_MU : ALLOC_NORMAL;
+
+  // Select the checks by the allocation in flight, as the arbiter does
   always_ff @(posedge i_clk) begin
     if (i_alloc_valid) begin
       rec_txn_r[alloc_idx]  <= i_alloc_req.txn;
       rec_port_r[alloc_idx] <= i_alloc_req.port;
     end
-    can_normal_r <= rst_n && can_alloc_normal;
-    can_mu_r     <= rst_n && can_alloc_mu;
+    can_normal_r <= rst_n && can_alloc_normal[alloc_kind];
+    can_mu_r     <= rst_n && can_alloc_mu[alloc_kind];
   end
 
   // Answers owed to the tracker, one flag per tracker

@@ -18,6 +18,9 @@ LINE_BEATS = 4
 DATA_W = 128
 STRB_W = 16
 MOVE_DEPTH = 4
+# Allocation kinds in flight, each with its own tracker check
+ALLOC_KINDS = 3
+ALLOC_NONE, ALLOC_NORMAL, ALLOC_MU = range(ALLOC_KINDS)
 WBUF_LINES = [16] * NUM_PORTS
 WBUF_W = 4
 
@@ -73,6 +76,14 @@ def pack_array(width, items):
     for i, item in enumerate(items):
         word |= item << (i * width)
     return word
+
+
+def all_kinds(bit):
+    """Check vector with the same value for every kind of allocation in flight."""
+    return ((1 << ALLOC_KINDS) - 1) if bit else 0
+
+
+ALL_KINDS_BOTH_SLICES = (all_kinds(1) << ALLOC_KINDS) | all_kinds(1)
 
 
 def field(word, width, index):
@@ -310,11 +321,18 @@ class ArbEnv:
         dut.i_ar_req.value = pack_array(REQ.width, ar_words)
         dut.i_aw_valid.value = aw_valid
         dut.i_aw_req.value = pack_array(REQ.width, aw_words)
-        dut.i_can_alloc_normal.value = self.can_normal[0] | (self.can_normal[1] << 1)
-        dut.i_can_alloc_mu.value = self.can_mu[0] | (self.can_mu[1] << 1)
-        dut.i_port_ok.value = pack_array(NUM_PORTS, [
+        # Give every kind of allocation in flight the same check, as the model has one
+        dut.i_can_alloc_normal.value = pack_array(ALLOC_KINDS, [
+            all_kinds(self.can_normal[s]) for s in range(NUM_SLICES)
+        ])
+        dut.i_can_alloc_mu.value = pack_array(ALLOC_KINDS, [
+            all_kinds(self.can_mu[s]) for s in range(NUM_SLICES)
+        ])
+        port_ok = pack_array(NUM_PORTS, [
             pack_array(1, self.port_ok[s]) for s in range(NUM_SLICES)
         ])
+        dut.i_port_ok.value = port_ok
+        dut.i_port_next_ok.value = port_ok
         dut.i_alloc_idx.value = pack_array(6, self.trk_offer)
         dut.i_qos_weight.value = pack_array(4, self.weights)
         dut.i_qos_age.value = self.qos_age
@@ -590,6 +608,7 @@ async def reset(dut, cycles=5, qos_age=0):
     dut.i_can_alloc_normal.value = 0
     dut.i_can_alloc_mu.value = 0
     dut.i_port_ok.value = 0
+    dut.i_port_next_ok.value = 0
     dut.i_alloc_idx.value = 0
     dut.i_lbw_ready.value = 0
     dut.i_wbuf_rd_data.value = 0
@@ -958,9 +977,10 @@ async def opening_wait_bound(dut):
     }
 
     def quota_opening(dut, opening):
-        dut.i_can_alloc_normal.value = 0b11
-        dut.i_can_alloc_mu.value = 0b11
+        dut.i_can_alloc_normal.value = ALL_KINDS_BOTH_SLICES
+        dut.i_can_alloc_mu.value = ALL_KINDS_BOTH_SLICES
         dut.i_port_ok.value = (0xFF << 8) | (0xFF if opening else 0xFE)
+        dut.i_port_next_ok.value = (0xFF << 8) | (0xFF if opening else 0xFE)
 
     failures = []
     for age in (0, 16):
@@ -974,9 +994,10 @@ async def opening_wait_bound(dut):
     words[3] = REQ.pack(txn=20, addr=slice0, port=1, full_line=1)
 
     def class_opening(dut, opening):
-        dut.i_can_alloc_normal.value = 0b10 | int(opening)
-        dut.i_can_alloc_mu.value = 0b11
+        dut.i_can_alloc_normal.value = (all_kinds(1) << ALLOC_KINDS) | all_kinds(opening)
+        dut.i_can_alloc_mu.value = ALL_KINDS_BOTH_SLICES
         dut.i_port_ok.value = 0xFFFF
+        dut.i_port_next_ok.value = 0xFFFF
 
     for age in (0, 16):
         grants, errors = await run_openings(dut, age, words, set(), set(ar), class_opening)
@@ -985,6 +1006,73 @@ async def opening_wait_bound(dut):
             if grants[source] < 30:
                 failures.append(f"QOS_AGE {age}: source {source} granted {grants[source]} "
                                 f"times at tracker openings")
+    for text in failures:
+        dut._log.error("%s", text)
+    assert not failures, f"{len(failures)} failures, first: {failures[0]}"
+
+
+async def count_select_grants(dut, source, word, normal, mu, port_ok, port_next_ok, cycles=60):
+    """Hold one request of slice 0 and return the cycles in which it was granted."""
+    await reset(dut)
+    ar_words = [0] * NUM_PORTS
+    aw_words = [0] * NUM_PORTS
+    (ar_words if source % 2 == 0 else aw_words)[source // 2] = word
+    dut.i_ar_req.value = pack_array(REQ.width, ar_words)
+    dut.i_aw_req.value = pack_array(REQ.width, aw_words)
+    dut.i_ar_valid.value = (1 << (source // 2)) if source % 2 == 0 else 0
+    dut.i_aw_valid.value = (1 << (source // 2)) if source % 2 == 1 else 0
+    dut.i_lbw_ready.value = 0b11
+    dut.i_can_alloc_normal.value = (all_kinds(1) << ALLOC_KINDS) | normal
+    dut.i_can_alloc_mu.value = (all_kinds(1) << ALLOC_KINDS) | mu
+    dut.i_port_ok.value = (0xFF << NUM_PORTS) | port_ok
+    dut.i_port_next_ok.value = (0xFF << NUM_PORTS) | port_next_ok
+    granted = []
+    for cycle in range(cycles):
+        await ReadOnly()
+        ready = dut.o_ar_ready.value if source % 2 == 0 else dut.o_aw_ready.value
+        if int(ready) >> (source // 2) & 1:
+            granted.append(cycle)
+        await RisingEdge(dut.i_clk)
+        await Timer(1, unit="ps")
+    return granted
+
+
+@cocotb.test()
+async def check_select_by_allocation(dut):
+    """The tracker check of the allocation kind in flight decides the next grant."""
+    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
+    slice0 = 0x1000 << 7
+    normal = REQ.pack(txn=0, addr=slice0, port=4)
+    update = REQ.pack(txn=20, addr=slice0, port=0, full_line=1)
+    none_bit = 1 << ALLOC_NONE
+    normal_bit = 1 << ALLOC_NORMAL
+    mu_bit = 1 << ALLOC_MU
+    failures = []
+
+    # Each case: source, request, normal and mu checks, quota now and with one more
+    cases = {
+        "normal room only when idle": (8, normal, none_bit, 0, 0xFF, 0xFF, "alternate"),
+        "normal room only after a normal": (8, normal, normal_bit, 0, 0xFF, 0xFF, "never"),
+        "normal room only after an update": (8, normal, none_bit | mu_bit, 0, 0xFF, 0xFF,
+                                             "alternate"),
+        "quota room only when idle": (8, normal, all_kinds(1), 0, 0xFF, 0x00, "alternate"),
+        "quota room only after a normal": (8, normal, all_kinds(1), 0, 0x00, 0xFF, "never"),
+        "update room only when idle": (1, update, 0, none_bit, 0x00, 0x00, "alternate"),
+        "update room after an update": (1, update, 0, none_bit | mu_bit, 0x00, 0x00, "some"),
+        "update room only after a normal": (1, update, 0, normal_bit, 0x00, 0x00, "never"),
+    }
+    for name, (source, word, normal_check, mu_check, port_ok, port_next_ok,
+               expected) in cases.items():
+        granted = await count_select_grants(dut, source, word, normal_check, mu_check,
+                                            port_ok, port_next_ok)
+        back_to_back = any(b - a == 1 for a, b in zip(granted, granted[1:]))
+        dut._log.info("%s: %d grants, back to back %s", name, len(granted), back_to_back)
+        if expected == "never" and granted:
+            failures.append(f"{name}: granted in cycles {granted[:4]}")
+        if expected == "alternate" and (back_to_back or len(granted) < 10):
+            failures.append(f"{name}: {len(granted)} grants, back to back {back_to_back}")
+        if expected == "some" and not back_to_back:
+            failures.append(f"{name}: no grant right after an update")
     for text in failures:
         dut._log.error("%s", text)
     assert not failures, f"{len(failures)} failures, first: {failures[0]}"
