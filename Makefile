@@ -68,15 +68,25 @@ test:
 	ZCI_BUILD=$(ZCI_BUILD) PYTHONUNBUFFERED=1 $(PYTHON) -m pytest -v -n $(TEST_JOBS) --dist load \
 	  --durations=10 --junitxml=$(TEST_RESULTS) dv
 
-# Run every test of make test with line and branch coverage, then report per unit
+# Run every test of make test with line and branch coverage, then report per unit.
+# COVERAGE_TESTS picks a subset, whose runs replace their own earlier data and keep the rest.
+# The report runs after failing tests too, and the target then fails with pytest's status.
 COVERAGE_BUILD ?= $(ZCI_BUILD)/coverage
+COVERAGE_TESTS ?= dv
+COVERAGE_RESULTS = $(COVERAGE_BUILD)/test-results$(if $(filter dv,$(COVERAGE_TESTS)),,-partial).xml
 
 coverage:
 	@mkdir -p $(COVERAGE_BUILD)
-	@rm -f $(COVERAGE_BUILD)/*/runs/*/coverage.dat $(COVERAGE_BUILD)/*/runs/*/fcov.json
+	@if [ "$(COVERAGE_TESTS)" = dv ]; then \
+	  rm -f $(COVERAGE_BUILD)/*/runs/*/coverage.dat $(COVERAGE_BUILD)/*/runs/*/fcov.json \
+	    $(COVERAGE_BUILD)/test-results-partial.xml; fi
+	@echo "coverage: running $(COVERAGE_TESTS) with coverage counters on $(TEST_JOBS) workers"
+	@status=0; \
 	ZCI_BUILD=$(COVERAGE_BUILD) ZCI_COVERAGE=1 PYTHONUNBUFFERED=1 $(PYTHON) -m pytest -v -n $(TEST_JOBS) \
-	  --dist load --durations=10 --junitxml=$(COVERAGE_BUILD)/test-results.xml dv
-	$(PYTHON) dv/common/coverage_report.py $(COVERAGE_BUILD) --uncovered $(COVERAGE_BUILD)/uncovered.txt
+	  --dist load --durations=10 --junitxml=$(COVERAGE_RESULTS) $(COVERAGE_TESTS) || status=$$?; \
+	$(PYTHON) dv/common/coverage_report.py $(COVERAGE_BUILD) --uncovered $(COVERAGE_BUILD)/uncovered.txt \
+	  || status=$$?; \
+	exit $$status
 
 model:
 	@mkdir -p $(MODEL_DIR)

@@ -109,22 +109,28 @@ def request_bins():
 
 
 def passed_tests(results):
-    """Names of the tests that passed in a junit file."""
-    passed = set()
-    for case in ElementTree.parse(results).getroot().iter("testcase"):
-        if case.find("failure") is None and case.find("error") is None and case.find("skipped") is None:
-            passed.add(case.get("name"))
-    return passed
+    """Names of the tests that passed, the later junit file deciding for a test that both files hold."""
+    verdicts = {}
+    for path in results:
+        for case in ElementTree.parse(path).getroot().iter("testcase"):
+            failed = any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))
+            verdicts[case.get("name")] = not failed
+    return {name for name, passed in verdicts.items() if passed}
 
 
 def functional(build):
     """Merge the functional bins of the top-level runs and print the bins never hit."""
     files = sorted(build.glob(f"*/runs/*/{FILE_NAME}"))
-    results = build / "test-results.xml"
+    results = [build / "test-results.xml"]
     if not files:
         sys.exit(f"coverage: no {FILE_NAME} under {build}")
-    if not results.exists():
-        sys.exit(f"coverage: {results} is missing")
+    if not results[0].exists():
+        sys.exit(f"coverage: {results[0]} is missing")
+
+    # Let a later partial run decide for the tests it ran again
+    partial = build / "test-results-partial.xml"
+    if partial.exists():
+        results.append(partial)
     requests, crresp, syndromes = set(), set(), set()
     for path in files:
         data = json.loads(path.read_text())
