@@ -173,3 +173,19 @@ def run(top, sources, name, test_module, testcase=None, seed=1, test_dir=None, e
     if tests == 0:
         raise RuntimeError(f"no test ran in {test_module}")
     return tests, failures
+
+
+TOP_BENCH = ["dv/tb/zci_tb_mem_delay.sv", "dv/tb/zci_tb_top.sv"]
+
+
+def top_sources():
+    """Sources of the top-level testbench: the simulation file list and the bench around zci_top."""
+    return read_filelist("dv/sim.f") + [REPO / name for name in TOP_BENCH]
+
+
+def run_top(test_module, testcase, test_dir):
+    """Run one cocotb test of a top-level module on the shared top model, and fail unless it ran and passed."""
+    print(f"running {testcase}")
+    tests, failures = run("zci_tb_top", top_sources(), "top", test_module, testcase=testcase, test_dir=test_dir)
+    assert tests == 1, f"{testcase}: {tests} cocotb tests ran, expected 1"
+    assert failures == 0, f"{testcase} failed"

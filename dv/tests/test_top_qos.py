@@ -9,23 +9,13 @@ sys.path.insert(0, str(HERE.parent / "common"))
 import zci_runner  # noqa: E402
 
 
-def sources():
-    return zci_runner.read_filelist("dv/sim.f") + [
-        zci_runner.REPO / "dv/tb/zci_tb_mem_delay.sv",
-        zci_runner.REPO / "dv/tb/zci_tb_top.sv",
-    ]
+def run(testcase):
+    zci_runner.run_top("tb_top_qos", testcase, HERE)
 
 
 def test_qos():
-    print("running QosTest")
-    tests, failures = zci_runner.run("zci_tb_top", sources(), "top", "tb_top_qos", testcase="QosTest", test_dir=HERE)
-    assert tests == 1
-    assert failures == 0
+    run("QosTest")
 
 
 def test_qos_write():
-    print("running QosWriteTest")
-    tests, failures = zci_runner.run("zci_tb_top", sources(), "top", "tb_top_qos", testcase="QosWriteTest",
-                                     test_dir=HERE)
-    assert tests == 1
-    assert failures == 0
+    run("QosWriteTest")

@@ -9,18 +9,8 @@ sys.path.insert(0, str(HERE.parent / "common"))
 import zci_runner  # noqa: E402
 
 
-def sources():
-    return zci_runner.read_filelist("dv/sim.f") + [
-        zci_runner.REPO / "dv/tb/zci_tb_mem_delay.sv",
-        zci_runner.REPO / "dv/tb/zci_tb_top.sv",
-    ]
-
-
 def run(testcase):
-    print(f"running {testcase}")
-    tests, failures = zci_runner.run("zci_tb_top", sources(), "top", "tb_top_rpath", testcase=testcase, test_dir=HERE)
-    assert tests == 1
-    assert failures == 0
+    zci_runner.run_top("tb_top_rpath", testcase, HERE)
 
 
 def test_late_read_error():
