@@ -333,7 +333,9 @@ class RegAgent(uvm_component):
 
     async def read(self, addr, error_expected=False):
         """Read a register; error_expected True expects PSLVERR, which the APB master checks."""
-        return int(await self.apb.read(addr, error_expected=error_expected))
+        value = int(await self.apb.read(addr, error_expected=error_expected))
+        self.parent.fcov.sample_register(addr, value)
+        return value
 
     async def write(self, addr, value):
         await self.apb.write(addr, value)
