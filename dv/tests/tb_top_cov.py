@@ -10,11 +10,12 @@ sys.path.insert(0, str(DV / "model"))
 sys.path.insert(0, str(DV / "tb"))
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from ace_cache import DIRTY, State  # noqa: E402
+from ace_cache import DIRTY, SnoopPolicy, State  # noqa: E402
 from ace_defs import (  # noqa: E402
-    LINE_BYTES, REG_ECC_UNCORRECTABLE, RESP_OKAY, RESP_SLVERR, SYN_ECC_UNCORRECTABLE, Txn, line_address,
+    LINE_BYTES, REG_ECC_UNCORRECTABLE, RESP_OKAY, RESP_SLVERR, SYN_CR_ERROR, SYN_ECC_UNCORRECTABLE, Txn,
+    line_address,
 )
-from tb_top_bins import HOLDER_STATES, BinsTest  # noqa: E402
+from tb_top_bins import HOLDER_STATES, BinsTest, placed, strobes  # noqa: E402
 from tb_top_flows import CMO_TYPES  # noqa: E402
 
 
@@ -59,6 +60,59 @@ class MaintenanceBinsTest(BinsTest):
                     number += 1
                     x = line_address(slice_index, 0x200 + number, 0x210)
                     await self.round(x, state, txn, f"M0 {txn.value} of 0x{x:x} ({state}, slice {slice_index})")
+
+
+@pyuvm.test()
+class SnoopErrorDatalessTest(BinsTest):
+    """CRRESP Error on a dirty copy, answered to the snoop of a maintenance or a partial WriteUnique, poisons the
+    line and answers the requester SLVERR."""
+
+    timeout_us = 6000
+
+    async def round(self, x, txn, what):
+        env = self.env
+        m0, m1, m3 = self.masters[0], self.masters[1], self.masters[3]
+        lite = env.lite[0]
+        await m1.store(x, self.rng.randbytes(LINE_BYTES))
+        await env.quiesce()
+
+        # Answer the snoop with Error from the only dirty copy
+        policy = m1.cache.policy
+        m1.cache.policy = SnoopPolicy(error_answers=True)
+        if txn == Txn.WRITE_UNIQUE:
+            op = await m0.write(x, txn, placed(16, self.rng.randbytes(16)), strb=strobes(16, 16))
+            resp = op.bresp
+        else:
+            op = await m0.read(x, txn)
+            resp = op.resp
+        m1.cache.policy = policy
+        self.expect(resp == RESP_SLVERR, f"{what}: response {resp}, expected SLVERR")
+        self.expect(not m1.cache.holds(x), f"{what}: M1 kept {m1.cache.state(x).value} after its Error answer")
+
+        # Check the log and the poison, then clear the line with a whole-line write
+        entries = await self.take_syndromes({SYN_CR_ERROR})
+        logged = [(e["code"], e["port"], e["addr"]) for e in entries]
+        self.expect(logged == [(SYN_CR_ERROR, m1.port, x)], f"{what}: log {entries}, expected one CR_ERROR of M1")
+        self.lose_line(x)
+        entry = env.read_filter(x)
+        self.expect(bool(entry and entry.poison), f"{what}: the line is not poisoned in the filter")
+        payload = self.rng.randbytes(LINE_BYTES)
+        resp = await self.lite_unique_write(lite, x, payload, Txn.WRITE_LINE_UNIQUE)
+        self.expect(resp == RESP_OKAY, f"{what}: clearing WriteLineUnique BRESP {resp}")
+        loaded = await m3.load(x)
+        self.expect(loaded == payload, f"{what}: M3 load after the clear returned "
+                    f"{'no line' if loaded is None else 'other data'}")
+        await env.check_quiescent([x])
+        self.log(f"{what}: SLVERR, CR_ERROR logged and the line poisoned until the clear")
+
+    async def body(self):
+        await self.env.regs.syndromes()
+        number = 0
+        for slice_index in range(2):
+            for txn in CMO_TYPES + (Txn.WRITE_UNIQUE,):
+                number += 1
+                x = line_address(slice_index, 0x2C0 + number, 0x2D0)
+                await self.round(x, txn, f"M0 {txn.value} of 0x{x:x} against an Error answer, slice {slice_index}")
 
 
 @pyuvm.test()

@@ -27,3 +27,7 @@ def test_degraded_write_bins():
 
 def test_degraded_read_once():
     run("DegradedReadOnceTest")
+
+
+def test_snoop_error_dataless():
+    run("SnoopErrorDatalessTest")
