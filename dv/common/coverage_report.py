@@ -86,6 +86,18 @@ def read_points(files):
     return points
 
 
+def design_files():
+    """File names of the RTL file list, in its order."""
+    names = []
+    for line in (REPO / "rtl/zci.f").read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line.endswith(".sv"):
+            names.append(Path(line).name)
+    if not names:
+        sys.exit("coverage: rtl/zci.f lists no source")
+    return names
+
+
 def unit_of(name):
     """Return the unit whose tests own an RTL file, or the file's own module for packages and wrappers."""
     module = Path(name).stem
@@ -211,6 +223,12 @@ def main():
         print(f"coverage: uncovered points written to {args.uncovered}")
     print(f"coverage: {len(lines) - len(below)} of {len(lines)} units at {TARGET:.0f}% of lines and branches"
           + (f", below: {' '.join(below)}" if below else ""))
+
+    # Name the design files without a point, which hold no procedural code and so no line or branch
+    covered = {name for name, *_ in points}
+    empty = [name for name in design_files() if name not in covered]
+    if empty:
+        print(f"coverage: no line or branch points in {' '.join(empty)}")
     if not args.no_functional:
         functional(args.build)
 
