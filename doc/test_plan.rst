@@ -852,6 +852,14 @@ Coverage
 coverage, merges the counts of all runs and reports per unit the source lines
 inside covered blocks and the branch points (if, else, case and conditional
 arms). A shared submodule counts toward the unit whose unit test builds it.
+The target is 90% of the lines and of the branches of every unit. The report
+runs after failing tests too, and the target then fails with the status of
+pytest. To rerun some tests with coverage, set ``COVERAGE_TESTS`` to their
+pytest paths. Their runs replace their own earlier counts, the counts of the
+other tests are kept, and their results go to ``test-results-partial.xml``,
+which decides for the tests it holds. Files that hold only instances and
+continuous assignments (``zci_top``, ``zci_lite_port`` and
+``zci_trk_cam_line``) have no line or branch point, and the report names them.
 
 The functional bins are sampled at the ports by the top-level testbench. At
 every AR and AW handshake of a line type, the request type and the port kind
@@ -873,8 +881,8 @@ too. The syndrome bins are the 28 codes of the specification, 1 to 28. Code 0
 is what SYN_INFO reads when the log is empty, so it is no bin, and a code above
 28 is reported as a fault of the log. A corrected filter error is never
 logged, so ECC_CORRECTED counts when a test reads a nonzero ECC_CORRECTED
-counter. The five corner cases of the requirements
-count when their directed tests pass.
+counter. The five corner cases of the requirements count when their directed
+tests pass. The bins of a run count whether or not its test passed.
 
 Some combinations cannot occur and are left out of the cross. A type that is
 not allowed on a port kind is answered by the port with TYPE_NOT_ALLOWED and
@@ -891,7 +899,18 @@ only for a UniqueClean line, which no other cache holds, so it never meets a
 shared line either. That leaves 143 bins. The coverage report lists any sample
 outside these bins, so a case taken as impossible that does occur is seen.
 
-The following code is not covered, with the reason.
+One such sample is expected. ``test_snoop_timeout_dirty_line`` clears
+SNOOP_TIMEOUT in POLICY, lets a snoop of a dirty copy time out, and then has
+that master send its stale WriteBack, which meets a miss because the fabric no
+longer counts the port as a holder. A master that follows the rules never
+does this.
+
+Uncovered code
+~~~~~~~~~~~~~~
+
+Every point that the coverage run left at zero is listed below with its
+reason. Each of them is either unreachable from the ports or not yet reached
+by a test.
 
 .. list-table::
    :header-rows: 1
@@ -900,20 +919,57 @@ The following code is not covered, with the reason.
    * - Place
      - Reason
    * - ``zci_sf_ecc_enc`` and ``zci_sf_ecc_dec``, the bit position functions
-     - constant functions evaluated at elaboration, never at run time
+       (6 lines and 8 branches)
+     - constant functions evaluated at elaboration, never at run time. They
+       keep ``zci_sf`` at 87.5% of its branches.
    * - ``zci_sf`` saturation of the owed corrected-event count
-     - never reached, the tests raise far fewer corrected errors than the
-       count holds
-   * - ``zci_pkg`` ``addr_set`` and ``addr_tag``
-     - not used by any unit, to be removed
-   * - the other units below 100%
-     - the points are listed by ``make coverage`` in
-       ``build/coverage/uncovered.txt``; they were not yet each given a test or
-       a reason
+     - the count holds 65,535 events, and the tests raise far fewer
+   * - ``zci_ace_snoop`` saturation of the owed CD-line count, ``zci_port_ack``
+       saturation of the owed acknowledge count
+     - the tests never owe more answers than the counts hold
+   * - ``zci_arb`` saturation of the wait count
+     - the age limit grants a waiting request before its count saturates,
+       with every QOS_AGE value the tests use
+   * - ``zci_arb_qos`` flag of a grant while an older request waits
+     - read only by an assertion that requires it to stay low
+   * - ``zci_trk`` age and monitor-clear wait counters
+     - checker counters outside synthesis, read only by assertions. The age
+       count saturates only past the bound its assertion checks.
+   * - ``zci_port_check`` upper AWSNOOP bit
+     - both port kinds pad AWSNOOP with a zero bit to the ARSNOOP width, so the
+       check cannot fire
+   * - ``zci_slot_table`` early completion offer and chained pick
+     - used only with ``EARLY`` set, which no instance sets
+   * - ``zci_trk_pkg`` ``txn_excl_read``
+     - not used by any module, to be removed
+   * - ``zci_port_bar`` hold of the lone-half timer after it expired
+     - not reached: in every test an expired half is judged at once
+   * - ``zci_port_wait`` hold of a timer after it fired
+     - not reached: in every test the wait ends in the cycle after its
+       timeout fires
+   * - ``zci_regs`` ranking of two fault events of one cycle whose sources
+       lie on the same side of the rotating start
+     - not reached by the tests, no test yet
+   * - ``zci_trk_cam`` the last free tracker wanted by an allocation and an
+       eviction in one cycle
+     - not reached by the tests, no test yet
+   * - ``zci_trk_decide`` rebuild in a degraded set whose ways are all
+       poisoned, re-entry of a failed eviction whose line is in the filter
+       again or whose set has every way poisoned, and a full-line
+       WriteNoSnoop that clears a poisoned entry still naming holders
+     - races and fault combinations that the tests do not produce, no test
+       yet
+   * - ``zci_trk_entry`` clear of the alternate chain tail, a replay that
+       clears the avoided ways, a failed memory write while a hand-over way is
+       locked, and the lock release when no wait is left
+     - not reached by the tests, no test yet
 
-Every request bin that the release run of ``make coverage`` missed has a
-directed test, in which each request is checked against the reference model
-and the specification.
+Directed tests
+~~~~~~~~~~~~~~
+
+Every request bin that a run of ``make coverage`` missed has a directed test,
+in which each request is checked against the reference model and the
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -948,16 +1004,31 @@ and the specification.
      - the syndrome codes NARROW_COHERENT, WRITE_TOO_LONG, SNOOP_PROTOCOL,
        ALL_WAYS_POISONED and PORT_DISABLED, each with its response and its log
        entry
+   * - ``MaintenanceBinsTest``
+     - CleanShared, CleanInvalid and MakeInvalid from an ACE port against
+       shared clean, owner-unique clean and owner-unique dirty lines in both
+       slices. CleanShared leaves every holder with a clean copy, the other
+       two leave none, and memory holds the latest value unless MakeInvalid
+       dropped a dirty copy.
+   * - ``PoisonedSharedReadTest``
+     - ReadShared from an ACE port and ReadOnce from an ACE-Lite port of a
+       poisoned line, each SLVERR with one POISON_READ, then a WriteLineUnique
+       that clears the line
+   * - ``DegradedWriteBinsTest``
+     - Evict, WriteEvict and WriteBack in a degraded set, in both slices, with
+       memory and the filter checked after the writes
+   * - ``SnoopErrorDatalessTest``
+     - CRRESP Error from the only dirty copy, answered to the snoop of a
+       CleanShared, CleanInvalid, MakeInvalid or partial WriteUnique. The
+       requester gets SLVERR, CR_ERROR names the snooped port, and the line
+       stays poisoned until a full-line write.
+   * - ``DegradedReadOnceTest``
+     - a ReadOnce from an ACE port that misses in a degraded set, after which
+       the filter must not name the requester. It fails, see the known issues
+       in the README.
 
-No full ``make coverage`` has run since the sampling changed, so the README
-gives the figures of the release run and of a partial run. The partial run
-took 35 top-level tests with coverage counters and the new sampling: the
-eleven tests named above and in the design review table, and 24 existing ones,
-none of them a corner-case test. It hit all 143 request bins, all 13 CRRESP
-combinations and 26 of the 28 syndrome codes. MEM_READ_ERROR is never read at
-the top level, because memory read errors are injected only in the unit tests.
-LATE_SNOOP is not read either, because no top-level test yet sends a CR or CD
-line after the port has answered its snoop.
+The README gives the figures of the last coverage run, with the tests it
+took, and the bins it did not hit.
 
 What was run
 ------------
