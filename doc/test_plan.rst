@@ -954,9 +954,8 @@ by a test.
    * - ``zci_trk_cam`` the last free tracker wanted by an allocation and an
        eviction in one cycle
      - not reached by the tests, no test yet
-   * - ``zci_trk_decide`` rebuild in a degraded set whose ways are all
-       poisoned, re-entry of a failed eviction whose line is in the filter
-       again or whose set has every way poisoned, and a full-line
+   * - ``zci_trk_decide`` re-entry of a failed eviction whose line is in the
+       filter again or whose set has every way poisoned, and a full-line
        WriteNoSnoop that clears a poisoned entry still naming holders
      - races and fault combinations that the tests do not produce, no test
        yet
@@ -1023,6 +1022,11 @@ specification.
        CleanShared, CleanInvalid, MakeInvalid or partial WriteUnique. The
        requester gets SLVERR, CR_ERROR names the snooped port, and the line
        stays poisoned until a full-line write.
+   * - ``DegradedAllPoisonedTest``
+     - a set with every way poisoned whose word of one poisoned line takes a
+       double-bit error. A read of that line logs ECC_UNCORRECTABLE and
+       ALL_WAYS_POISONED, because its own way stays poisoned, and a miss into
+       the degraded set is answered SLVERR with ALL_WAYS_POISONED.
    * - ``DegradedReadOnceTest``
      - a ReadOnce from an ACE port that misses in a degraded set, after which
        the filter must not name the requester. It fails, see the known issues

@@ -12,9 +12,10 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from ace_cache import DIRTY, SnoopPolicy, State  # noqa: E402
 from ace_defs import (  # noqa: E402
-    LINE_BYTES, REG_ECC_UNCORRECTABLE, RESP_OKAY, RESP_SLVERR, SYN_CR_ERROR, SYN_ECC_UNCORRECTABLE, Txn,
-    line_address,
+    LINE_BYTES, REG_ECC_UNCORRECTABLE, RESP_OKAY, RESP_SLVERR, SYN_ALL_WAYS_POISONED, SYN_CR_ERROR,
+    SYN_ECC_UNCORRECTABLE, Txn, line_address, line_of,
 )
+from ref_model import FilterEntry  # noqa: E402
 from tb_top_bins import HOLDER_STATES, BinsTest, placed, strobes  # noqa: E402
 from tb_top_flows import CMO_TYPES  # noqa: E402
 
@@ -248,3 +249,48 @@ class DegradedReadOnceTest(DegradedTest):
             self.expect(m1.cache.state(x) == State.UC, f"{what}: M1 load after it left {m1.cache.state(x).value}")
             await env.check_quiescent([z, x])
             self.log(f"{what}: done")
+
+
+@pyuvm.test()
+class DegradedAllPoisonedTest(BinsTest):
+    """A miss in a degraded set whose sixteen ways are all poisoned is answered SLVERR and logged."""
+
+    timeout_us = 8000
+
+    async def body(self):
+        env = self.env
+        m1, m2, m3 = self.masters[1], self.masters[2], self.masters[3]
+        await env.regs.syndromes()
+        slice_index, set_index = 1, 0x2E0
+        poisoned = [line_address(slice_index, set_index, 0x2F0 + number) for number in range(16)]
+        z = line_address(slice_index, set_index, 0x310)
+        what = f"set 0x{set_index:x} of slice {slice_index}"
+
+        # Poison every way of the set, then break the word of one of them
+        for x in poisoned:
+            await self.poison(x, m1, m2, f"{what}, 0x{x:x}")
+        before = await env.regs.read(REG_ECC_UNCORRECTABLE)
+        env.flip_filter_bits(poisoned[0], [2, 10])
+
+        # Read the broken line. Its own way is poisoned, so the rebuild finds no way either.
+        op = await m3.read(poisoned[0], Txn.READ_SHARED)
+        self.expect(op.resp == RESP_SLVERR, f"{what}: M3 ReadShared of the broken line RRESP {op.resp}")
+        after = await env.regs.read(REG_ECC_UNCORRECTABLE)
+        self.expect(after == before + 1, f"{what}: ECC_UNCORRECTABLE went from {before} to {after}")
+        entries = await self.take_syndromes({SYN_ECC_UNCORRECTABLE, SYN_ALL_WAYS_POISONED})
+        logged = sorted((e["code"], e["port"], e["addr"]) for e in entries)
+        expected = [(SYN_ECC_UNCORRECTABLE, 0, poisoned[0]), (SYN_ALL_WAYS_POISONED, 3, poisoned[0])]
+        self.expect(logged == expected, f"{what}: log {entries}, expected {expected}")
+
+        # The broken line now has no entry, and its poison is kept by the set, which the model does not follow
+        env.ref.filter[line_of(poisoned[0])] = FilterEntry(set(), None, None)
+
+        # Miss into the degraded set, which finds no way to allocate
+        self.expect_bin(z, "degraded set", what)
+        op = await m3.read(z, Txn.READ_SHARED)
+        self.expect(op.resp == RESP_SLVERR, f"{what}: M3 ReadShared miss RRESP {op.resp}, expected SLVERR")
+        entries = await self.take_syndromes({SYN_ALL_WAYS_POISONED})
+        logged = [(e["code"], e["port"], e["addr"]) for e in entries]
+        self.expect(logged == [(SYN_ALL_WAYS_POISONED, 3, z)],
+                    f"{what}: log {entries}, expected one ALL_WAYS_POISONED naming port 3 and 0x{z:x}")
+        self.log(f"{what}: degraded with every way poisoned, the miss answered SLVERR and logged")

@@ -31,3 +31,7 @@ def test_degraded_read_once():
 
 def test_snoop_error_dataless():
     run("SnoopErrorDatalessTest")
+
+
+def test_degraded_all_poisoned():
+    run("DegradedAllPoisonedTest")
