@@ -238,7 +238,7 @@ class DegradedReadOnceTest(DegradedTest):
             what = f"M0 ReadOnce of 0x{x:x} in degraded set 0x{set_index:x} of slice {slice_index}"
             await self.degrade(z, what)
 
-            # Read a line that no cache holds; the rebuilt entry must name no holder
+            # Read a line that no cache holds, after which the rebuilt entry must name no holder
             self.expect_bin(x, "degraded set", what)
             op = await m0.read(x, Txn.READ_ONCE)
             self.expect(op.resp == RESP_OKAY and op.line_data() == env.ref.value(x), f"{what}: RRESP {op.resp}")
@@ -282,7 +282,7 @@ class DegradedAllPoisonedTest(BinsTest):
         expected = [(SYN_ECC_UNCORRECTABLE, 0, poisoned[0]), (SYN_ALL_WAYS_POISONED, 3, poisoned[0])]
         self.expect(logged == expected, f"{what}: log {entries}, expected {expected}")
 
-        # The broken line now has no entry, and its poison is kept by the set, which the model does not follow
+        # Leave the poison of the broken line unchecked, because its set keeps it and the model does not
         env.ref.filter[line_of(poisoned[0])] = FilterEntry(set(), None, None)
 
         # Miss into the degraded set, which finds no way to allocate
