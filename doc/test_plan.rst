@@ -928,8 +928,8 @@ by a test.
        saturation of the owed acknowledge count
      - the tests never owe more answers than the counts hold
    * - ``zci_arb`` saturation of the wait count
-     - the age limit grants a waiting request before its count saturates,
-       with every QOS_AGE value the tests use
+     - not reached: no request in the tests waits longer than the count
+       holds (1,023 cycles)
    * - ``zci_arb_qos`` flag of a grant while an older request waits
      - read only by an assertion that requires it to stay low
    * - ``zci_trk`` age and monitor-clear wait counters
