@@ -933,8 +933,10 @@ by a test.
    * - ``zci_arb_qos`` flag of a grant while an older request waits
      - read only by an assertion that requires it to stay low
    * - ``zci_trk`` age and monitor-clear wait counters
-     - checker counters outside synthesis, read only by assertions. The age
-       count saturates only past the bound its assertion checks.
+     - checker counters outside synthesis, read only by assertions. Every
+       monitor clear in the tests is taken in the cycle it is requested, so
+       its wait counter never counts, and the age count saturates only past
+       the bound its assertion checks.
    * - ``zci_port_check`` upper AWSNOOP bit
      - both port kinds pad AWSNOOP with a zero bit to the ARSNOOP width, so the
        check cannot fire
