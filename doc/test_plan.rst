@@ -1029,10 +1029,10 @@ specification.
        double-bit error. A read of that line logs ECC_UNCORRECTABLE and
        ALL_WAYS_POISONED, because its own way stays poisoned, and a miss into
        the degraded set is answered SLVERR with ALL_WAYS_POISONED.
-   * - ``DegradedReadOnceTest``
-     - a ReadOnce from an ACE port that misses in a degraded set, after which
-       the filter must not name the requester. It fails, see the known issues
-       in the README.
+   * - ``DegradedMissRequesterTest``
+     - a ReadOnce, CleanShared, CleanInvalid or MakeInvalid from an ACE port
+       that misses in a degraded set, after which the filter must not name the
+       requester. It fails, see the known issues in the README.
 
 The README gives the figures of the last coverage run, with the tests it
 took, and the bins it did not hit.

@@ -223,10 +223,11 @@ class DegradedWriteBinsTest(DegradedTest):
 
 
 @pyuvm.test()
-class DegradedReadOnceTest(DegradedTest):
-    """A ReadOnce from an ACE port that misses in a degraded set leaves the requester out of the rebuilt entry."""
+class DegradedMissRequesterTest(DegradedTest):
+    """A ReadOnce or a maintenance from an ACE port that misses in a degraded set leaves the requester out of the
+    rebuilt entry."""
 
-    timeout_us = 4000
+    timeout_us = 6000
 
     async def body(self):
         env = self.env
@@ -234,21 +235,29 @@ class DegradedReadOnceTest(DegradedTest):
         await env.regs.syndromes()
         for slice_index in range(2):
             set_index = 0x2A0 + slice_index
-            z, x = [line_address(slice_index, set_index, 0x2B0 + number) for number in range(2)]
-            what = f"M0 ReadOnce of 0x{x:x} in degraded set 0x{set_index:x} of slice {slice_index}"
-            await self.degrade(z, what)
+            z = line_address(slice_index, set_index, 0x2B0)
+            await self.degrade(z, f"set 0x{set_index:x} of slice {slice_index}")
+            for number, txn in enumerate((Txn.READ_ONCE,) + CMO_TYPES):
+                x = line_address(slice_index, set_index, 0x2C0 + number)
+                what = f"M0 {txn.value} of 0x{x:x} in degraded set 0x{set_index:x} of slice {slice_index}"
 
-            # Read a line that no cache holds, after which the rebuilt entry must name no holder
-            self.expect_bin(x, "degraded set", what)
-            op = await m0.read(x, Txn.READ_ONCE)
-            self.expect(op.resp == RESP_OKAY and op.line_data() == env.ref.value(x), f"{what}: RRESP {op.resp}")
-            await env.check_quiescent([x])
+                # Send a request that no cache holds, after which the rebuilt entry must name no holder
+                self.expect_bin(x, "degraded set", what)
+                if txn == Txn.READ_ONCE:
+                    op = await m0.read(x, txn)
+                    self.expect(op.resp == RESP_OKAY and op.line_data() == env.ref.value(x),
+                                f"{what}: RRESP {op.resp}")
+                else:
+                    op = await m0.maintain(x, txn)
+                    self.expect(op.resp == RESP_OKAY, f"{what}: RRESP {op.resp}")
+                await env.check_quiescent([x])
 
-            # Fill the line in another cache, which must get it unique
-            await m1.load(x)
-            self.expect(m1.cache.state(x) == State.UC, f"{what}: M1 load after it left {m1.cache.state(x).value}")
-            await env.check_quiescent([z, x])
-            self.log(f"{what}: done")
+                # Fill the line in another cache, which must get it unique
+                await m1.load(x)
+                self.expect(m1.cache.state(x) == State.UC, f"{what}: M1 load after it left "
+                            f"{m1.cache.state(x).value}")
+                self.log(f"{what}: done")
+            await env.check_quiescent([z])
 
 
 @pyuvm.test()

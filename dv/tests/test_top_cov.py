@@ -25,8 +25,8 @@ def test_degraded_write_bins():
     run("DegradedWriteBinsTest")
 
 
-def test_degraded_read_once():
-    run("DegradedReadOnceTest")
+def test_degraded_miss_requester():
+    run("DegradedMissRequesterTest")
 
 
 def test_snoop_error_dataless():

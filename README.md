@@ -278,7 +278,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Late snoop answer with the timeout logged | with SNOOP_TIMEOUT cleared in POLICY the port is not quarantined, so its timed-out snoop stays open and takes the late CR and CD as its own, which the snoop engine ignores, and no LATE_SNOOP is logged (found by reasoning, not tested) |
 | Release with SNOOP_TIMEOUT 0 | owed snoop answers lapse only after SNOOP_TIMEOUT cycles of silence, so with SNOOP_TIMEOUT at 0 the release of a port whose master was reset with an answer owed waits until SNOOP_TIMEOUT is set again (tested in the port unit test) |
 | Late snoop events | like LATE_ACK, LATE_SNOOP does not wait for room in the port's fault queue and can be lost in a burst (found by reasoning, not tested) |
-| `test_degraded_read_once` | a ReadOnce from an ACE port that misses in a degraded set leaves its requester named in the rebuilt entry, not owner-unique, although a ReadOnce requester keeps no copy and the entry is to be written from the snoop answers; the reference model expects no holder. Later requests to the line snoop that port needlessly, so a slow or faulty master can delay a line it never held. WriteUnique and WriteLineUnique misses in a degraded set name their ACE requester in the same way, which the top-level tests allow |
+| `test_degraded_miss_requester` | a ReadOnce, CleanShared, CleanInvalid or MakeInvalid from an ACE port that misses in a degraded set leaves its requester named in the rebuilt entry, not owner-unique, although the requester keeps no copy and the entry is to be written from the snoop answers; the reference model expects no holder. Later requests to the line snoop that port needlessly, so a slow or faulty master can delay a line it never held. WriteUnique and WriteLineUnique misses in a degraded set name their ACE requester in the same way, which the top-level tests allow |
 | `test_eviction_write_error_sets` | a regression of this release, not yet diagnosed: of 64 failed memory writes of back-invalidated dirty victims in four sets, 57 log MEM_WRITE_ERROR and 7 log nothing; the test passed on the previous release, so one of this release's changes (tracker pickers and CAM, port input registers, completion or snoop changes) loses MEM_WRITE_ERROR events in a burst of victim write failures |
 | ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
 | Degraded clear window | a way that breaks after the cache flush but before DEGRADED_CLEAR is written, and is allocated again before the clear walk reaches its set, still lets the flag clear while its lost line may be cached (found by reasoning, not tested) |
