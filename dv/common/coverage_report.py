@@ -86,6 +86,18 @@ def read_points(files):
     return points
 
 
+def design_files():
+    """File names of the RTL file list, in its order."""
+    names = []
+    for line in (REPO / "rtl/zci.f").read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line.endswith(".sv"):
+            names.append(Path(line).name)
+    if not names:
+        sys.exit("coverage: rtl/zci.f lists no source")
+    return names
+
+
 def unit_of(name):
     """Return the unit whose tests own an RTL file, or the file's own module for packages and wrappers."""
     module = Path(name).stem
@@ -109,22 +121,28 @@ def request_bins():
 
 
 def passed_tests(results):
-    """Names of the tests that passed in a junit file."""
-    passed = set()
-    for case in ElementTree.parse(results).getroot().iter("testcase"):
-        if case.find("failure") is None and case.find("error") is None and case.find("skipped") is None:
-            passed.add(case.get("name"))
-    return passed
+    """Names of the tests that passed, the later junit file deciding for a test that both files hold."""
+    verdicts = {}
+    for path in results:
+        for case in ElementTree.parse(path).getroot().iter("testcase"):
+            failed = any(case.find(tag) is not None for tag in ("failure", "error", "skipped"))
+            verdicts[case.get("name")] = not failed
+    return {name for name, passed in verdicts.items() if passed}
 
 
 def functional(build):
     """Merge the functional bins of the top-level runs and print the bins never hit."""
     files = sorted(build.glob(f"*/runs/*/{FILE_NAME}"))
-    results = build / "test-results.xml"
+    results = [build / "test-results.xml"]
     if not files:
         sys.exit(f"coverage: no {FILE_NAME} under {build}")
-    if not results.exists():
-        sys.exit(f"coverage: {results} is missing")
+    if not results[0].exists():
+        sys.exit(f"coverage: {results[0]} is missing")
+
+    # Let a later partial run decide for the tests it ran again
+    partial = build / "test-results-partial.xml"
+    if partial.exists():
+        results.append(partial)
     requests, crresp, syndromes = set(), set(), set()
     for path in files:
         data = json.loads(path.read_text())
@@ -205,6 +223,12 @@ def main():
         print(f"coverage: uncovered points written to {args.uncovered}")
     print(f"coverage: {len(lines) - len(below)} of {len(lines)} units at {TARGET:.0f}% of lines and branches"
           + (f", below: {' '.join(below)}" if below else ""))
+
+    # Name the design files without a point, which hold no procedural code and so no line or branch
+    covered = {name for name, *_ in points}
+    empty = [name for name in design_files() if name not in covered]
+    if empty:
+        print(f"coverage: no line or branch points in {' '.join(empty)}")
     if not args.no_functional:
         functional(args.build)
 
