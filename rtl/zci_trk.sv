@@ -264,7 +264,11 @@ module zci_trk
     ) : '0;
     assign wpend_port[t] = st[t].valid ? st[t].wpend_wait : '0;
     assign lkp_apply[t] = cmd_sel[t][CMD_LKP];
-    assign req_lkp[t] = st[t].valid && st[t].req_lkp;
+
+    // Hold the next lookup of an eviction tracker while it has a fault event waiting,
+    // because its decision hands the tracker to the next victim and the event would
+    // then be logged with that victim's line
+    assign req_lkp[t] = st[t].valid && st[t].req_lkp && !(st[t].is_evict && flt_busy[t]);
 
     // Hold the queues of an entry in the cycle it applies a lookup decision, because its
     // state does not show that decision yet and a grant would read the old fields
@@ -1139,6 +1143,15 @@ module zci_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !(cmd_valid[CMD_SNOOP] && lkp_apply[cmd[CMD_SNOOP].trk]) &&
                    !(cmd_valid[CMD_VICTIM] && lkp_apply[cmd[CMD_VICTIM].trk]));
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_event_checks
+    line_addr_t event_line;
+
+    assign event_line = st[t].line;
+
+    a_event_line_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     flt_busy[t] |=> !flt_busy[t] || event_line == $past(event_line));
+  end
   a_record_after_completion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    done_set |-> o_cpl.port < PORT_W'(NUM_ACE) && o_cpl.slot < SLOT_W'(ACE_WR_SLOTS));
