@@ -34,8 +34,10 @@ rtl/zci_port_wdata.sv
 rtl/zci_port_bar.sv
 rtl/zci_port_wr_aw.sv
 rtl/zci_port_wr_bar.sv
+rtl/zci_port_wr_class.sv
 rtl/zci_port_wr_req.sv
 rtl/zci_port_wr_resp.sv
+rtl/zci_port_wr_slots.sv
 rtl/zci_port_wr.sv
 rtl/zci_rr_pick.sv
 rtl/zci_sf_ecc_dec.sv

@@ -147,16 +147,17 @@ module zci_ace_port
     input  logic     i_dvm_done,
     output logic     o_dvm_cpl
 );
-  // Only the checker sources wait for room, because a timeout fires once per wait
+  // The timeout sources do not wait for room, because a timeout fires once per wait
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [         8:0]             flt_room;
-  logic       [         1:0]             snp_flt_room;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic       [         1:0]             snp_flt_room;
+  logic       [         1:0]             late_flt_room;
 
-  logic       [         2:0]             rd_flt_valid;
-  flt_t       [         2:0]             rd_flt;
-  logic       [         3:0]             wr_flt_valid;
-  flt_t       [         3:0]             wr_flt;
+  logic       [         3:0]             rd_flt_valid;
+  flt_t       [         3:0]             rd_flt;
+  logic       [         4:0]             wr_flt_valid;
+  flt_t       [         4:0]             wr_flt;
   logic                                  wr_drained;
   logic                                  rd_drained;
   line_addr_t                            snp_line;
@@ -273,6 +274,7 @@ module zci_ace_port
       .i_ack_timeout      (i_ack_timeout),
       .i_resp_timeout     (i_resp_timeout),
       .i_flt_room         (flt_room[0] && bar_room[0]),
+      .i_late_flt_room    (late_flt_room[0]),
       .i_arvalid          (ar_valid),
       .o_arready          (rd_arready),
       .i_arid             (ar.id),
@@ -348,6 +350,7 @@ module zci_ace_port
       .i_wdata_timeout  (i_wdata_timeout),
       .i_flt_room       (flt_room[3] && bar_room[1]),
       .i_wdata_flt_room (flt_room[6]),
+      .i_late_flt_room  (late_flt_room[1]),
       .i_awvalid        (i_awvalid),
       .o_awready        (o_awready),
       .i_awid           (i_awid),
@@ -448,7 +451,8 @@ module zci_ace_port
       .o_idle         (snp_idle),
       .i_wpend        (wpend),
       .o_flt_valid    (snp_flt_valid),
-      .o_flt          (snp_flt)
+      .o_flt          (snp_flt),
+      .i_flt_room     (snp_flt_room)
   );
 
   // Report the port drained
@@ -459,17 +463,24 @@ module zci_ace_port
 
   assign o_drained = drained_r;
 
-  // Fault events
+  // Fault events, the late acknowledges on sources of their own
   zci_port_flt #(
-      .SRCS(11)
+      .SRCS(13)
   ) u_flt (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_valid    ({snp_flt_valid, bar_flt_valid, wr_flt_valid, rd_flt_valid}),
-      .i_flt      ({snp_flt, bar_flt, wr_flt, rd_flt}),
-      .o_room     ({snp_flt_room, flt_room}),
+      .i_clk(i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid({
+        wr_flt_valid[4],
+        rd_flt_valid[3],
+        snp_flt_valid,
+        bar_flt_valid,
+        wr_flt_valid[3:0],
+        rd_flt_valid[2:0]
+      }),
+      .i_flt({wr_flt[4], rd_flt[3], snp_flt, bar_flt, wr_flt[3:0], rd_flt[2:0]}),
+      .o_room({late_flt_room, snp_flt_room, flt_room}),
       .o_flt_valid(o_flt_valid),
-      .o_flt      (o_flt)
+      .o_flt(o_flt)
   );
 
 `ifndef SYNTHESIS

@@ -42,16 +42,20 @@ module zci_ace_snoop
     input  logic       i_wpend,
 
     output logic [1:0] o_flt_valid,
-    output flt_t [1:0] o_flt
+    output flt_t [1:0] o_flt,
+    input  logic [1:0] i_flt_room
 );
 
   localparam int CD_DEPTH = LINE_BEATS;
   localparam int CD_CNT_W = $clog2(CD_DEPTH + 1);
-  localparam int OWED_CR_W = 6;
-  localparam int OWED_CD_W = OWED_CR_W + $clog2(LINE_BEATS);
-  localparam logic [OWED_CR_W-1:0] OWED_CR_MAX = '1;
-  localparam logic [OWED_CD_W-1:0] OWED_CD_MAX = '1;
   localparam logic [CD_CNT_W-1:0] LINE = CD_CNT_W'(LINE_BEATS);
+
+  // A quarantine owes at most the answer of the one snoop open or offered
+  // at the port, and the counts are zero when a quarantine starts.
+  localparam int OWED_CR_MAX = 1;
+  localparam int OWED_CD_MAX = LINE_BEATS;
+  localparam int OWED_CR_W = $clog2(OWED_CR_MAX + 1);
+  localparam int OWED_CD_W = $clog2(OWED_CD_MAX + 1);
 
   logic                 busy_r;
   logic                 busy_nxt;
@@ -99,17 +103,19 @@ module zci_ace_snoop
   logic [OWED_CD_W-1:0] owed_cd_r;
   logic [OWED_CD_W-1:0] owed_cd_nxt;
   logic [OWED_CD_W+1:0] owed_cd_sum;
-  logic                 owed_cd_full;
   logic [ CD_CNT_W-1:0] ahead_r;
   logic [ CD_CNT_W-1:0] ahead_nxt;
   logic [ CD_CNT_W-1:0] ahead_now;
   logic                 mark_r;
   logic                 mark_nxt;
-  logic [OWED_CD_W-1:0] mark_pos_r;
-  logic [OWED_CD_W-1:0] mark_pos_nxt;
   logic                 mark_hit;
-  logic                 late_cr_r;
-  logic                 late_cd_r;
+
+  // Late answer events on their way to the fault queue
+  logic [          1:0] late_event;
+  logic [          1:0] late_wait_r;
+  logic [          1:0] late_wait_nxt;
+  logic [          1:0] late_send_r;
+  logic [          1:0] late_send_nxt;
 
   // Owed answers lapse after a silence in quarantine
   logic                 quiet_restart;
@@ -168,7 +174,7 @@ module zci_ace_snoop
     if (drop_cr && !ac_hs) ahead_now = ahead_now + own_beats_now;
 
     owed_cr_nxt = owed_cr_r;
-    if (drop_cr && !cr_late && owed_cr_r != OWED_CR_MAX) owed_cr_nxt = owed_cr_r + OWED_CR_W'(1);
+    if (drop_cr && !cr_late) owed_cr_nxt = owed_cr_r + OWED_CR_W'(1);
     else if (cr_late && !drop_cr) owed_cr_nxt = owed_cr_r - OWED_CR_W'(1);
 
     owed_cd_sum = (OWED_CD_W + 2)'(owed_cd_r) + (OWED_CD_W + 2)'(drop_cd_beats) -
@@ -179,8 +185,7 @@ module zci_ace_snoop
       ahead_nxt   = '0;
     end
     if (owed_cr_nxt == '0) ahead_nxt = '0;
-    owed_cd_full = owed_cd_sum > (OWED_CD_W + 2)'(OWED_CD_MAX);
-    owed_cd_nxt  = owed_cd_full ? OWED_CD_MAX : owed_cd_sum[OWED_CD_W-1:0];
+    owed_cd_nxt = owed_cd_sum[OWED_CD_W-1:0];
 
     // Drop every owed answer at a lapse
     if (lapse) begin
@@ -190,22 +195,16 @@ module zci_ace_snoop
     end
   end
 
-  // Log a late line whose CR was on time at its first beat. The mark holds the
-  // owed beats ahead of that line and serves one such line at a time.
-  assign mark_hit = mark_r && cd_late && mark_pos_r == '0;
+  // Log a late line whose CR was on time at its first beat. The line is cut
+  // in the first quarantine cycle, when nothing is owed yet, so no owed beat
+  // comes ahead of it.
+  assign mark_hit = mark_r && cd_late;
+  assign mark_nxt = !lapse && ((mark_r && !mark_hit) || drop_cd_beats != '0);
 
-  always_comb begin
-    mark_nxt     = mark_r && !mark_hit;
-    mark_pos_nxt = mark_pos_r - OWED_CD_W'(mark_r && cd_late && !mark_hit);
-    if (drop_cd_beats != '0 && !mark_nxt && !owed_cd_full) begin
-      mark_nxt     = 1'b1;
-      mark_pos_nxt = owed_cd_r - OWED_CD_W'(cd_late);
-    end
-    if (lapse) begin
-      mark_nxt     = 1'b0;
-      mark_pos_nxt = '0;
-    end
-  end
+  // Hold each late answer event until its fault queue has room
+  assign late_event = {mark_hit, cr_late};
+  assign late_wait_nxt = late_wait_r | late_event;
+  assign late_send_nxt = late_wait_nxt & i_flt_room;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -224,9 +223,8 @@ module zci_ace_snoop
       owed_cd_r   <= '0;
       ahead_r     <= '0;
       mark_r      <= 1'b0;
-      mark_pos_r  <= '0;
-      late_cr_r   <= 1'b0;
-      late_cd_r   <= 1'b0;
+      late_wait_r <= '0;
+      late_send_r <= '0;
       quiet_r     <= '0;
       silent_r    <= 1'b0;
     end else begin
@@ -254,15 +252,14 @@ module zci_ace_snoop
       quar_r <= i_quar;
       if (ac_hs) own_beats_r <= '0;
       else own_beats_r <= own_beats_now;
-      owed_cr_r  <= owed_cr_nxt;
-      owed_cd_r  <= owed_cd_nxt;
-      ahead_r    <= ahead_nxt;
-      mark_r     <= mark_nxt;
-      mark_pos_r <= mark_pos_nxt;
-      late_cr_r  <= cr_late;
-      late_cd_r  <= mark_hit;
-      quiet_r    <= quiet_nxt;
-      silent_r   <= i_snoop_timeout != '0 && quiet_nxt >= i_snoop_timeout;
+      owed_cr_r   <= owed_cr_nxt;
+      owed_cd_r   <= owed_cd_nxt;
+      ahead_r     <= ahead_nxt;
+      mark_r      <= mark_nxt;
+      late_wait_r <= late_wait_nxt & ~late_send_nxt;
+      late_send_r <= late_send_nxt;
+      quiet_r     <= quiet_nxt;
+      silent_r    <= i_snoop_timeout != '0 && quiet_nxt >= i_snoop_timeout;
     end
   end
 
@@ -311,15 +308,17 @@ module zci_ace_snoop
       .o_count(cd_count)
   );
 
-  // Pass CD on after the CR pulse, and drop it when CR moved no data
-  assign o_cd_valid = cd_valid && cr_done_r && data_r && !i_quar;
+  // Pass CD on after the CR pulse, and drop it when CR moved no data. A beat
+  // offered in the first quarantine cycle is taken and dropped by the snoop
+  // engine, which sees the same quarantine, so the valid is left to registers.
+  assign o_cd_valid = cd_valid && cr_done_r && data_r;
   assign o_cd = cd_head;
   assign cd_fwd = o_cd_valid && i_cd_ready;
   assign cd_pop = cd_fwd || (cd_valid && ((cr_done_r && !data_r) || i_quar || quar_r));
 
   // Late answer events name no ID or address, because their snoop has ended
   always_comb begin
-    o_flt_valid = {late_cd_r, late_cr_r};
+    o_flt_valid = late_send_r;
     for (int i = 0; i < 2; i++) begin
       o_flt[i].code = SYN_LATE_SNOOP;
       o_flt[i].port = port_t'(PORT);
@@ -371,7 +370,20 @@ module zci_ace_snoop
                    quar_r && !i_quar |-> owed_cr_r == '0 && owed_cd_r == '0 && ahead_r == '0 &&
                    !mark_r);
   a_mark_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_r |-> mark_pos_r < owed_cd_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_r |-> owed_cd_r != '0);
+  a_mark_cut_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_cd_beats != '0 |-> owed_cd_r == '0);
+  a_owed_cr_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   drop_cr && !cr_late |-> owed_cr_r < OWED_CR_W'(OWED_CR_MAX));
+  a_owed_cd_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   owed_cd_sum <= (OWED_CD_W + 2)'(OWED_CD_MAX));
+  a_owed_zero_at_quar :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_quar && !quar_r |-> owed_cr_r == '0 && owed_cd_r == '0);
+  a_late_event_not_lost :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (late_wait_r & late_event) == '0);
   a_owed_cr_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_cr_r != '0 && $past(
       i_init_done
@@ -381,6 +393,8 @@ module zci_ace_snoop
                    o_cd_valid && !i_cd_ready |=> (o_cd_valid && $stable(
       o_cd
   )) || i_quar);
+  a_no_cd_after_quar :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) quar_r |-> !o_cd_valid);
   a_cr_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cr_valid |=> !o_cr_valid);
   a_no_ready_before_init :

@@ -109,15 +109,16 @@ module zci_lite_port
     output logic o_bar_ready,
     input  logic i_bar_done
 );
-  // Only the checker sources wait for room, because a timeout fires once per wait
+  // Only the checker sources wait for room, because a timeout fires once per
+  // wait. The late acknowledge sources stay idle, because ACE-Lite has no RACK
+  // or WACK.
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [8:0]             flt_room;
+  logic     [3:0]             rd_flt_valid;
+  flt_t     [3:0]             rd_flt;
+  logic     [4:0]             wr_flt_valid;
+  flt_t     [4:0]             wr_flt;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  logic     [2:0]             rd_flt_valid;
-  flt_t     [2:0]             rd_flt;
-  logic     [3:0]             wr_flt_valid;
-  flt_t     [3:0]             wr_flt;
   logic                       wr_drained;
   logic                       rd_drained;
   // Nothing snoops an ACE-Lite port, so the write-pending compare is unused
@@ -203,6 +204,7 @@ module zci_lite_port
       .i_ack_timeout      ('0),
       .i_resp_timeout     (i_resp_timeout),
       .i_flt_room         (flt_room[0] && bar_room[0]),
+      .i_late_flt_room    (1'b0),
       .i_arvalid          (i_arvalid),
       .o_arready          (o_arready),
       .i_arid             (i_arid),
@@ -278,6 +280,7 @@ module zci_lite_port
       .i_wdata_timeout  (i_wdata_timeout),
       .i_flt_room       (flt_room[3] && bar_room[1]),
       .i_wdata_flt_room (flt_room[6]),
+      .i_late_flt_room  (1'b0),
       .i_awvalid        (i_awvalid),
       .o_awready        (o_awready),
       .i_awid           (i_awid),
@@ -344,8 +347,8 @@ module zci_lite_port
   ) u_flt (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_valid    ({bar_flt_valid, wr_flt_valid, rd_flt_valid}),
-      .i_flt      ({bar_flt, wr_flt, rd_flt}),
+      .i_valid    ({bar_flt_valid, wr_flt_valid[3:0], rd_flt_valid[2:0]}),
+      .i_flt      ({bar_flt, wr_flt[3:0], rd_flt[2:0]}),
       .o_room     (flt_room),
       .o_flt_valid(o_flt_valid),
       .o_flt      (o_flt)

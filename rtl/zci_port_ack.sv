@@ -20,6 +20,7 @@ module zci_port_ack
     input  timeout_t          i_timeout,
     input  logic              i_flush = 1'b0,
     input  logic              i_owe = 1'b0,
+    input  logic              i_late_room,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic              o_free,
     output logic     [SW-1:0] o_free_slot,
@@ -36,7 +37,12 @@ module zci_port_ack
     logic              retired_r;
     logic [OWED_W-1:0] owed_r;
     logic [OWED_W-1:0] owed_nxt;
+    logic              ack_late;
     logic              ack_take;
+    logic [OWED_W-1:0] unlogged_r;
+    logic [OWED_W-1:0] unlogged_nxt;
+    logic              late_send_r;
+    logic              late_send_nxt;
     // The queue checks its own bound
     /* verilator lint_off UNUSEDSIGNAL */
     logic [ CNT_W-1:0] q_count;
@@ -60,8 +66,8 @@ module zci_port_ack
     // Absorb the acknowledges still owed by slots retired at their timeout.
     // The master acknowledges in handshake order, so the next ones it sends
     // belong to those slots and never to a slot delivered after them.
-    assign o_late   = i_ack && owed_r != '0 && !(RETIRE && i_flush);
-    assign ack_take = i_ack && !o_late;
+    assign ack_late = i_ack && owed_r != '0 && !(RETIRE && i_flush);
+    assign ack_take = i_ack && !ack_late;
 
     // A timed-out or flushed slot frees as if acknowledged, so its tracker retires
     assign o_free   = q_valid && (ack_take || (RETIRE && (o_fire || i_flush)));
@@ -69,19 +75,36 @@ module zci_port_ack
     // Count owed acknowledges, and forget them while the port is flushed,
     // because the master is reset before its quarantine is released. A
     // response held through a flush and taken after it owes one more.
+    // A late acknowledge moves from the owed count to the unlogged count until
+    // its fault queue takes the event. Both together hold at OWED_MAX, so no
+    // absorbed acknowledge loses its event, and a flush keeps unlogged events.
     logic [OWED_W:0] owed_sum;
+    logic [OWED_W:0] owed_cap;
 
     always_comb begin
+      unlogged_nxt = unlogged_r + OWED_W'(ack_late) - OWED_W'(late_send_r);
+      late_send_nxt = unlogged_nxt != '0 && i_late_room;
+
       owed_sum = {1'b0, owed_r} + (OWED_W + 1)'(RETIRE && o_fire) + (OWED_W + 1)'(RETIRE && i_owe) -
-          (OWED_W + 1)'(o_late);
-      owed_nxt = owed_sum > (OWED_W + 1)'(OWED_MAX) ? OWED_MAX : owed_sum[OWED_W-1:0];
+          (OWED_W + 1)'(ack_late);
+      owed_cap = (OWED_W + 1)'(OWED_MAX) - (OWED_W + 1)'(unlogged_nxt);
+      owed_nxt = owed_sum > owed_cap ? owed_cap[OWED_W-1:0] : owed_sum[OWED_W-1:0];
       if (RETIRE && i_flush) owed_nxt = '0;
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n) owed_r <= '0;
-      else owed_r <= owed_nxt;
+      if (!i_rst_n) begin
+        owed_r      <= '0;
+        unlogged_r  <= '0;
+        late_send_r <= 1'b0;
+      end else begin
+        owed_r      <= owed_nxt;
+        unlogged_r  <= unlogged_nxt;
+        late_send_r <= late_send_nxt;
+      end
     end
+
+    assign o_late = late_send_r;
 
     // Time the acknowledge of the oldest delivered slot. A gap cycle after a
     // retirement restarts the timer for the next slot, and so does a late
@@ -101,11 +124,16 @@ module zci_port_ack
 
 `ifndef SYNTHESIS
     a_late_not_fire :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_late && o_fire));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ack_late && o_fire));
     a_owed_only_retire :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) RETIRE || owed_r == '0);
     a_late_no_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_late |-> !o_free);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ack_late |-> !o_free);
+    a_late_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (OWED_W + 1)'(owed_r) + (OWED_W + 1)'(unlogged_r) <= (OWED_W + 1)'(OWED_MAX));
+    a_late_sent_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_late |-> unlogged_r != '0);
 `endif
   end else begin : g_no_ack
     assign o_free = i_done;

@@ -19,6 +19,7 @@ module zci_port_rd
     input timeout_t i_ack_timeout,
     input timeout_t i_resp_timeout,
     input logic     i_flt_room,
+    input logic     i_late_flt_room,
 
     input  logic                  i_arvalid,
     output logic                  o_arready,
@@ -85,8 +86,8 @@ module zci_port_rd
     /* verilator lint_on UNUSEDSIGNAL */
     output logic       o_snp_hold,
 
-    output logic [2:0] o_flt_valid,
-    output flt_t [2:0] o_flt
+    output logic [3:0] o_flt_valid,
+    output flt_t [3:0] o_flt
 );
 
   localparam int LEFT_W = LEN_W + 1;
@@ -286,6 +287,7 @@ module zci_port_rd
       .i_rack           (i_rack),
       .i_r_drop         (r_drop),
       .i_hold_owe       (hold_owe),
+      .i_late_room      (i_late_flt_room),
       .o_free_go        (free_go),
       .o_free_sel       (free_sel),
       .o_rack_valid     (o_rack_valid),
@@ -436,9 +438,9 @@ module zci_port_rd
   // Drained when no slot is open and no event to the trackers is pending
   assign o_drained = !(|busy) && !split_busy && !o_rdone_valid && !o_rack_valid;
 
-  // Fault events: checker, RACK timeout, R acceptance timeout
+  // Fault events: checker, RACK timeout, R acceptance timeout, late RACK
   always_comb begin
-    o_flt_valid   = {racc_fire, ack_fire || ack_late, chk_flt};
+    o_flt_valid   = {ack_late, racc_fire, ack_fire, chk_flt};
     o_flt[0].code = chk_syn;
     o_flt[0].port = port_t'(PORT);
     o_flt[0].id   = id_t'(i_arid);
@@ -456,11 +458,11 @@ module zci_port_rd
     o_flt[2].chan = CHAN_R;
 
     // A late RACK belongs to a retired read, so its event names no ID or address
-    if (ack_late) begin
-      o_flt[1].code = SYN_LATE_ACK;
-      o_flt[1].id   = '0;
-      o_flt[1].addr = '0;
-    end
+    o_flt[3].code = SYN_LATE_ACK;
+    o_flt[3].port = port_t'(PORT);
+    o_flt[3].id   = '0;
+    o_flt[3].addr = '0;
+    o_flt[3].chan = CHAN_R;
   end
 
 `ifndef SYNTHESIS

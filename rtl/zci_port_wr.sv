@@ -21,6 +21,7 @@ module zci_port_wr
     input timeout_t i_wdata_timeout,
     input logic     i_flt_room,
     input logic     i_wdata_flt_room,
+    input logic     i_late_flt_room,
 
     input  logic                  i_awvalid,
     output logic                  o_awready,
@@ -85,8 +86,8 @@ module zci_port_wr
     input  logic               i_bar_done,
     input  logic [ RESP_W-1:0] i_bar_resp,
 
-    output logic [3:0] o_flt_valid,
-    output flt_t [3:0] o_flt
+    output logic [4:0] o_flt_valid,
+    output flt_t [4:0] o_flt
 );
 
   localparam int PAGE_W = 12;
@@ -109,188 +110,121 @@ module zci_port_wr
   logic  [ DOMAIN_W-1:0] aw_domain;
   logic  [    BAR_W-1:0] aw_bar;
 
-  // Request checker on that AW
+  // Classify the AW
   txn_e                  chk_txn;
   logic                  chk_local;
-  logic  [   RESP_W-1:0] chk_resp;
   syn_e                  chk_syn;
   logic                  chk_no_wdata;
   logic  [  PIECE_W-1:0] chk_pieces;
-  // Writes answer with one B whatever the type
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                  chk_one_beat;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                  in_local;
+  logic  [   RESP_W-1:0] in_resp;
+  logic                  in_event;
+  logic                  in_mu;
+  logic                  in_mu_quar;
+  logic                  in_bar;
+  logic                  in_revisit;
+  logic  [   PROM_W-1:0] in_lines;
+  logic  [   LIDX_W-1:0] in_lidx0;
+  logic                  alloc;
 
-  zci_port_check #(
-      .LITE (LITE),
-      .WRITE(1'b1)
-  ) u_check (
-      .i_enable  (i_enable),
-      .i_snoop   ({1'b0, aw_snoop}),
-      .i_domain  (aw_domain),
-      .i_bar     (aw_bar),
-      .i_lock    (aw_lock),
-      .i_offset  (aw_addr[LINE_OFS_W-1:0]),
-      .i_line    (aw_addr[PAGE_W-1:LINE_OFS_W]),
-      .i_len     (aw_len),
-      .i_size    (aw_size),
-      .i_burst   (aw_burst),
-      .o_txn     (chk_txn),
-      .o_local   (chk_local),
-      .o_resp    (chk_resp),
-      .o_syn     (chk_syn),
-      .o_one_beat(chk_one_beat),
-      .o_no_wdata(chk_no_wdata),
-      .o_pieces  (chk_pieces)
+  zci_port_wr_class #(
+      .LITE(LITE)
+  ) u_class (
+      .i_enable     (i_enable),
+      .i_quar       (i_quar),
+      .i_was_pending(aw_was_pending),
+      .i_page_offset(aw_addr[PAGE_W-1:0]),
+      .i_len        (aw_len),
+      .i_size       (aw_size),
+      .i_burst      (aw_burst),
+      .i_lock       (aw_lock),
+      .i_snoop      (aw_snoop),
+      .i_domain     (aw_domain),
+      .i_bar        (aw_bar),
+      .o_txn        (chk_txn),
+      .o_chk_local  (chk_local),
+      .o_syn        (chk_syn),
+      .o_no_wdata   (chk_no_wdata),
+      .o_pieces     (chk_pieces),
+      .o_local      (in_local),
+      .o_resp       (in_resp),
+      .o_event      (in_event),
+      .o_mu         (in_mu),
+      .o_mu_quar    (in_mu_quar),
+      .o_bar        (in_bar),
+      .o_revisit    (in_revisit),
+      .o_lines      (in_lines),
+      .o_lidx0      (in_lidx0)
   );
 
-  // Classify the AW; a quarantined port answers everything with SLVERR
-  logic              in_local;
-  logic [RESP_W-1:0] in_resp;
-  logic              in_event;
-  logic              in_mu;
-  logic              in_mu_quar;
-  logic              in_bar;
-  logic              in_revisit;
-  logic [PROM_W-1:0] in_lines;
-  logic [LIDX_W-1:0] in_lidx0;
-  logic              alloc;
-
-  assign in_local = chk_local || i_quar;
-  assign in_resp = i_quar ? RESP_SLVERR : chk_resp;
-  assign in_event = chk_local && !i_quar;
-  assign in_mu = !LITE && txn_is_mem_update(chk_txn) && !in_local;
-
-  // Cancel a memory-update write that the quarantine caught in the AW register.
-  // It counted as write-pending there, so a tracker may wait for it and needs
-  // the cancel notice that a write with incomplete data gets.
-  assign in_mu_quar = !LITE && aw_was_pending && i_quar && txn_is_mem_update(chk_txn) && !chk_local;
-  assign in_bar = chk_txn == TXN_WRITE_BARRIER && !in_local;
   assign o_aw_local = chk_local;
-  assign in_revisit = aw_burst == BURST_WRAP && chk_pieces > PIECE_W'(1) &&
-                      aw_addr[LINE_OFS_W-1:0] != '0;
-  assign in_lines = in_local || chk_no_wdata ? '0 :
-                    LITE ? (in_revisit ? PROM_W'(2) : PROM_W'(1)) : PROM_W'(chk_pieces);
-  assign in_lidx0 = aw_burst == BURST_WRAP ?
-      aw_addr[PAGE_W-1:LINE_OFS_W] & ~(LIDX_W'(chk_pieces) - LIDX_W'(1)) :
-      aw_addr[PAGE_W-1:LINE_OFS_W];
 
   // Report a barrier half when the channel takes it
   assign o_bar_take = alloc && aw_bar[0] && !i_quar;
   assign o_bar_take_id = aw_id;
   assign o_bar_take_sync = aw_bar[1];
 
-  // Slot contents
-  addr_t [ SLOTS-1:0]              addr_r;
-  logic  [ SLOTS-1:0][ID_BITS-1:0] id_r;
-  txn_e  [ SLOTS-1:0]              txn_r;
-  logic  [ SLOTS-1:0][  QOS_W-1:0] qos_r;
-  logic  [ SLOTS-1:0][ PROT_W-1:0] prot_r;
-  logic  [ SLOTS-1:0][ RESP_W-1:0] lresp_r;
-  logic  [ SLOTS-1:0][ RESP_W-1:0] cresp_r;
-  trk_t  [ SLOTS-1:0]              trk_r;
-  logic  [ SLOTS-1:0][PIECE_W-1:0] pieces_r;
-  logic  [ SLOTS-1:0][PIECE_W-1:0] left_r;
-  logic  [ SLOTS-1:0][ LIDX_W-1:0] lidx0_r;
-  logic  [ SLOTS-1:0]              local_r;
-  logic  [ SLOTS-1:0]              mu_r;
-  logic  [ SLOTS-1:0]              bar_r;
-  logic  [ SLOTS-1:0]              bar_wait;
-  logic  [ SLOTS-1:0]              bar_hold;
-  logic                            bar_pend_nxt;
-  logic                            bar_pend;
-  logic  [ SLOTS-1:0]              excl_r;
-  logic  [ SLOTS-1:0]              nodata_r;
-  logic  [ SLOTS-1:0]              multi_r;
-  logic  [ SLOTS-1:0]              qnew_r;
-  logic  [ SLOTS-1:0]              wfull_r;
-  logic  [ SLOTS-1:0]              queued_r;
-  logic  [ SLOTS-1:0]              cancel_r;
-  logic  [ SLOTS-1:0]              sent_r;
-  logic  [ SLOTS-1:0]              sent_any_r;
-  logic  [ SLOTS-1:0]              delivered_r;
-  logic  [ SLOTS-1:0]              done_set;
-  logic                            offer_taken;
-  logic  [WBUF_W-1:0]              offer_line;
-  logic                            b_pop;
-  logic  [    SW-1:0]              b_slot;
-
-  // Slot table
-  // Checked by assertions only, because AWREADY already promised the slot
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                            free_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  [    SW-1:0]              free_slot;
-  logic                            free_next;
-  // Writes check same-ID order at the queue head instead
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic  [ SLOTS-1:0]              alloc_match;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic  [ SLOTS-1:0]              query_match;
-  logic                            pick_valid;
-  logic  [    SW-1:0]              pick_slot;
-  logic                            pick_take;
-  // B responses start from the done bit, one cycle after completion
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                            fast_unused;
-  logic  [    SW-1:0]              fast_slot_unused;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                            free_valid_in;
-  logic  [    SW-1:0]              free_slot_in;
-  logic  [ SLOTS-1:0]              busy;
-  logic  [ SLOTS-1:0][  SLOTS-1:0] older;
-  logic  [    SW-1:0]              nf_head;
-
-  zci_slot_table #(
-      .SLOTS  (SLOTS),
-      .ID_BITS(ID_BITS),
-      .AGE    (!LITE)
-  ) u_slots (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_alloc       (alloc),
-      .i_alloc_id    (aw_id),
-      .i_alloc_done  (in_local && chk_no_wdata),
-      .o_free_valid  (free_valid),
-      .o_free_slot   (free_slot),
-      .o_free_next   (free_next),
-      .o_alloc_match (alloc_match),
-      .i_query_id    (id_r[nf_head]),
-      .o_query_match (query_match),
-      .i_done_set    (done_set),
-      .o_pick_valid  (pick_valid),
-      .o_pick_slot   (pick_slot),
-      .i_pick_take   (pick_take),
-      .o_fast_valid  (fast_unused),
-      .o_fast_slot   (fast_slot_unused),
-      .i_fast_take   (1'b0),
-      .i_release     (pick_take),
-      .i_release_slot(pick_slot),
-      .i_free        (free_valid_in),
-      .i_free_slot   (free_slot_in),
-      .o_busy        (busy),
-      .o_older       (older)
-  );
+  // Slot fields and state
+  addr_t [   SLOTS-1:0]              addr_r;
+  logic  [   SLOTS-1:0][ID_BITS-1:0] id_r;
+  txn_e  [   SLOTS-1:0]              txn_r;
+  logic  [   SLOTS-1:0][  QOS_W-1:0] qos_r;
+  logic  [   SLOTS-1:0][ PROT_W-1:0] prot_r;
+  logic  [   SLOTS-1:0][ RESP_W-1:0] lresp_r;
+  logic  [   SLOTS-1:0][ RESP_W-1:0] cresp_r;
+  trk_t  [   SLOTS-1:0]              trk_r;
+  logic  [   SLOTS-1:0][PIECE_W-1:0] pieces_r;
+  logic  [   SLOTS-1:0][ LIDX_W-1:0] lidx0_r;
+  logic  [   SLOTS-1:0]              local_r;
+  logic  [   SLOTS-1:0]              mu_r;
+  logic  [   SLOTS-1:0]              bar_r;
+  logic  [   SLOTS-1:0]              bar_hold;
+  logic                              bar_pend_nxt;
+  logic                              bar_pend;
+  logic  [   SLOTS-1:0]              excl_r;
+  logic  [   SLOTS-1:0]              nodata_r;
+  logic  [   SLOTS-1:0]              multi_r;
+  logic  [   SLOTS-1:0]              qnew_r;
+  logic  [   SLOTS-1:0]              wfull_r;
+  logic  [   SLOTS-1:0]              cancel_r;
+  logic  [   SLOTS-1:0]              sent_r;
+  logic  [   SLOTS-1:0]              sent_any_r;
+  logic  [   SLOTS-1:0]              delivered_r;
+  logic                              offer_taken;
+  logic  [  WBUF_W-1:0]              offer_line;
+  logic                              b_pop;
+  logic  [      SW-1:0]              b_slot;
+  logic  [      SW-1:0]              free_slot;
+  logic                              free_next;
+  logic  [   SLOTS-1:0]              query_match;
+  logic                              pick_valid;
+  logic  [      SW-1:0]              pick_slot;
+  logic                              pick_take;
+  logic                              free_valid_in;
+  logic  [      SW-1:0]              free_slot_in;
+  logic  [   SLOTS-1:0]              busy;
+  logic  [   SLOTS-1:0][  SLOTS-1:0] older;
+  logic  [      SW-1:0]              nf_head;
 
   // W data, buffer lines and their accounting
-  logic                            steer_pop;
-  logic                            cancel;
-  logic                            wto_fire;
-  logic [      SW-1:0]             head_slot;
-  logic                            head_drain;
-  logic                            head_mu;
-  logic [ PIECE_W-1:0]             closed_cnt;
-  logic                            room_worst;
-  logic                            room_offered;
-  logic [PROM_CNT-1:0]             fits_used;
-  logic [PROM_CNT-1:0]             fits_normal;
-  logic [   LINES-1:0]             own;
-  logic [   LINES-1:0][    SW-1:0] owner;
-  logic [   LINES-1:0][LIDX_W-1:0] line_lidx;
-  logic [   LINES-1:0]             line_start;
-  logic [   LINES-1:0]             closed;
-  logic [   LINES-1:0]             lsent;
-  logic [   LINES-1:0]             line_full;
+  logic                              steer_pop;
+  logic                              cancel;
+  logic                              wto_fire;
+  logic  [      SW-1:0]              head_slot;
+  logic                              head_drain;
+  logic                              head_mu;
+  logic  [ PIECE_W-1:0]              closed_cnt;
+  logic                              room_worst;
+  logic                              room_offered;
+  logic  [PROM_CNT-1:0]              fits_used;
+  logic  [PROM_CNT-1:0]              fits_normal;
+  logic  [   LINES-1:0]              own;
+  logic  [   LINES-1:0][     SW-1:0] owner;
+  logic  [   LINES-1:0][ LIDX_W-1:0] line_lidx;
+  logic  [   LINES-1:0]              line_start;
+  logic  [   LINES-1:0]              closed;
+  logic  [   LINES-1:0]              lsent;
+  logic  [   LINES-1:0]              line_full;
 
   zci_port_wdata #(
       .LITE   (LITE),
@@ -411,129 +345,84 @@ module zci_port_wr
       .o_sent_line  (offer_line)
   );
 
-  // Slot state
-  logic [ SLOTS-1:0][1:0] cpl_hits;
-  logic [RESP_W-1:0]      cpl_worst[SLOTS];
-
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      cpl_hits[i]  = '0;
-      cpl_worst[i] = cresp_r[i];
-    end
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      if (i_cpl_valid[s] && i_cpl[s].is_write) begin
-        cpl_hits[i_cpl[s].slot[SW-1:0]][s] = 1'b1;
-        if (i_cpl[s].resp[RESP_W-1:0] > cpl_worst[i_cpl[s].slot[SW-1:0]]) begin
-          cpl_worst[i_cpl[s].slot[SW-1:0]] = i_cpl[s].resp[RESP_W-1:0];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (alloc) begin
-      addr_r[free_slot]   <= aw_addr;
-      id_r[free_slot]     <= aw_id;
-      txn_r[free_slot]    <= chk_txn;
-      qos_r[free_slot]    <= aw_qos;
-      prot_r[free_slot]   <= aw_prot;
-      lresp_r[free_slot]  <= in_resp;
-      lidx0_r[free_slot]  <= in_lidx0;
-      local_r[free_slot]  <= in_local;
-      mu_r[free_slot]     <= in_mu;
-      bar_r[free_slot]    <= in_bar;
-      excl_r[free_slot]   <= aw_lock;
-      nodata_r[free_slot] <= chk_no_wdata;
-      multi_r[free_slot]  <= !in_local && chk_pieces > PIECE_W'(1);
-    end
-    for (int i = 0; i < SLOTS; i++) begin
-      if (alloc && free_slot == SW'(i)) begin
-        cresp_r[i]  <= RESP_OKAY;
-        left_r[i]   <= in_local || in_bar ? '0 : chk_pieces;
-        pieces_r[i] <= chk_pieces;
-      end else begin
-        cresp_r[i] <= cpl_worst[i];
-        if (i_bar_done && bar_wait[i]) cresp_r[i] <= i_bar_resp;
-        left_r[i] <= left_r[i] - PIECE_W'(cpl_hits[i][0]) - PIECE_W'(cpl_hits[i][1]);
-        if (cancel && LITE && !head_drain && head_slot == SW'(i)) begin
-          left_r[i]   <= left_r[i] - PIECE_W'(cpl_hits[i][0]) - PIECE_W'(cpl_hits[i][1]) -
-                         (pieces_r[i] - closed_cnt);
-          pieces_r[i] <= closed_cnt;
-        end
-        if (cancel && !LITE && !head_drain && head_slot == SW'(i)) left_r[i] <= '0;
-      end
-    end
-    for (int s = 0; s < NUM_SLICES; s++) begin
-      if (i_cpl_valid[s] && i_cpl[s].is_write) trk_r[i_cpl[s].slot[SW-1:0]] <= i_cpl[s].trk;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wfull_r     <= '0;
-      queued_r    <= '0;
-      cancel_r    <= '0;
-      sent_r      <= '0;
-      sent_any_r  <= '0;
-      delivered_r <= '0;
-      qnew_r      <= '0;
-    end else begin
-      if (steer_pop) wfull_r[head_slot] <= 1'b1;
-      if (cancel && !head_drain) cancel_r[head_slot] <= 1'b1;
-      if (accepted) sent_any_r[o_req.slot[SW-1:0]] <= 1'b1;
-      if (accepted && last_piece) begin
-        sent_r[o_req.slot[SW-1:0]]   <= 1'b1;
-        queued_r[o_req.slot[SW-1:0]] <= 1'b0;
-      end
-      if (normal_skip && normal_pop) queued_r[nf_head] <= 1'b0;
-      if (mu_skip) queued_r[mf_head] <= 1'b0;
-      if (b_pop) delivered_r[b_slot] <= 1'b1;
-      if (alloc) begin
-        wfull_r[free_slot]     <= chk_no_wdata;
-        queued_r[free_slot]    <= !in_local && !in_bar;
-        cancel_r[free_slot]    <= 1'b0;
-        sent_r[free_slot]      <= 1'b0;
-        sent_any_r[free_slot]  <= 1'b0;
-        delivered_r[free_slot] <= 1'b0;
-        qnew_r[free_slot]      <= i_quar;
-      end
-    end
-  end
-
-  // A write is done when its data is in, its pieces are sent and all have completed
-  always_comb begin
-    for (int i = 0; i < SLOTS; i++) begin
-      done_set[i] = busy[i] && wfull_r[i] && !queued_r[i] && left_r[i] == '0 && !bar_wait[i];
-    end
-  end
-
-  // Barrier AW half
-  // A write counts as complete once its fabric completions are in, or when
-  // the port answered it. A cancelled write never needs the fabric, and a
-  // write still collecting W data is not complete.
-  logic [SLOTS-1:0] bar_complete;
-  logic [SLOTS-1:0] free_vec;
-
-  assign bar_complete = done_set | local_r | cancel_r;
-  assign free_vec = free_valid_in ? SLOTS'(1) << free_slot_in : '0;
-
-  zci_port_wr_bar #(
-      .SLOTS(SLOTS)
-  ) u_bar (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_quar     (i_quar),
-      .i_take     (alloc && in_bar),
-      .i_take_slot(free_slot),
-      .i_busy     (busy),
-      .i_free     (free_vec),
-      .i_complete (bar_complete),
-      .o_pend_nxt (bar_pend_nxt),
-      .o_pend     (bar_pend),
-      .o_wait     (bar_wait),
-      .o_hold     (bar_hold),
-      .o_bar_ready(o_bar_ready),
-      .i_bar_done (i_bar_done)
+  // Slot table, fields and completions
+  zci_port_wr_slots #(
+      .LITE   (LITE),
+      .ID_BITS(ID_BITS),
+      .SLOTS  (SLOTS)
+  ) u_slots (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_quar        (i_quar),
+      .i_alloc       (alloc),
+      .i_aw_id       (aw_id),
+      .i_aw_addr     (aw_addr),
+      .i_aw_qos      (aw_qos),
+      .i_aw_prot     (aw_prot),
+      .i_aw_lock     (aw_lock),
+      .i_txn         (chk_txn),
+      .i_resp        (in_resp),
+      .i_local       (in_local),
+      .i_mu          (in_mu),
+      .i_bar         (in_bar),
+      .i_no_wdata    (chk_no_wdata),
+      .i_pieces      (chk_pieces),
+      .i_lidx0       (in_lidx0),
+      .o_free_slot   (free_slot),
+      .o_free_next   (free_next),
+      .o_busy        (busy),
+      .o_older       (older),
+      .o_addr        (addr_r),
+      .o_id          (id_r),
+      .o_txn         (txn_r),
+      .o_qos         (qos_r),
+      .o_prot        (prot_r),
+      .o_lresp       (lresp_r),
+      .o_cresp       (cresp_r),
+      .o_trk         (trk_r),
+      .o_pieces      (pieces_r),
+      .o_lidx0       (lidx0_r),
+      .o_local       (local_r),
+      .o_mu          (mu_r),
+      .o_bar         (bar_r),
+      .o_excl        (excl_r),
+      .o_nodata      (nodata_r),
+      .o_multi       (multi_r),
+      .o_qnew        (qnew_r),
+      .o_wfull       (wfull_r),
+      .o_cancel      (cancel_r),
+      .o_sent        (sent_r),
+      .o_sent_any    (sent_any_r),
+      .o_delivered   (delivered_r),
+      .i_steer_pop   (steer_pop),
+      .i_cancel_now  (cancel),
+      .i_head_drain  (head_drain),
+      .i_head_slot   (head_slot),
+      .i_closed_cnt  (closed_cnt),
+      .i_normal_head (nf_head),
+      .o_query_match (query_match),
+      .i_normal_skip (normal_skip),
+      .i_normal_pop  (normal_pop),
+      .i_mu_head     (mf_head),
+      .i_mu_skip     (mu_skip),
+      .i_accepted    (accepted),
+      .i_last_piece  (last_piece),
+      .i_req_slot    (o_req.slot[SW-1:0]),
+      .i_cpl_valid   (i_cpl_valid),
+      .i_cpl         (i_cpl),
+      .o_pick_valid  (pick_valid),
+      .o_pick_slot   (pick_slot),
+      .i_pick_take   (pick_take),
+      .i_b_pop       (b_pop),
+      .i_b_slot      (b_slot),
+      .i_free        (free_valid_in),
+      .i_free_slot   (free_slot_in),
+      .o_bar_pend_nxt(bar_pend_nxt),
+      .o_bar_pend    (bar_pend),
+      .o_bar_hold    (bar_hold),
+      .o_bar_ready   (o_bar_ready),
+      .i_bar_done    (i_bar_done),
+      .i_bar_resp    (i_bar_resp)
   );
 
   // AW acceptance
@@ -594,13 +483,10 @@ module zci_port_wr
   );
 
   // Responses, WACK and the notices to the trackers
-  logic           bacc_fire;
-  addr_t          b_addr;
-  logic           ack_fire;
-  logic           ack_late;
-  logic  [SW-1:0] ack_slot;
-  logic           resp_wpend;
-  logic           resp_drained;
+  logic [2:0] resp_flt_valid;
+  flt_t [2:0] resp_flt;
+  logic       resp_wpend;
+  logic       resp_drained;
 
   zci_port_wr_resp #(
       .PORT   (PORT),
@@ -641,7 +527,6 @@ module zci_port_wr
       .i_bready        (i_bready),
       .o_bid           (o_bid),
       .o_bresp         (o_bresp),
-      .o_b_addr        (b_addr),
       .i_wack          (i_wack),
       .o_b_pop         (b_pop),
       .o_b_slot        (b_slot),
@@ -661,53 +546,35 @@ module zci_port_wr
       .o_drained       (resp_drained),
       .o_free_valid    (free_valid_in),
       .o_free_slot     (free_slot_in),
-      .o_ack_fire      (ack_fire),
-      .o_ack_late      (ack_late),
-      .o_bacc_fire     (bacc_fire)
+      .o_flt_valid     (resp_flt_valid),
+      .o_flt           (resp_flt),
+      .i_late_room     (i_late_flt_room)
   );
 
-  assign ack_slot  = free_slot_in;
   assign o_wpend   = resp_wpend || aw_wpend;
 
   // An AW still in the register keeps the port from draining
   assign o_drained = resp_drained && !aw_held;
 
-
-  // Fault events: checker, WACK timeout, B acceptance timeout, W data timeout
+  // Fault events: checker, WACK timeout, B acceptance timeout, W data timeout, late WACK
   always_comb begin
-    o_flt_valid   = {wto_fire, bacc_fire, ack_fire || ack_late, alloc && in_event};
+    o_flt_valid   = {resp_flt_valid[2], wto_fire, resp_flt_valid[1:0], alloc && in_event};
     o_flt[0].code = chk_syn;
     o_flt[0].port = port_t'(PORT);
     o_flt[0].id   = id_t'(aw_id);
     o_flt[0].addr = aw_addr;
     o_flt[0].chan = CHAN_AW;
-    o_flt[1].code = SYN_WACK_TIMEOUT;
-    o_flt[1].port = port_t'(PORT);
-    o_flt[1].id   = id_t'(id_r[ack_slot]);
-    o_flt[1].addr = addr_r[ack_slot];
-    o_flt[1].chan = CHAN_B;
-    o_flt[2].code = SYN_B_ACCEPT_TIMEOUT;
-    o_flt[2].port = port_t'(PORT);
-    o_flt[2].id   = id_t'(o_bid);
-    o_flt[2].addr = b_addr;
-    o_flt[2].chan = CHAN_B;
+    o_flt[1]      = resp_flt[0];
+    o_flt[2]      = resp_flt[1];
     o_flt[3].code = SYN_WDATA_TIMEOUT;
     o_flt[3].port = port_t'(PORT);
     o_flt[3].id   = id_t'(id_r[head_slot]);
     o_flt[3].addr = addr_r[head_slot];
     o_flt[3].chan = CHAN_W;
-
-    // A late WACK belongs to a retired write, so its event names no ID or address
-    if (ack_late) begin
-      o_flt[1].code = SYN_LATE_ACK;
-      o_flt[1].id   = '0;
-      o_flt[1].addr = '0;
-    end
+    o_flt[4]      = resp_flt[2];
   end
 
 `ifndef SYNTHESIS
-  a_alloc_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> free_valid);
   a_fabric_supported :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_req_valid |-> txn_supported(
       o_req.txn
@@ -717,18 +584,6 @@ module zci_port_wr
   a_cancel_not_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    cancel && !head_drain && !LITE |-> !sent_any_r[head_slot]);
-`endif
-
-`ifndef SYNTHESIS
-  // A slot gets completions only for pieces it sent, and never more than it sent
-  for (genvar i = 0; i < SLOTS; i++) begin : g_check
-    a_cpl_sent :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     cpl_hits[i] != '0 |-> busy[i] && sent_any_r[i]);
-    a_cpl_counted :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     PIECE_W'(cpl_hits[i][0]) + PIECE_W'(cpl_hits[i][1]) <= left_r[i]);
-  end
 `endif
 
 endmodule

@@ -43,14 +43,13 @@ module zci_port_wr_resp
     input logic i_aw_mu,
     input line_addr_t i_aw_line,
 
-    output logic                o_bvalid,
-    input  logic                i_bready,
-    output logic  [ID_BITS-1:0] o_bid,
-    output logic  [ RESP_W-1:0] o_bresp,
-    output addr_t               o_b_addr,
-    input  logic                i_wack,
-    output logic                o_b_pop,
-    output logic  [     SW-1:0] o_b_slot,
+    output logic               o_bvalid,
+    input  logic               i_bready,
+    output logic [ID_BITS-1:0] o_bid,
+    output logic [ RESP_W-1:0] o_bresp,
+    input  logic               i_wack,
+    output logic               o_b_pop,
+    output logic [     SW-1:0] o_b_slot,
 
     input logic [NUM_SLICES-1:0] i_cpl_valid,
     input cpl_t [NUM_SLICES-1:0] i_cpl,
@@ -72,9 +71,11 @@ module zci_port_wr_resp
 
     output logic          o_free_valid,
     output logic [SW-1:0] o_free_slot,
-    output logic          o_ack_fire,
-    output logic          o_ack_late,
-    output logic          o_bacc_fire
+
+    // Fault events: WACK timeout, B acceptance timeout, late WACK
+    output logic [2:0] o_flt_valid,
+    output flt_t [2:0] o_flt,
+    input  logic       i_late_room
 );
 
   localparam int BDEPTH = 2;
@@ -155,7 +156,6 @@ module zci_port_wr_resp
   assign o_bvalid = bhold_valid_r || bshow_head;
   assign o_bid = bhold_valid_r ? bhold_id_r : bq_id;
   assign o_bresp = bhold_valid_r ? bhold_resp_r : bq_resp;
-  assign o_b_addr = bhold_valid_r ? bhold_addr_r : i_addr[b_slot];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -197,12 +197,16 @@ module zci_port_wr_resp
     end
   end
 
-  // Pieces of a split write retire as they complete; the B follows the last
+  // Pieces of a split write retire as they complete; the B follows the last.
+  // The pick of the next pending piece is registered, so that the 128-wide
+  // priority search stays off the path to o_bdone.
   logic     [DONE_BITS-1:0] pdone_r;
+  logic     [DONE_BITS-1:0] pdone_nxt;
   logic     [DONE_BITS-1:0] pdone_set;
   logic     [DONE_BITS-1:0] pdone_clr;
-  logic                     pdone_any;
-  trk_ref_t                 pdone_pick;
+  logic                     pdone_any_r;
+  trk_ref_t                 pdone_pick_r;
+  trk_ref_t                 pdone_pick_nxt;
 
   always_comb begin
     pdone_set = '0;
@@ -211,26 +215,29 @@ module zci_port_wr_resp
         pdone_set[s*NUM_TRK+int'(i_cpl[s].trk)] = 1'b1;
       end
     end
-    pdone_pick = '0;
+    pdone_clr = '0;
+    if (!bdone_valid_r && pdone_any_r) pdone_clr[$bits(trk_ref_t)'(pdone_pick_r)] = 1'b1;
+    pdone_nxt = (pdone_r & ~pdone_clr) | pdone_set;
+    pdone_pick_nxt = '0;
     for (int i = DONE_BITS - 1; i >= 0; i--) begin
-      if (pdone_r[i]) pdone_pick = trk_ref_t'(i);
+      if (pdone_nxt[i]) pdone_pick_nxt = trk_ref_t'(i);
     end
   end
 
-  assign pdone_any = |pdone_r;
-
-  always_comb begin
-    pdone_clr = '0;
-    if (!bdone_valid_r && pdone_any) pdone_clr[$bits(trk_ref_t)'(pdone_pick)] = 1'b1;
-  end
-
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) pdone_r <= '0;
-    else pdone_r <= (pdone_r & ~pdone_clr) | pdone_set;
+    if (!i_rst_n) begin
+      pdone_r      <= '0;
+      pdone_any_r  <= 1'b0;
+      pdone_pick_r <= '0;
+    end else begin
+      pdone_r      <= pdone_nxt;
+      pdone_any_r  <= |pdone_nxt;
+      pdone_pick_r <= pdone_pick_nxt;
+    end
   end
 
-  assign o_bdone_valid = bdone_valid_r || pdone_any;
-  assign o_bdone = bdone_valid_r ? bdone_r : pdone_pick;
+  assign o_bdone_valid = bdone_valid_r || pdone_any_r;
+  assign o_bdone = bdone_valid_r ? bdone_r : pdone_pick_r;
 
   // B acceptance timeout; B responses are then dropped until release
   // A held B is timed only after the release and while a B waits behind it.
@@ -310,6 +317,7 @@ module zci_port_wr_resp
   // A held B that the master takes after the release belongs to a write
   // retired in the drop, so its WACK counts as late.
   logic              ack_fire;
+  logic              ack_late;
   logic     [SW-1:0] ack_slot;
   logic              wack_valid_r;
   trk_ref_t          wack_r;
@@ -327,10 +335,11 @@ module zci_port_wr_resp
       .i_timeout  (i_ack_timeout),
       .i_flush    (quar_r || bdrop_r),
       .i_owe      (bhold_take && !quar_r && !bdrop_r),
+      .i_late_room(i_late_room),
       .o_free     (free_valid_in),
       .o_free_slot(ack_slot),
       .o_fire     (ack_fire),
-      .o_late     (o_ack_late)
+      .o_late     (ack_late)
   );
 
   assign o_free_slot = ack_slot;
@@ -360,7 +369,7 @@ module zci_port_wr_resp
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) drained_r <= 1'b0;
     else
-      drained_r <= !(|i_busy) && !pdone_any && !bdone_valid_r && !wack_valid_r &&
+      drained_r <= !(|i_busy) && !pdone_any_r && !bdone_valid_r && !wack_valid_r &&
                    !wcancel_valid_r && !mu_bdone_valid_r;
   end
 
@@ -370,10 +379,41 @@ module zci_port_wr_resp
   assign o_b_pop      = b_pop;
   assign o_b_slot     = b_slot;
   assign o_free_valid = free_valid_in;
-  assign o_ack_fire   = ack_fire;
-  assign o_bacc_fire  = bacc_fire;
+
+  // Name the write of a timeout. A late WACK belongs to a retired write, so
+  // its event names no ID or address.
+  always_comb begin
+    o_flt_valid   = {ack_late, bacc_fire, ack_fire};
+    o_flt[0].code = SYN_WACK_TIMEOUT;
+    o_flt[0].port = port_t'(PORT);
+    o_flt[0].id   = id_t'(i_id[ack_slot]);
+    o_flt[0].addr = i_addr[ack_slot];
+    o_flt[0].chan = CHAN_B;
+    o_flt[1].code = SYN_B_ACCEPT_TIMEOUT;
+    o_flt[1].port = port_t'(PORT);
+    o_flt[1].id   = id_t'(o_bid);
+    o_flt[1].addr = bhold_valid_r ? bhold_addr_r : i_addr[b_slot];
+    o_flt[1].chan = CHAN_B;
+    o_flt[2].code = SYN_LATE_ACK;
+    o_flt[2].port = port_t'(PORT);
+    o_flt[2].id   = '0;
+    o_flt[2].addr = '0;
+    o_flt[2].chan = CHAN_B;
+  end
 
 `ifndef SYNTHESIS
+  trk_ref_t pdone_first;
+
+  always_comb begin
+    pdone_first = '0;
+    for (int i = DONE_BITS - 1; i >= 0; i--) begin
+      if (pdone_r[i]) pdone_first = trk_ref_t'(i);
+    end
+  end
+
+  a_pdone_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   pdone_any_r == (pdone_r != '0) && (!pdone_any_r || pdone_pick_r == pdone_first));
   a_b_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_bvalid && !i_bready |=> o_bvalid && $stable(
