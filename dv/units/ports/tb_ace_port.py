@@ -443,6 +443,59 @@ async def test_timeouts(dut):
 
 
 @cocotb.test()
+async def test_late_ack_burst(dut):
+    """Owed RACKs and WACKs sent back to back, with checker events competing, are all logged."""
+    env = await make_env(dut, seed=61)
+    count = 12
+    env.ack_timeout = 10
+    env.ack_lost = True
+    env.p_rready = 1.0
+    env.p_bready = 1.0
+
+    # Let every acknowledge time out, so that the port owes one for each
+    for n in range(count):
+        rd = env.read(RS, addr=addr_in(0, 200 + n), rid=n)
+        wr = env.write(WB, addr=addr_in(1, 220 + n), wid=n)
+        env.expect_flt.append((SYN_RACK_TIMEOUT, 0, rd.id, rd.addr, CHAN_R))
+        env.expect_flt.append((SYN_WACK_TIMEOUT, 0, wr.id, wr.addr, CHAN_B))
+    await env.run()
+    timeouts = (SYN_RACK_TIMEOUT, SYN_WACK_TIMEOUT)
+    for _ in range(40 * count):
+        if sum(1 for f in env.seen_flt if f[0] in timeouts) == 2 * count:
+            break
+        await env.step()
+    env.ack_lost = False
+    dut._log.info("late ack burst: %d acknowledge timeouts logged by cycle %d",
+                  sum(1 for f in env.seen_flt if f[0] in timeouts), env.cycle)
+
+    # Send all owed acknowledges in consecutive cycles while illegal requests
+    # keep the checker sources of both channels busy
+    start = env.cycle
+    mark = len(env.seen_flt)
+    first_rack = len(env.rack_cycles)
+    for _ in range(count):
+        env.rack_queue.append((start, None))
+        env.wack_queue.append((start, None))
+        env.expect_flt.append((SYN_LATE_ACK, 0, 0, 0, CHAN_R))
+        env.expect_flt.append((SYN_LATE_ACK, 0, 0, 0, CHAN_B))
+    for n in range(count):
+        env.read(snoop=0b0100, domain=0b01, addr=addr_in(0, 240 + n), rid=n % 8)
+        env.write(snoop=0b110, domain=0b01, addr=addr_in(1, 260 + n), wid=n % 4)
+    await env.run()
+
+    burst = env.rack_cycles[first_rack:first_rack + count]
+    if burst != list(range(start + 1, start + 1 + count)):
+        env.error(f"late RACKs sent in cycles {burst}, expected {count} consecutive cycles")
+    late = [f for f in env.seen_flt[mark:] if f[0] == SYN_LATE_ACK]
+    for chan, name in ((CHAN_R, "RACK"), (CHAN_B, "WACK")):
+        got = sum(1 for f in late if f[4] == chan)
+        dut._log.info("late ack burst: %d of %d late %s events logged", got, count, name)
+        if got != count:
+            env.error(f"{got} LATE_ACK events for {name}, expected {count}")
+    env.finish()
+
+
+@cocotb.test()
 async def test_random_traffic(dut):
     """Random reads, writes and snoops with backpressure on every channel."""
     env = await make_env(dut, seed=14)

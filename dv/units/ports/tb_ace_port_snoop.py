@@ -61,6 +61,9 @@ class SnoopScript:
         self.cd_out = []
         self.open = None
         self.checking = True
+        self.cd_ready = True
+        self.cd_dropped = 0
+        self.cd_offers = []
         self.release_pending = False
         self.released_at = None
         env.snoop_hook = self.step
@@ -122,15 +125,22 @@ class SnoopScript:
             self.release_pending = False
             self.released_at = self.env.cycle
 
-        # Engine: offer snoops and collect what the port passes on
+        # Engine: offer snoops and collect what the port passes on. In a
+        # quarantined cycle the engine ignores CR and takes and drops CD.
+        gone = bool(self.env.quar)
         if self.cur is None and self.offer:
             self.cur = self.offer.popleft()
         dut.i_snp_valid.value = int(self.cur is not None)
-        if int(dut.o_cr_valid.value):
+        if int(dut.o_cr_valid.value) and not gone:
             self.cr_out.append(CR.unpack(int(dut.o_cr.value))["resp"])
             self.check_cr(self.cr_out[-1])
-        dut.i_cd_ready.value = 1
-        if int(dut.o_cd_valid.value):
+        cd_ready = gone or self.cd_ready
+        dut.i_cd_ready.value = int(cd_ready)
+        cd_valid = int(dut.o_cd_valid.value)
+        self.cd_offers.append((self.env.cycle, gone, cd_valid))
+        if cd_valid and gone:
+            self.cd_dropped += 1
+        elif cd_valid and cd_ready:
             self.cd_out.append(CD.unpack(int(dut.o_cd.value))["data"])
             self.check_cd(self.cd_out[-1])
         if self.cur is not None:
@@ -446,6 +456,40 @@ async def test_answers_in_quarantine(dut):
     await env.run(20, until_idle=False)
     check_passed(env, script, own)
     dut._log.info("answers in quarantine: passed on %s", script.cr_out)
+    env.finish()
+
+
+@cocotb.test()
+async def test_cd_offered_at_quarantine(dut):
+    """A CD beat offered when the quarantine starts is dropped by the engine, and none follows it."""
+    env, script = await make(dut, 52)
+    script.cd_ready = False
+    cut = script.snoop(Answer(env.rng, 0b00001))
+    await wait_for(env, lambda: cut.cd_sent == 4, what="CD line")
+    await wait_for(env, lambda: script.cd_offers[-1][2], what="CD offer")
+    await env.run(3, until_idle=False)
+    await quarantine(env, 10)
+
+    # The beat stays offered in the first quarantine cycle only
+    gone = [valid for _, quar, valid in script.cd_offers if quar]
+    dut._log.info("CD at quarantine: offered %s in the quarantine cycles", gone[:4])
+    if not gone or gone[0] != 1:
+        env.error(f"CD offer in the first quarantine cycle {gone[:1]}, expected 1")
+    if any(gone[1:]):
+        env.error(f"CD offered in later quarantine cycles {gone[:10]}")
+    if script.cd_out:
+        env.error(f"{len(script.cd_out)} CD beats passed on with the engine not ready")
+    if script.cd_dropped != 1:
+        env.error(f"{script.cd_dropped} CD beats dropped by the engine, expected 1")
+
+    # Nothing is owed, so the release goes ahead and the next snoop gets its own data
+    script.cd_ready = True
+    await release(env, script, limit=20)
+    script.cr_out = []
+    own = script.snoop(Answer(env.rng, 0b00001))
+    await wait_for(env, script.answered, what="answers")
+    await env.run(20, until_idle=False)
+    check_passed(env, script, [own])
     env.finish()
 
 
