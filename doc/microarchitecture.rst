@@ -288,13 +288,18 @@ Complete that the port answers by design, and reads answered in quarantine,
 are not held, and a quarantine or an R acceptance timeout clears every hold.
 The RACK never waits for a snoop, so the hold cannot deadlock the snoop unit.
 
-The write side of a port is split into ``zci_port_wr`` (checker, slot fields and
-state, AW acceptance and the ACE AW register in ``zci_port_wr_aw``, W data and
-buffer accounting through ``zci_port_wdata``, and the barrier AW half in
-``zci_port_wr_bar``), ``zci_port_wr_req`` (the normal and memory-update queues
-and the offer register towards the arbiter) and ``zci_port_wr_resp`` (the B
-queue, tracker done pulses, WACK order, the B acceptance timeout and the notices
-of pending, cancelled and finished memory-update writes).
+The write side of a port is ``zci_port_wr``, which joins ``zci_port_wr_aw``
+(AW acceptance and the ACE AW register), ``zci_port_wr_class`` (the checker and
+what the channel does with the AW at the head), ``zci_port_wr_slots`` (the slot
+table, the fields and state of every slot, completion counting and the barrier
+AW half in ``zci_port_wr_bar``), ``zci_port_wdata`` (W data and buffer
+accounting), ``zci_port_wr_req`` (the normal and memory-update queues and the
+offer register towards the arbiter) and ``zci_port_wr_resp`` (the B queue,
+tracker done pulses, WACK order, the B acceptance timeout, their fault events
+and the notices of pending, cancelled and finished memory-update writes). The
+pieces of a split write are retired from a pending vector of 128 trackers, and
+the lowest pending tracker is picked into a register one cycle ahead, so the
+priority search does not lie on the path to ``o_bdone``.
 
 ``zci_port_wdata`` counts the buffer lines in use or promised to taken AWs, once
 for all writes and once for normal writes. An ACE port takes the AW at the head
@@ -413,10 +418,18 @@ with its own hold register, acceptance timer and owed WACK.
 
 A missing RACK logs RACK_TIMEOUT, and in the same cycle the port retires the
 read with its RACK pulse to the tracker. ``zci_port_ack`` then counts one owed
-RACK, and the next RACK from the master
-takes one off that count instead of freeing the oldest delivered slot, with a
-LATE_ACK event on the same fault lane as the timeout. The write side does the
-same with WACK. A quarantine or dropped responses clear both counts. The read
+RACK, and the next RACK from the master takes one off that count instead of
+freeing the oldest delivered slot. The write side does the same with WACK. A
+quarantine or dropped responses clear both counts.
+
+A master can send every owed acknowledge in consecutive cycles, and RACK and
+WACK have no ready, so their LATE_ACK events cannot hold the master off.
+``zci_port_ack`` therefore moves each late acknowledge from the owed count into
+a count of unlogged events, and offers one event per cycle on a fault source of
+its own while that source has room. The events carry no ID or address, so the
+count holds them exactly. The owed and unlogged counts together hold at 63, so
+every acknowledge that the port takes as late reaches the log. A flush clears
+the owed count but keeps the unlogged events. The read
 side counts as drained when no slot is open, no split is running and no done or
 RACK pulse is pending.
 
@@ -590,7 +603,12 @@ offered snoop to stay. The port's own ACVALID towards the master is not
 withdrawn: ``zci_ace_snoop`` holds an AC it offers until the handshake, takes
 and drops the answer, and stays busy, so not drained, until the handshake. A snoop open at the port ends as timed out, without a
 fault event. Its queued CD beats are discarded, except a beat that the line
-buffer has already been offered, which must be written. The result waits for
+buffer has already been offered, which must be written.
+
+The port's ``o_cd_valid`` comes from registers only. A beat that it offers in the
+first quarantine cycle therefore stays valid for that cycle, and the engine,
+which sees the same ``i_quar``, holds CD ready and drops the beat without
+writing it. From the next cycle the port offers no CD until the release. The result waits for
 that write, so no CD write reaches a line after its result. A release must come
 after the open snoop has ended, which the quarantine walk ensures.
 
@@ -632,13 +650,13 @@ quarantined, and nothing lapses there.
    * - Register
      - Meaning
    * - ``owed_cr_r``
-     - CR handshakes owed, 6 bits, holds at 63
+     - CR handshakes owed, 1 bit
    * - ``owed_cd_r``
-     - CD beats owed by known lines, 8 bits, holds at 255
+     - CD beats owed by known lines, 3 bits, at most one line
    * - ``ahead_r``
      - beats taken ahead of an owed CR, up to one line
-   * - ``mark_r``, ``mark_pos_r``
-     - one late line whose CR came in time, and the owed beats ahead of it
+   * - ``mark_r``
+     - one late line whose CR came in time
 
 A CD beat that arrives while a CR but no CD beat is owed belongs to the owed CR
 if that CR has DataTransfer, and otherwise to a later snoop. The port takes such
@@ -648,11 +666,16 @@ low for a snoop of the port's own while a CR is owed, but no such snoop is
 open then, because answers are owed only in a quarantine.
 
 A quarantine owes at most the answer of the one snoop open or offered at the
-port, so the counts stay far below their limits. Each late CR raises
-LATE_SNOOP on channel CR. A late line whose CR came in time raises LATE_SNOOP on
-channel CD at its first beat. The port keeps the position of one such line,
-which is enough for the one snoop a quarantine can cut. The two events are registered and go to ``zci_port_flt`` on two sources of
-their own, which do not wait for room, as the LATE_ACK source does not.
+port, and the counts are zero when a quarantine starts, because the release
+waits for them. The CR count is therefore one bit and the CD count is sized for
+one line, and assertions check both bounds. Each late CR raises LATE_SNOOP on
+channel CR. A late line whose CR came in time raises LATE_SNOOP on channel CD at
+its first beat. That line is cut in the first quarantine cycle, when nothing is
+owed yet, so no owed beat comes ahead of it and the mark needs no position. The
+two events go to ``zci_port_flt`` on two sources of their own. Each is held in a
+register until its source has room, and an assertion checks that no second
+event of the same kind arrives while one is held. One quarantine raises at most
+one of each, and a quarantine lasts at least one filter walk.
 
 The port learns of a snoop timeout only through the quarantine that POLICY
 normally raises. With the timeout only logged, the snoop stays open at the port

@@ -330,8 +330,10 @@ Flows and interface rules
      - A RACK and a WACK sent after their acknowledge timeout, with POLICY
        set to log, are absorbed and logged as LATE_ACK, and the next read
        holds its line until its own RACK, so another port's snoop of it comes
-       after that RACK
-     - ``LateAckTest``
+       after that RACK. Twelve owed RACKs and twelve owed WACKs sent in
+       consecutive cycles, while illegal reads and writes keep the checker
+       sources busy, log 24 LATE_ACK events
+     - ``LateAckTest``, ``tb_ace_port.test_late_ack_burst``
      - covered
    * - F-32
      - An AC offered with ACREADY low when software quarantines the port
@@ -348,7 +350,8 @@ Flows and interface rules
        sent ahead of an owed CR. An owed answer lapses exactly SNOOP_TIMEOUT
        cycles after the last handshake, the release then goes ahead, nothing
        lapses with SNOOP_TIMEOUT 0 or outside a quarantine, and the next snoop
-       gets its own CR and CD
+       gets its own CR and CD. A CD beat offered when the quarantine starts
+       stays valid for that cycle only and is dropped by the engine
      - ``tb_ace_port_snoop`` (every test)
      - covered at unit level, the top-level test with the fault-injecting
        ACE model is not written yet

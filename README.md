@@ -220,6 +220,12 @@ and the port beat request to the line buffer macro address at +1,227.0 ps.
 default parameters with the unit SDC. The microarchitecture document gives the
 breakdown of one ACE port and of the tracker.
 
+`zci_ace_port` synthesized alone (`synth SYN_DESIGN=zci_ace_port`) meets
+timing with a worst setup slack of +49.8 ps and no negative endpoint, in
+81,417 cells, 10,893 flops and 11,049.8 um2. The same run on the RTL before the
+snoop channel's CD valid and the split-write done pick were registered gave
+-315.5 ps from `i_quar` to `o_cd_valid` and -18.1 ps into `o_bdone`.
+
 Each unit is laid out on its own (`make pnr SYN_DESIGN=<unit>`). The driving
 unit may use 40% of the 2,222 ps period up to its output port and the receiving
 unit 60% from its input port, so a path between units is timed in full, and
@@ -268,7 +274,6 @@ A test named here is run by `make test` and reported as an expected failure.
 | Layout | no unit finished layout: `zci_sf` met setup (+3.32 ps at WC) and hold (+20.19 ps at BC) after global route and was stopped in detailed routing with 3,640 violations left after the first pass, because the machine was needed for whole-design synthesis and CI; the other units were not laid out (`pnr SYN_DESIGN=zci_sf`) |
 | Tracker proofs bounded | the hazard properties are checked to depth 14 at 8 trackers and the retirement bound to depth 32 at 3 trackers, and neither is proved unbounded; k-induction needs strengthening invariants of the line chain and of the victim pipeline that are not written, and `abc pdr` did not finish at 3 trackers; the retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
 | Lock rule of the victim check in the proofs | since the harness answers lookups from a model of the filter entries, the `hazard` task no longer fails on a copy of the tracker whose victim check ignores the registered locks; with free filter answers it failed at cycle 12, and with the model it did not fail within 17 cycles, nor in the `retire` task to 32 cycles at 3 trackers, so that rule rests on the concurrent assertion `a_victim_way_unlocked` in simulation |
-| Snoop CD valid | `o_cd_valid` of the ACE snoop channels is combinational from `i_quar`, a path from an input to an output of the port that the 40/60 budgets leave no time; `zci_ace_port` synthesized alone misses setup by 313.7 ps on it (`synth SYN_DESIGN=zci_ace_port`), and it is the port's only negative path |
 | Barrier cost | a memory barrier waits for the completion of every earlier transaction, as a synchronization barrier does, which is later than the point at which they become observable; while a barrier AW half is pending an ACE-Lite port takes AWs every other cycle, and on both port kinds a second barrier AW waits until the first completes, on an ACE port at the head of its AW register with the AWs behind it |
 | Barrier pairing queue | a lone barrier half from a faulty master holds a pairing queue entry for ACK_TIMEOUT cycles; with ACK_TIMEOUT = 0 four such halves stop that channel of the port until quarantine (found by reasoning, not tested) |
 | DVM cost | each DVM message takes one extra cycle in the barrier and DVM unit, which registers its decode before taking it, and the fabric forwards one DVM message at a time |
@@ -277,7 +282,6 @@ A test named here is run by `make test` and reported as an expected failure.
 | `test_late_snoop` | its third case has the reset master send the CR of a snoop it took before its reset after RELEASE is written, which the rules for ACE masters exclude; when that CR comes after the owed answers have lapsed, the port takes it as the answer to its next snoop, so the next reader of a line the master held dirty gets the memory value, and the master's own CR for that snoop is never taken (seen in the test before the lapse count was restarted at a quarantine; not run since) |
 | Late snoop answer with the timeout logged | with SNOOP_TIMEOUT cleared in POLICY the port is not quarantined, so its timed-out snoop stays open and takes the late CR and CD as its own, which the snoop engine ignores, and no LATE_SNOOP is logged (found by reasoning, not tested) |
 | Release with SNOOP_TIMEOUT 0 | owed snoop answers lapse only after SNOOP_TIMEOUT cycles of silence, so with SNOOP_TIMEOUT at 0 the release of a port whose master was reset with an answer owed waits until SNOOP_TIMEOUT is set again (tested in the port unit test) |
-| Late snoop events | like LATE_ACK, LATE_SNOOP does not wait for room in the port's fault queue and can be lost in a burst (found by reasoning, not tested) |
 | `test_eviction_write_error_sets` | a regression of this release, not yet diagnosed: of 64 failed memory writes of back-invalidated dirty victims in four sets, 57 log MEM_WRITE_ERROR and 7 log nothing; the test passed on the previous release, so one of this release's changes (tracker pickers and CAM, port input registers, completion or snoop changes) loses MEM_WRITE_ERROR events in a burst of victim write failures |
 | ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
 | Degraded clear window | a way that breaks after the cache flush but before DEGRADED_CLEAR is written, and is allocated again before the clear walk reaches its set, still lets the flag clear while its lost line may be cached (found by reasoning, not tested) |
@@ -289,5 +293,5 @@ A test named here is run by `make test` and reported as an expected failure.
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
 | Write-pending answers in the reference model | after a write-pending answer the reference model does not compare the owner-unique bit left by the next fill of that line, although the specification gives the writer's end state after a ReadShared or ReadClean snoop, and a mark left by a snoop that no fill follows (ReadOnce, CleanShared) stays until the next fill (found by reading the testbench, not tested) |
-| File size | `zci_trk.sv` (1,131 lines), `zci_trk_entry.sv` (903), `zci_top.sv` (901), `zci_snp.sv` (812), `zci_port_wr.sv` (732) and `zci_sf.sv` (655), counted with declarations, comments and assertions, are past the 600-line split guideline |
+| File size | `zci_trk.sv` (1,131 lines), `zci_trk_entry.sv` (903), `zci_top.sv` (901), `zci_snp.sv` (812) and `zci_sf.sv` (655), counted with declarations, comments and assertions, are past the 600-line split guideline |
 | CI time | the one `.ci/run` of this release, on a clean clone with an empty HOME while a whole-design synthesis and other test runs shared the machine (load 10 to 48 on eight cores), took 71 s for `make model`, 181 s for `make prove` (hazard, retire and cover) and 2,305 s for `make coverage` (188 tests: 183 passed, 1 expected failure, 4 failed), and was still in `make mutants` when this release was handed over; on a quiet machine the previous release took 44 minutes, against the half-hour aim. Three of the four failures were tests whose expectations this release changed (the lapse timing of owed snoop answers and memory read errors kept on their beats) and were corrected after that run; the fourth is `test_eviction_write_error_sets` above. The tracker mutants dominate `make mutants`, because each builds the tracker model again |
