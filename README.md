@@ -131,7 +131,7 @@ each row is the one that measured it.
 | Wait of a low-QoS request under high-QoS saturation (`test_qos`) | at most QOS_AGE + 15 cycles at the arbiter | 64 cycles over the idle latency with QOS_AGE = 64, and shares of 0.143, 0.285 and 0.571 for weights 1, 2 and 4 | `test` |
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
-| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 69 rows, at least three on every unit; on this release the 28 rows of `zci_ace_port`, `zci_regs`, `zci_lite_port` and `zci_trk`, whose RTL changed, were run: 27 killed and M07 proved equivalent with eqy, as the table says (`mutants MUTANT_ARGS="--units zci_ace_port zci_regs zci_lite_port zci_trk"`); the rows of the other units were not run again; the previous release gave 65 killed, 3 proved equivalent with eqy and 1 waived survivor (M19) | `mutants` |
+| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 69 rows, at least three on every unit; on this release the 28 rows of `zci_ace_port`, `zci_regs`, `zci_lite_port` and `zci_trk`, whose RTL changed, were run: 27 killed and M07 proved equivalent with eqy, as the table says (`mutants MUTANT_ARGS="--units zci_ace_port zci_regs zci_lite_port zci_trk"`); M14 and M22, whose lines moved to `zci_port_wr_slots.sv` and `zci_port_wr_resp.sv` when the write channel was split, were run again at their new lines and killed (`dv/mutants/run.py --only`); the rows of the other units were not run again; the previous release gave 65 killed, 3 proved equivalent with eqy and 1 waived survivor (M19) | `mutants` |
 | Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way), 8 trackers, 4 lines | proved | bounded to depth 14, not proved unbounded, see the known issues | `prove` |
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded | `prove` |
 | Line and branch coverage of every unit | 90% of each | not measured on this release: in its one `.ci/run` four tests failed, so `make coverage` stopped before its report; the previous release met it in 12 of 14 units, with `zci_sf` at 87.5% of branches (constant functions of the ECC encoder and decoder) and `zci_pkg` at 88.2% of lines (the two unused functions, now removed) | `coverage` |
