@@ -603,14 +603,14 @@ offered snoop to stay. The port's own ACVALID towards the master is not
 withdrawn: ``zci_ace_snoop`` holds an AC it offers until the handshake, takes
 and drops the answer, and stays busy, so not drained, until the handshake. A snoop open at the port ends as timed out, without a
 fault event. Its queued CD beats are discarded, except a beat that the line
-buffer has already been offered, which must be written.
+buffer has already been offered, which must be written. The result waits for
+that write, so no CD write reaches a line after its result. A release must come
+after the open snoop has ended, which the quarantine walk ensures.
 
 The port's ``o_cd_valid`` comes from registers only. A beat that it offers in the
 first quarantine cycle therefore stays valid for that cycle, and the engine,
 which sees the same ``i_quar``, holds CD ready and drops the beat without
-writing it. From the next cycle the port offers no CD until the release. The result waits for
-that write, so no CD write reaches a line after its result. A release must come
-after the open snoop has ended, which the quarantine walk ensures.
+writing it. From the next cycle the port offers no CD until the release.
 
 A snoop that the port ends at a quarantine still has an answer coming, because
 the master sends a CR for every AC it has taken and a CD line for every CR with

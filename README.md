@@ -279,7 +279,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | DVM cost | each DVM message takes one extra cycle in the barrier and DVM unit, which registers its decode before taking it, and the fabric forwards one DVM message at a time |
 | Held response before local answers | the local answers a quarantined port gives wait behind an R beat or B it holds, so a master that takes neither before or after its reset keeps the port from draining and the release waits, as it already does for the local answers alone (found by reasoning, not tested) |
 | Owed acknowledge never sent | with the acknowledge timeouts only logged, a master that never sends an owed RACK or WACK has each later acknowledge absorbed in its place, so every later transaction on that channel waits out its timeout until quarantine or reset, as the specification describes. A held R beat or B that the master takes after the release owes its acknowledge in the same way |
-| `test_late_snoop` | its third case has the reset master send the CR of a snoop it took before its reset after RELEASE is written, which the rules for ACE masters exclude; when that CR comes after the owed answers have lapsed, the port takes it as the answer to its next snoop, so the next reader of a line the master held dirty gets the memory value, and the master's own CR for that snoop is never taken (seen in the test before the lapse count was restarted at a quarantine; not run since) |
+| `test_late_snoop` | its third case has the reset master send the CR of a snoop it took before its reset after RELEASE is written, which the rules for ACE masters exclude; when that CR comes after the owed answers have lapsed, the port takes it as the answer to its next snoop, so the next reader of a line the master held dirty gets the memory value, and the master's own CR for that snoop is never taken (seen again on this release in the third case, after the first two cases logged their LATE_SNOOP events) |
 | Late snoop answer with the timeout logged | with SNOOP_TIMEOUT cleared in POLICY the port is not quarantined, so its timed-out snoop stays open and takes the late CR and CD as its own, which the snoop engine ignores, and no LATE_SNOOP is logged (found by reasoning, not tested) |
 | Release with SNOOP_TIMEOUT 0 | owed snoop answers lapse only after SNOOP_TIMEOUT cycles of silence, so with SNOOP_TIMEOUT at 0 the release of a port whose master was reset with an answer owed waits until SNOOP_TIMEOUT is set again (tested in the port unit test) |
 | `test_eviction_write_error_sets` | a regression of this release, not yet diagnosed: of 64 failed memory writes of back-invalidated dirty victims in four sets, 57 log MEM_WRITE_ERROR and 7 log nothing; the test passed on the previous release, so one of this release's changes (tracker pickers and CAM, port input registers, completion or snoop changes) loses MEM_WRITE_ERROR events in a burst of victim write failures |
