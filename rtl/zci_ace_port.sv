@@ -147,7 +147,8 @@ module zci_ace_port
     input  logic     i_dvm_done,
     output logic     o_dvm_cpl
 );
-  // The timeout sources do not wait for room, because a timeout fires once per wait
+  // The acceptance timeouts do not wait for room, because each starts a drop that
+  // lasts until the release
   /* verilator lint_off UNUSEDSIGNAL */
   logic       [         8:0]             flt_room;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -275,6 +276,7 @@ module zci_ace_port
       .i_resp_timeout     (i_resp_timeout),
       .i_flt_room         (flt_room[0] && bar_room[0]),
       .i_late_flt_room    (late_flt_room[0]),
+      .i_ack_flt_room     (flt_room[1]),
       .i_arvalid          (ar_valid),
       .o_arready          (rd_arready),
       .i_arid             (ar.id),
@@ -351,6 +353,7 @@ module zci_ace_port
       .i_flt_room       (flt_room[3] && bar_room[1]),
       .i_wdata_flt_room (flt_room[6]),
       .i_late_flt_room  (late_flt_room[1]),
+      .i_ack_flt_room   (flt_room[4]),
       .i_awvalid        (i_awvalid),
       .o_awready        (o_awready),
       .i_awid           (i_awid),

@@ -21,6 +21,7 @@ module zci_port_ack
     input  logic              i_flush = 1'b0,
     input  logic              i_owe = 1'b0,
     input  logic              i_late_room,
+    input  logic              i_fire_room,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic              o_free,
     output logic     [SW-1:0] o_free_slot,
@@ -43,6 +44,9 @@ module zci_port_ack
     logic [OWED_W-1:0] unlogged_nxt;
     logic              late_send_r;
     logic              late_send_nxt;
+    logic              wait_fire;
+    logic              due_r;
+    logic              fire_room_r;
     // The queue checks its own bound
     /* verilator lint_off UNUSEDSIGNAL */
     logic [ CNT_W-1:0] q_count;
@@ -119,8 +123,24 @@ module zci_port_ack
         .i_rst_n  (i_rst_n),
         .i_wait   (q_valid && !i_ack && !retired_r && !(RETIRE && i_flush)),
         .i_timeout(i_timeout),
-        .o_fire   (o_fire)
+        .o_fire   (wait_fire)
     );
+
+    // Hold a timeout until its fault queue has room, because its event names
+    // the slot and cannot be counted. An acknowledge that arrives meanwhile is
+    // taken for the slot, and a late one leaves the timeout due. The room is
+    // registered, because the event enters the queue in the cycle of the fire.
+    assign o_fire = (wait_fire || due_r) && fire_room_r && !i_ack && !(RETIRE && i_flush);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        due_r       <= 1'b0;
+        fire_room_r <= 1'b0;
+      end else begin
+        due_r       <= (wait_fire || due_r) && !o_fire && !ack_take && !(RETIRE && i_flush);
+        fire_room_r <= i_fire_room;
+      end
+    end
 
 `ifndef SYNTHESIS
     a_late_not_fire :
@@ -132,6 +152,8 @@ module zci_port_ack
     a_late_counted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      (OWED_W + 1)'(owed_r) + (OWED_W + 1)'(unlogged_r) <= (OWED_W + 1)'(OWED_MAX));
+    a_due_head :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) due_r |-> q_valid);
     a_late_sent_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) o_late |-> unlogged_r != '0);
 `endif

@@ -20,6 +20,7 @@ module zci_port_rd
     input timeout_t i_resp_timeout,
     input logic     i_flt_room,
     input logic     i_late_flt_room,
+    input logic     i_ack_flt_room,
 
     input  logic                  i_arvalid,
     output logic                  o_arready,
@@ -288,6 +289,7 @@ module zci_port_rd
       .i_r_drop         (r_drop),
       .i_hold_owe       (hold_owe),
       .i_late_room      (i_late_flt_room),
+      .i_fire_room      (i_ack_flt_room),
       .o_free_go        (free_go),
       .o_free_sel       (free_sel),
       .o_rack_valid     (o_rack_valid),

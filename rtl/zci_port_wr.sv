@@ -22,6 +22,7 @@ module zci_port_wr
     input logic     i_flt_room,
     input logic     i_wdata_flt_room,
     input logic     i_late_flt_room,
+    input logic     i_ack_flt_room,
 
     input  logic                  i_awvalid,
     output logic                  o_awready,
@@ -548,7 +549,8 @@ module zci_port_wr
       .o_free_slot     (free_slot_in),
       .o_flt_valid     (resp_flt_valid),
       .o_flt           (resp_flt),
-      .i_late_room     (i_late_flt_room)
+      .i_late_room     (i_late_flt_room),
+      .i_fire_room     (i_ack_flt_room)
   );
 
   assign o_wpend   = resp_wpend || aw_wpend;

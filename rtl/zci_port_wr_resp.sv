@@ -75,7 +75,8 @@ module zci_port_wr_resp
     // Fault events: WACK timeout, B acceptance timeout, late WACK
     output logic [2:0] o_flt_valid,
     output flt_t [2:0] o_flt,
-    input  logic       i_late_room
+    input  logic       i_late_room,
+    input  logic       i_fire_room
 );
 
   localparam int BDEPTH = 2;
@@ -336,6 +337,7 @@ module zci_port_wr_resp
       .i_flush    (quar_r || bdrop_r),
       .i_owe      (bhold_take && !quar_r && !bdrop_r),
       .i_late_room(i_late_room),
+      .i_fire_room(i_fire_room),
       .o_free     (free_valid_in),
       .o_free_slot(ack_slot),
       .o_fire     (ack_fire),

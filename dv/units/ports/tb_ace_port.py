@@ -496,6 +496,34 @@ async def test_late_ack_burst(dut):
 
 
 @cocotb.test()
+async def test_ack_timeout_burst(dut):
+    """Acknowledge timeouts one every other cycle, with checker events competing, are all logged."""
+    env = await make_env(dut, seed=62)
+    env.ack_timeout = 1
+    env.ack_lost = True
+    env.p_rready = 1.0
+    env.p_bready = 1.0
+
+    # Every read and write, fabric or local, waits for an acknowledge that never comes
+    for n in range(12):
+        rd = env.read(RS, addr=addr_in(0, 300 + n), rid=n)
+        wr = env.write(WB, addr=addr_in(1, 330 + n), wid=n)
+        env.expect_flt.append((SYN_RACK_TIMEOUT, 0, rd.id, rd.addr, CHAN_R))
+        env.expect_flt.append((SYN_WACK_TIMEOUT, 0, wr.id, wr.addr, CHAN_B))
+    for n in range(36):
+        rd = env.read(snoop=0b0100, domain=0b01, addr=addr_in(0, 360 + n), rid=16 + n % 4)
+        wr = env.write(snoop=0b110, domain=0b01, addr=addr_in(1, 420 + n), wid=16 + n % 4)
+        env.expect_flt.append((SYN_RACK_TIMEOUT, 0, rd.id, rd.addr, CHAN_R))
+        env.expect_flt.append((SYN_WACK_TIMEOUT, 0, wr.id, wr.addr, CHAN_B))
+    await env.run()
+    await env.run(100, until_idle=False)
+    for code, name in ((SYN_RACK_TIMEOUT, "RACK"), (SYN_WACK_TIMEOUT, "WACK")):
+        got = sum(1 for f in env.seen_flt if f[0] == code)
+        dut._log.info("ack timeout burst: %d of 48 %s timeouts logged", got, name)
+    env.finish()
+
+
+@cocotb.test()
 async def test_random_traffic(dut):
     """Random reads, writes and snoops with backpressure on every channel."""
     env = await make_env(dut, seed=14)
