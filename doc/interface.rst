@@ -1030,7 +1030,8 @@ The POLICY register decides the outcome for the port, and a set bit makes that
 code quarantine the port named in the event, from the cycle after the event
 reaches the register unit. No fault event is lost inside the fabric. A source
 whose event queue is full stops taking requests on that channel until the event
-has been passed to the log.
+has been passed to the log. An acknowledge timeout whose queue is full waits
+for room, and a RACK or WACK that arrives while it waits is taken as on time.
 
 =========================================== ========================== ================================ ====== =========
 Event                                       Code                       Response                         Chan   Policy

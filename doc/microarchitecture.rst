@@ -422,6 +422,13 @@ RACK, and the next RACK from the master takes one off that count instead of
 freeing the oldest delivered slot. The write side does the same with WACK. A
 quarantine or dropped responses clear both counts.
 
+With a small ACK_TIMEOUT the timeouts of a row of delivered slots fire every
+other cycle, faster than a fault source is served when others compete. A
+timeout event names its slot, so it cannot be counted. ``zci_port_ack``
+therefore holds an expired slot until a registered copy of its source's room is
+set, and fires then. An acknowledge that arrives while the slot is held is
+taken for it, and a late one leaves the slot held.
+
 A master can send every owed acknowledge in consecutive cycles, and RACK and
 WACK have no ready, so their LATE_ACK events cannot hold the master off.
 ``zci_port_ack`` therefore moves each late acknowledge from the owed count into

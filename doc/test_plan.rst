@@ -498,8 +498,11 @@ Deadlock rules
      - ``tb_snp.errors_and_timeouts``
      - covered at unit level
    * - D-6
-     - Every wait on an outside master is bounded
+     - Every wait on an outside master is bounded, and acknowledge timeouts
+       firing every other cycle (ACK_TIMEOUT 1) while checker events compete
+       are all logged
      - ``tb_snp.timeout_boundary``, ``tb_ace_port.test_timeouts``,
+       ``tb_ace_port.test_ack_timeout_burst``,
        ``TimeoutQuarantineTest`` (each timeout alone at the top level),
        ``DvmTimeoutTest``
      - covered

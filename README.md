@@ -224,7 +224,9 @@ breakdown of one ACE port and of the tracker.
 timing with a worst setup slack of +49.8 ps and no negative endpoint, in
 81,417 cells, 10,893 flops and 11,049.8 um2. The same run on the RTL before the
 snoop channel's CD valid and the split-write done pick were registered gave
--315.5 ps from `i_quar` to `o_cd_valid` and -18.1 ps into `o_bdone`.
+-315.5 ps from `i_quar` to `o_cd_valid` and -18.1 ps into `o_bdone`. The
+acknowledge timeout that waits for fault queue room was added after this run
+and was not timed.
 
 Each unit is laid out on its own (`make pnr SYN_DESIGN=<unit>`). The driving
 unit may use 40% of the 2,222 ps period up to its output port and the receiving
