@@ -1,11 +1,14 @@
 [tasks]
 hazard
+hazard_unbounded
 retire
 cover
 
 [options]
 hazard: mode bmc
 hazard: depth 14
+hazard_unbounded: mode prove
+hazard_unbounded: depth 8
 retire: mode bmc
 retire: depth 32
 cover: mode cover
@@ -13,11 +16,13 @@ cover: depth 14
 
 [engines]
 hazard: abc bmc3
+hazard_unbounded: smtbmc yices
 retire: abc bmc3
 cover: smtbmc yices
 
 [script]
 hazard: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal
+hazard_unbounded: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal -G TRACKERS=4 -G LINE_TAGS_W=1 -G CHECK_RELEASED_ALT=0 -G WRITE_PENDING=0
 cover: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal
 retire: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal -G TRACKERS=3 -G LINE_TAGS_W=1 -G BOUNDED=1 -G ANSWER_LIMIT=1 -G ALLOC_CYCLES=4 -G RETIRE_LIMIT=26
 prep -top zci_trk_formal

@@ -11,7 +11,9 @@ module zci_trk_formal
     parameter bit BOUNDED       = 0,
     parameter int ANSWER_LIMIT  = 2,
     parameter int RETIRE_LIMIT  = 64,
-    parameter int ALLOC_CYCLES  = 0
+    parameter int ALLOC_CYCLES  = 0,
+    parameter bit CHECK_RELEASED_ALT = 1,
+    parameter bit WRITE_PENDING = 1
 ) (
     input logic i_clk,
 
@@ -337,8 +339,29 @@ module zci_trk_formal
     return result;
   endfunction
 
-  // Write the entry of an update, and drop the line it overwrites
+  // Updates of the set in the last three cycles, which make an answer stale
+  logic [2:0] upd_recent_r;
+  logic       answer_fresh;
+
   always_ff @(posedge i_clk) begin
+    if (!rst_n) upd_recent_r <= '0;
+    else upd_recent_r <= {upd_recent_r[1:0], upd_taken && upd.set == '0};
+  end
+
+  assign answer_fresh = lkp_rsp_valid && !i_lkp_rsp.stale;
+
+  // Drop a line that a fresh answer hides, then write the entry of an update and drop the
+  // line it overwrites. A hidden entry has only quarantined holders or an uncorrectable
+  // word, and the filter never names it again until it is written.
+  always_ff @(posedge i_clk) begin
+    if (rst_n && answer_fresh) begin
+      for (int l = 0; l < LINES; l++) begin
+        if ((!i_lkp_rsp.hit && lkp_tag == tag_index_t'(l)) ||
+            (i_lkp_rsp.free_valid && entry_way_r[l] == i_lkp_rsp.free_way)) begin
+          entry_present_r[l] <= 1'b0;
+        end
+      end
+    end
     if (rst_n && upd_taken && upd.set == '0) begin
       for (int l = 0; l < LINES; l++) begin
         if (upd_in_scope && upd_tag == tag_index_t'(l)) begin
@@ -398,6 +421,22 @@ module zci_trk_formal
           assume (i_lkp_rsp.victim_way == entry_way_r[victim_tag]);
           assume (i_lkp_rsp.hit || victim_tag != lkp_tag);
         end
+      end
+
+      // Mark an answer stale when an update reached its set while it was in the filter,
+      // and keep a poisoned way out of the free ways, as the filter's poison copy does
+      if (lkp_rsp_valid && upd_recent_r != '0) assume (i_lkp_rsp.stale);
+      if (answer_fresh && i_lkp_rsp.free_valid) begin
+        for (int l = 0; l < LINES; l++) begin
+          assume (!(entry_present_r[l] && entry_poison_r[l] &&
+                    entry_way_r[l] == i_lkp_rsp.free_way));
+        end
+      end
+
+      // Give no write-pending answer and no cancel when the bypass is left out
+      if (!WRITE_PENDING) begin
+        assume (!i_snp_rsp_valid || i_snp_rsp.wpend == '0);
+        assume (i_wcancel_valid == '0);
       end
 
       // Snoop engine, memory and ports answer only what they were asked
@@ -533,23 +572,60 @@ module zci_trk_formal
   // Tracker state through the hierarchy
   trk_vec_t                  valid;
   trk_vec_t                  holds;
+  trk_vec_t                  holds_flag;
   trk_vec_t                  wait_pred;
+  trk_vec_t                  tail;
   trk_vec_t                  alt;
+  trk_vec_t                  alt_tail;
+  trk_vec_t                  evict;
   trk_vec_t                  lock;
   trk_vec_t                  fresh;
+  trk_vec_t                  lkp_busy;
+  trk_vec_t                  lkp_pending;
+  trk_vec_t                  snp_busy;
+  trk_vec_t                  rd_busy;
+  trk_vec_t                  wr_busy;
+  trk_vec_t                  upd_busy;
+  trk_vec_t                  need_upd;
+  trk_vec_t                  upd_alt;
+  trk_vec_t                  upd_poison;
+  trk_vec_t                  need_snp;
+  trk_vec_t                  need_rd;
+  trk_vec_t                  need_wr;
+  trk_vec_t                  io_open;
+  trk_t       [TRACKERS-1:0] pred;
   line_addr_t [TRACKERS-1:0] line;
   line_addr_t [TRACKERS-1:0] alt_line;
   sf_way_t    [TRACKERS-1:0] lock_way;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_state
-    assign valid[t]     = u_trk.st[t].valid;
-    assign holds[t]     = u_trk.st[t].valid && u_trk.st[t].holds;
-    assign wait_pred[t] = u_trk.st[t].wait_pred;
-    assign alt[t]       = u_trk.st[t].alt_valid;
-    assign lock[t]      = u_trk.st[t].valid && u_trk.st[t].lock;
-    assign line[t]      = u_trk.st[t].line;
-    assign alt_line[t]  = u_trk.st[t].alt_line;
-    assign lock_way[t]  = u_trk.st[t].lock_way;
+    assign valid[t]      = u_trk.st[t].valid;
+    assign holds[t]      = u_trk.st[t].valid && u_trk.st[t].holds;
+    assign holds_flag[t] = u_trk.st[t].holds;
+    assign wait_pred[t]  = u_trk.st[t].wait_pred;
+    assign tail[t]       = u_trk.st[t].tail;
+    assign alt[t]        = u_trk.st[t].alt_valid;
+    assign alt_tail[t]   = u_trk.st[t].alt_tail;
+    assign evict[t]      = u_trk.st[t].is_evict;
+    assign lock[t]       = u_trk.st[t].valid && u_trk.st[t].lock;
+    assign pred[t]       = u_trk.g_entry[t].u_entry.pred_r;
+    assign lkp_busy[t]   = u_trk.g_entry[t].u_entry.lkp_busy_r;
+    assign lkp_pending[t] = u_trk.g_entry[t].u_entry.lkp_pending_r;
+    assign snp_busy[t]    = u_trk.g_entry[t].u_entry.snp_busy_r;
+    assign rd_busy[t]     = u_trk.g_entry[t].u_entry.rd_busy_r;
+    assign wr_busy[t]     = u_trk.g_entry[t].u_entry.wr_busy_r;
+    assign upd_busy[t]    = u_trk.g_entry[t].u_entry.upd_busy_r;
+    assign need_upd[t]    = u_trk.g_entry[t].u_entry.need_upd_r;
+    assign upd_alt[t]     = u_trk.g_entry[t].u_entry.upd_alt_r;
+    assign upd_poison[t]  = u_trk.g_entry[t].u_entry.upd_poison_r;
+    assign need_snp[t]    = u_trk.g_entry[t].u_entry.need_snp_r;
+    assign need_rd[t]     = u_trk.g_entry[t].u_entry.need_rd_r;
+    assign need_wr[t]     = u_trk.g_entry[t].u_entry.need_wr_r;
+    assign io_open[t] = need_snp[t] || snp_busy[t] || need_rd[t] || rd_busy[t] || need_wr[t] ||
+        wr_busy[t] || need_upd[t] || upd_busy[t];
+    assign line[t]       = u_trk.st[t].line;
+    assign alt_line[t]   = u_trk.st[t].alt_line;
+    assign lock_way[t]   = u_trk.st[t].lock_way;
   end
   assign fresh = u_trk.alloc_sel | u_trk.evict_sel;
 
@@ -592,6 +668,239 @@ module zci_trk_formal
     end
     return result;
   endfunction
+
+  // Chain invariants
+
+  // The tail of a line is the tracker that a new tracker of the line links behind
+  function automatic logic tail_of(int k, line_addr_t query);
+    return (valid[k] && tail[k] && line[k] == query) ||
+        (alt[k] && alt_tail[k] && alt_line[k] == query);
+  endfunction
+
+  function automatic logic has_successor(int k, line_addr_t query);
+    logic result;
+    result = 1'b0;
+    for (int j = 0; j < TRACKERS; j++) begin
+      if (j != k && wait_pred[j] && int'(pred[j]) == k && line[j] == query) result = 1'b1;
+    end
+    return result;
+  endfunction
+
+  function automatic logic tail_holds(line_addr_t query);
+    logic result;
+    result = 1'b0;
+    for (int k = 0; k < TRACKERS; k++) begin
+      if (holds[k] && tail_of(k, query)) result = 1'b1;
+    end
+    return result;
+  endfunction
+
+  trk_vec_t mu;
+  trk_t     upd_trk;
+
+  assign upd_trk = u_trk.u_issue.upd_trk_r;
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_mu
+    assign mu[t] = u_trk.st[t].is_mu;
+  end
+
+  function automatic int port_count(int port);
+    int count;
+    count = 0;
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (valid[t] && !evict[t] && !mu[t] && int'(u_trk.st[t].port) == port) count++;
+    end
+    return count;
+  endfunction
+
+  // A staged lookup belongs to a live tracker and carries its request
+  function automatic logic stage_ok(lkp_info_t stage);
+    trk_state_t entry;
+    entry = u_trk.st[stage.trk];
+    return !stage.valid || (in_range(stage.trk) && entry.valid && stage.line == entry.line &&
+                            stage.txn == entry.txn && stage.port == entry.port &&
+                            stage.excl == entry.excl && stage.full_line == entry.full_line);
+  endfunction
+
+  function automatic logic victim_stage_ok(victim_t stage);
+    trk_state_t entry;
+    entry = u_trk.st[stage.trk];
+    return !stage.valid || (in_range(stage.trk) && entry.valid && stage.line == entry.line &&
+                            stage.txn == entry.txn && stage.port == entry.port &&
+                            stage.excl == entry.excl);
+  endfunction
+
+  // Lookups in flight, from the pick to the victim compare
+  localparam int STAGES = 7;
+
+  logic [STAGES-1:0] stage_valid;
+  trk_t [STAGES-1:0] stage_trk;
+
+  assign stage_valid = {
+    u_trk.pick_r.valid,
+    u_trk.lkp_r.valid,
+    u_trk.a1_r.valid,
+    u_trk.a2_r.valid,
+    u_trk.a3_r.valid,
+    u_trk.u_decide.v1_r.valid,
+    u_trk.u_decide.v2_r.valid
+  };
+  assign stage_trk = {
+    u_trk.pick_r.trk,
+    u_trk.lkp_r.trk,
+    u_trk.a1_r.trk,
+    u_trk.a2_r.trk,
+    u_trk.a3_r.trk,
+    u_trk.u_decide.v1_r.trk,
+    u_trk.u_decide.v2_r.trk
+  };
+
+  always_comb begin
+    if (rst_n) begin
+      // Check that each lookup in flight belongs to a live tracker that waits for it
+      assert (stage_ok(u_trk.pick_r));
+      assert (stage_ok(u_trk.lkp_r));
+      assert (stage_ok(u_trk.a1_r));
+      assert (stage_ok(u_trk.a2_r));
+      assert (stage_ok(u_trk.a3_r));
+      assert (victim_stage_ok(u_trk.u_decide.v1_r));
+      assert (victim_stage_ok(u_trk.u_decide.v2_r));
+      for (int s = 0; s < STAGES; s++) begin
+        if (stage_valid[s]) begin
+          assert (lkp_busy[stage_trk[s]]);
+        end
+        for (int r = s + 1; r < STAGES; r++) begin
+          assert (!(stage_valid[s] && stage_valid[r] && stage_trk[s] == stage_trk[r]));
+        end
+      end
+
+      // Check that the bypass stays idle when it is left out
+      if (!WRITE_PENDING) begin
+        assert (!u_trk.u_snoop.bs_valid_r && u_trk.u_snoop.take_r == '0);
+        assert (!u_trk.u_snoop.bydone_valid_r);
+      end
+
+      // Check the tracker counts behind the allocation checks
+      assert (int'(u_trk.free_cnt_r) == TRACKERS - $countones(valid));
+      assert (int'(u_trk.evict_cnt_r) == $countones(evict));
+      assert (int'(u_trk.mu_cnt_r) == $countones(mu));
+      for (int p = 0; p < NUM_PORTS; p++) assert (int'(u_trk.port_cnt_r[p]) == port_count(p));
+      assert (!i_alloc_valid || valid != '1);
+
+      // Check that each queued request belongs to a live tracker that waits for it
+      if (snp_valid) begin
+        assert (in_range(snp.trk) && valid[snp.trk] && snp_busy[snp.trk] && !owe_snp_r[snp.trk]);
+      end
+      if (mem_wr_valid) begin
+        assert (in_range(mem_wr.trk) && valid[mem_wr.trk] && wr_busy[mem_wr.trk] &&
+                !owe_b_r[mem_wr.trk]);
+      end
+      if (upd_valid) begin
+        assert (in_range(upd_trk) && valid[upd_trk] && upd_busy[upd_trk]);
+        assert (upd_in_scope && upd.set == '0);
+        assert (upd_tag == line[upd_trk][LINE_TAGS_W+SF_SET_W:SF_SET_W+1] ||
+                (alt[upd_trk] && upd_tag == alt_line[upd_trk][LINE_TAGS_W+SF_SET_W:SF_SET_W+1]));
+      end
+
+      for (int i = 0; i < TRACKERS; i++) begin
+        // Check that every live tracker stays on the lines of the proof
+        assert (!valid[i] || line_in_scope(line[i]));
+        assert (!alt[i] || line_in_scope(alt_line[i]));
+
+        // Check that the line a hand-over left behind is poisoned in the filter or not there
+        if (alt[i] && holds[i]) begin
+          assert (!entry_present_r[alt_line[i][LINE_TAGS_W+SF_SET_W:SF_SET_W+1]] ||
+                  entry_poison_r[alt_line[i][LINE_TAGS_W+SF_SET_W:SF_SET_W+1]]);
+        end
+
+        // Check the flags that only a live tracker carries
+        assert (!holds_flag[i] || valid[i]);
+        assert (!wait_pred[i] || holds_flag[i]);
+        assert (!tail[i] || valid[i]);
+        assert (!(valid[i] && (lkp_busy[i] || lkp_pending[i])) || holds[i]);
+        assert (!(valid[i] && io_open[i]) || holds[i]);
+        assert (!wait_pred[i] || !(lock[i] || need_upd[i] || upd_busy[i] || need_snp[i] ||
+                                   snp_busy[i] || need_rd[i] || rd_busy[i]));
+        assert (!(wait_pred[i] && (need_wr[i] || wr_busy[i])) || u_trk.st[i].bypass);
+
+        // Check that every answer owed to a tracker is one it waits for
+        assert (!owe_snp_r[i] || (valid[i] && snp_busy[i]));
+        assert (!owe_b_r[i] || (valid[i] && wr_busy[i]));
+        assert (!(need_snp[i] && snp_busy[i]));
+        assert (!(need_wr[i] && wr_busy[i]));
+        assert (!(valid[i] && (lkp_busy[i] || lkp_pending[i]) &&
+                  (need_snp[i] || snp_busy[i] || need_wr[i] || wr_busy[i])));
+        assert (!(valid[i] && (need_snp[i] || snp_busy[i]) && (need_wr[i] || wr_busy[i])));
+        assert (!(valid[i] && u_trk.st[i].wpend_wait != '0) || holds[i]);
+        if (!WRITE_PENDING) begin
+          assert (!(valid[i] && (u_trk.st[i].bypass || u_trk.st[i].wpend_wait != '0)));
+          assert (!u_trk.st[i].bydone);
+        end
+
+        // Check that a hand-over writes its failed line poisoned
+        if (alt[i] && holds[i] && upd_alt[i] && (need_upd[i] || upd_busy[i])) begin
+          assert (upd_poison[i]);
+        end
+        assert (!(valid[i] && upd_alt[i]) || alt[i]);
+        assert (!(evict[i] && (need_upd[i] || upd_busy[i])) || upd_poison[i]);
+        assert (!(evict[i] && upd_valid && int'(upd_trk) == i) || upd.entry.poison);
+        assert (!valid[i] || evict[i] ||
+                txn_allowed(u_trk.st[i].txn, u_trk.st[i].port));
+        if (alt[i] && holds[i] && upd_valid && int'(upd_trk) == i &&
+            upd_tag == alt_line[i][LINE_TAGS_W+SF_SET_W:SF_SET_W+1]) begin
+          assert (upd.entry.poison);
+        end
+        assert (!alt[i] || (evict[i] && alt_line[i] != line[i]));
+        assert (!wait_pred[i] || !evict[i]);
+        assert (!older_r[i][i] || !valid[i]);
+
+        // Check that a waiting tracker points at an older live member of its line
+        if (wait_pred[i]) begin
+          assert (in_range(pred[i]) && int'(pred[i]) != i);
+          assert (member(int'(pred[i]), line[i]));
+          assert (older_r[pred[i]][i]);
+          assert (!tail_of(int'(pred[i]), line[i]));
+        end
+
+        // Check that every holder but the tail of a line has a successor there
+        if (holds[i]) begin
+          assert (tail_of(i, line[i]) || has_successor(i, line[i]));
+          assert (!alt[i] || tail_of(i, alt_line[i]) || has_successor(i, alt_line[i]));
+          assert (tail_holds(line[i]));
+          assert (!alt[i] || tail_holds(alt_line[i]));
+        end
+
+        for (int j = 0; j < TRACKERS; j++) begin
+          if (i != j) begin
+            // Check one successor per line and one holding tail per line
+            assert (!(wait_pred[i] && wait_pred[j] && pred[i] == pred[j] && line[i] == line[j]));
+            if (holds[i] && holds[j]) begin
+              assert (!(tail_of(i, line[i]) && tail_of(j, line[i])));
+              assert (!(alt[i] && tail_of(i, alt_line[i]) && tail_of(j, alt_line[i])));
+            end
+
+            // Check that allocation order is a strict order among live trackers
+            if (valid[i] && valid[j]) begin
+              assert (!(older_r[i][j] && older_r[j][i]));
+
+              // Only a request and an eviction allocated together are unordered, and they
+              // never share a line
+              if (!older_r[i][j] && !older_r[j][i]) assert (evict[i] != evict[j] && !share(i, j));
+              for (int k = 0; k < TRACKERS; k++) begin
+                if (valid[k] && older_r[i][j] && older_r[j][k]) assert (older_r[i][k]);
+              end
+            end
+
+            // Check that a holding tail of a line is its youngest member
+            if (holds[i] && tail_of(i, line[i]) && member(j, line[i])) assert (older_r[j][i]);
+            if (holds[i] && alt[i] && tail_of(i, alt_line[i]) && member(j, alt_line[i])) begin
+              assert (older_r[j][i]);
+            end
+          end
+        end
+      end
+    end
+  end
 
   // Previous cycle, for the release check
   trk_vec_t holds_prev_r;
@@ -654,7 +963,8 @@ module zci_trk_formal
 
         // A way is replaced only when no tracker of its line is active and no lock is on it
         if (victim_take) begin
-          assert (!member(i, victim_line));
+          assert (!(valid[i] && line[i] == victim_line));
+          assert (!(alt[i] && (holds[i] || CHECK_RELEASED_ALT) && alt_line[i] == victim_line));
           assert (!(lock[i] && line_set(
               line[i]
           ) == line_set(
