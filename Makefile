@@ -97,7 +97,7 @@ model:
 	done
 
 # Run the tracker proofs, two solvers at a time. Any result but a pass fails.
-PROVE_TASKS ?= hazard retire cover
+PROVE_TASKS ?= hazard hazard_unbounded retire cover
 
 prove:
 	@mkdir -p $(ZCI_BUILD)/prove

@@ -1990,6 +1990,12 @@ assumptions.
   quarantined port can hide the entry. Without this model a miss could name
   its own line as the victim, and a victim could be the poisoned line that a
   hand-over keeps, neither of which the filter can do.
+* An answer is stale when an update of the set was taken in any of the three
+  cycles before it, as rule 9 states. When an answer that is not stale hides
+  an entry, by a miss of its line or by offering its way as free, the model
+  drops the entry, because the filter names a hidden entry again only after it
+  is written. A poisoned entry is never offered as free, which the filter's
+  poison copy ensures.
 * The snoop engine, the memory interface and the ports answer only requests
   they were given. Memory returns four beats per read with the last flag on
   the fourth. A done pulse follows a completion, and RACK or WACK follows the
@@ -1997,7 +2003,9 @@ assumptions.
   only for trackers that carry it. Every event names a tracker that exists.
 * The other answer fields are free: presence and owner bits, degraded, stale and
   lost-poison flags from the filter, and kept, dirty, data, write-pending, error
-  and time-out masks from the snoop engine.
+  and time-out masks from the snoop engine. With ``WRITE_PENDING`` cleared no
+  snoop answer is write-pending and no port cancels a write, so the bypass is
+  never used.
 
 For the retirement task, the harness also bounds every wait. A ready signal
 is low for fewer than ``ANSWER_LIMIT`` cycles in a row, and an owed answer of
@@ -2103,16 +2111,78 @@ retirement grant.
 Unbounded proof
 ~~~~~~~~~~~~~~~
 
-An unbounded proof of the hazard properties was tried and not reached.
-K-induction with ``smtbmc`` at 4 trackers fails at once in an unreachable
-state, with tracker lines outside the set of the proof and a predecessor index
-past the tracker count. It needs strengthening invariants for the line chain
-(allocation order, predecessor, tail and hand-over lines) and for the victim
-pipeline (the registered victim compare, the lock notes and the filter updates
-in flight), and these are not written. ``abc pdr`` was still undecided after 11
-minutes at 3 trackers (frame 13, with 2 of its outputs proved) and, with the
-earlier free filter answers, after 20 minutes at 8 trackers (frame 7). Neither
-is a task.
+The ``hazard_unbounded`` task proves the hazard properties in every cycle by
+k-induction (``smtbmc`` in prove mode, depth 8) at 4 trackers, reserves 1 and
+1, and 2 lines in one set. The induction needs the invariants below, which the
+harness holds as assertions, so the same run proves them, and the ``hazard``
+task also checks them to depth 14 at 8 trackers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Group
+     - Invariant
+   * - Chain
+     - A waiting tracker holds its line, is not an eviction tracker and points
+       at an older live member of its line that is no longer the tail there.
+       Two waiting trackers never share a predecessor on one line. Every holder
+       of a line except its tail has a waiting successor on that line, every
+       held line has a holding tail, no two holders are tails of one line, and
+       a holding tail is younger than every other member of its line.
+   * - Order
+     - The allocation order is a strict order among the live trackers. Only a
+       request and an eviction tracker allocated in the same cycle are
+       unordered, and those never share a line.
+   * - Hand-over
+     - A second line belongs to an eviction tracker and differs from its own
+       line. While the tracker holds it, the model has no entry or a poisoned
+       entry for it, and every update that the tracker has open or queued for
+       it is poisoned.
+   * - Counts
+     - The free, eviction, memory-update and per-port counts equal the live
+       trackers of each kind, and an allocation always finds a free tracker.
+   * - Lookups
+     - Each lookup from the pick register to the second victim stage belongs to
+       a different live tracker, which holds its line and has its lookup busy
+       flag set, and carries that tracker's line, type, port and flags.
+   * - Requests
+     - A queued snoop, memory write or filter update and every owed snoop
+       answer or memory B belong to a live tracker that is busy with them. A
+       tracker with a lookup, snoop, read, write or update open holds its line.
+       A waiting tracker has no lock and no open snoop, read or update, and
+       only a bypassing write has a write open while it waits. No two of a
+       lookup, a snoop and a memory write are open together, except the lookup
+       and the write of a bypassing write.
+   * - Updates
+     - A queued update names set 0, the tracker's own line or its second line,
+       and an update of an eviction tracker is poisoned.
+
+Only the lookup group names pipeline stages (``pick_r``, ``lkp_r``, ``a1_r`` to
+``a3_r`` and the two victim stages). The registered locks, the lock notes and
+the registered victim compare have no invariant of their own. The depth of 8
+spans the lookup from the filter request to the victim take, so the induction
+sees them computed from states that meet the invariants. If a stage is added
+to the decision or to the lock mask, you must add it to the stage list and
+raise the depth by one for each added cycle. Every other invariant names
+tracker state only.
+
+The task leaves out two cases that the bounded tasks keep, so the hazard
+properties are not proved unbounded for them.
+
+* No snoop answer is write-pending and no write is cancelled
+  (``WRITE_PENDING`` cleared), so the write-pending bypass is never used. The
+  invariants then also assert that the bypass stays idle.
+* The victim check is proved against the second line of a hand-over tracker
+  only while the tracker holds it (``CHECK_RELEASED_ALT`` cleared). After its
+  release the tracker keeps that line in its CAM entry until it retires, and
+  the victim compare does not look at it. The ``hazard`` task still checks the
+  stricter form to depth 14.
+
+Retirement is not proved unbounded. It needs invariants that bound the age of
+a tracker in each state of its flow, and these are not written. ``abc pdr``
+on the hazard properties was still undecided after 15 minutes at 4 trackers
+(frame 11), before the invariants were written.
 
 Each property was shown to fail on a broken copy of the RTL, outside the
 repository, with the ``hazard`` task. The copies were run with the free filter

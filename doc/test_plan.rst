@@ -86,9 +86,10 @@ Targets and properties
      - partly covered. ``make prove PROVE_TASKS=retire`` passes a bounded
        check to 32 cycles at 3 trackers, in which every tracker allocated in
        the first 4 cycles retires within 26 cycles while every outside answer
-       comes in the cycle it is owed. The line chain and victim rules pass a
-       bounded check to 14 cycles at 8 trackers in ``make prove``, and are not
-       proved unbounded.
+       comes in the cycle it is owed, and is not proved unbounded. The line
+       chain and victim rules are proved unbounded at 4 trackers without
+       write-pending answers (``hazard_unbounded``) and pass a bounded check
+       to 14 cycles at 8 trackers with them.
    * - P-5
      - Reset alone, in mid-traffic, and an access in the first cycle after
        reset and init

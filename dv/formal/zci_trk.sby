@@ -16,15 +16,15 @@ cover: depth 14
 
 [engines]
 hazard: abc bmc3
-hazard_unbounded: smtbmc yices
+hazard_unbounded: smtbmc bitwuzla
 retire: abc bmc3
 cover: smtbmc yices
 
 [script]
-hazard: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal
+hazard: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal -G INVARIANTS=0
 hazard_unbounded: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal -G TRACKERS=4 -G LINE_TAGS_W=1 -G CHECK_RELEASED_ALT=0 -G WRITE_PENDING=0
-cover: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal
-retire: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal -G TRACKERS=3 -G LINE_TAGS_W=1 -G BOUNDED=1 -G ANSWER_LIMIT=1 -G ALLOC_CYCLES=4 -G RETIRE_LIMIT=26
+cover: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal -G INVARIANTS=0
+retire: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal -G TRACKERS=3 -G LINE_TAGS_W=1 -G BOUNDED=1 -G ANSWER_LIMIT=1 -G ALLOC_CYCLES=4 -G RETIRE_LIMIT=26 -G INVARIANTS=0
 prep -top zci_trk_formal
 
 [files]

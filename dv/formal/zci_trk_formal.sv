@@ -13,7 +13,8 @@ module zci_trk_formal
     parameter int RETIRE_LIMIT  = 64,
     parameter int ALLOC_CYCLES  = 0,
     parameter bit CHECK_RELEASED_ALT = 1,
-    parameter bit WRITE_PENDING = 1
+    parameter bit WRITE_PENDING = 1,
+    parameter bit INVARIANTS = 1
 ) (
     input logic i_clk,
 
@@ -756,7 +757,7 @@ module zci_trk_formal
   };
 
   always_comb begin
-    if (rst_n) begin
+    if (rst_n && INVARIANTS) begin
       // Check that each lookup in flight belongs to a live tracker that waits for it
       assert (stage_ok(u_trk.pick_r));
       assert (stage_ok(u_trk.lkp_r));
@@ -828,7 +829,7 @@ module zci_trk_formal
         assert (!owe_b_r[i] || (valid[i] && wr_busy[i]));
         assert (!(need_snp[i] && snp_busy[i]));
         assert (!(need_wr[i] && wr_busy[i]));
-        assert (!(valid[i] && (lkp_busy[i] || lkp_pending[i]) &&
+        assert (!(valid[i] && !u_trk.st[i].bypass && (lkp_busy[i] || lkp_pending[i]) &&
                   (need_snp[i] || snp_busy[i] || need_wr[i] || wr_busy[i])));
         assert (!(valid[i] && (need_snp[i] || snp_busy[i]) && (need_wr[i] || wr_busy[i])));
         assert (!(valid[i] && u_trk.st[i].wpend_wait != '0) || holds[i]);

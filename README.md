@@ -132,7 +132,7 @@ each row is the one that measured it.
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
 | Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 69 rows, at least three on every unit; on this release the 28 rows of `zci_ace_port`, `zci_regs`, `zci_lite_port` and `zci_trk`, whose RTL changed, were run: 27 killed and M07 proved equivalent with eqy, as the table says (`mutants MUTANT_ARGS="--units zci_ace_port zci_regs zci_lite_port zci_trk"`); the rows of the other units were not run again; the previous release gave 65 killed, 3 proved equivalent with eqy and 1 waived survivor (M19) | `mutants` |
-| Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way), 8 trackers, 4 lines | proved | bounded to depth 14, not proved unbounded, see the known issues | `prove` |
+| Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way) | proved | proved unbounded by k-induction at 4 trackers and 2 lines, with the chain, lookup and filter-model invariants proved in the same run, but without write-pending answers and cancelled writes. Bounded to depth 14 at 8 trackers and 4 lines with every answer. See the known issues | `prove` |
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded | `prove` |
 | Line and branch coverage of every unit | 90% of each | not measured on this release: in its one `.ci/run` four tests failed, so `make coverage` stopped before its report; the previous release met it in 12 of 14 units, with `zci_sf` at 87.5% of branches (constant functions of the ECC encoder and decoder) and `zci_pkg` at 88.2% of lines (the two unused functions, now removed) | `coverage` |
 | Functional bins of the top-level tests | every bin hit | not measured on this release for the same reason; with the corrected sampling (every syndrome read from the log counted, memory-update writes sampled against their writer's state before the write, local answers left out) a run of 35 top-level tests hit 143 of 143 request bins, 13 of 13 CRRESP combinations and 26 of 28 syndrome codes (MEM_READ_ERROR and LATE_SNOOP, which `test_read_error_completion` and `test_late_snoop` now log, were not in that run); the bins are described in the test plan, section Coverage | `coverage` |
@@ -266,7 +266,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Tracker allocation fan-out | the arbiter's allocation request drives all 64 entries of a slice through unbuffered nets, -260.5 ps at the top level before placement (`synth-hier`); a per-group copy of the request is not done yet |
 | Beat-read pass-through | the port's registered beat request passes through the reader pick of `zci_resp` to the line buffer read address in one cycle; the unit SDC now budgets that path 35/30/35 across the three units, and `zci_resp` has not been laid out again with it (+1,227.0 ps at the top level before placement, `synth-hier`) |
 | Layout | no unit finished layout: `zci_sf` met setup (+3.32 ps at WC) and hold (+20.19 ps at BC) after global route and was stopped in detailed routing with 3,640 violations left after the first pass, because the machine was needed for whole-design synthesis and CI; the other units were not laid out (`pnr SYN_DESIGN=zci_sf`) |
-| Tracker proofs bounded | the hazard properties are checked to depth 14 at 8 trackers and the retirement bound to depth 32 at 3 trackers, and neither is proved unbounded; k-induction needs strengthening invariants of the line chain and of the victim pipeline that are not written, and `abc pdr` did not finish at 3 trackers; the retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
+| Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded, because the invariants that bound the age of a tracker in each step of its flow are not written. The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
 | Lock rule of the victim check in the proofs | since the harness answers lookups from a model of the filter entries, the `hazard` task no longer fails on a copy of the tracker whose victim check ignores the registered locks; with free filter answers it failed at cycle 12, and with the model it did not fail within 17 cycles, nor in the `retire` task to 32 cycles at 3 trackers, so that rule rests on the concurrent assertion `a_victim_way_unlocked` in simulation |
 | Snoop CD valid | `o_cd_valid` of the ACE snoop channels is combinational from `i_quar`, a path from an input to an output of the port that the 40/60 budgets leave no time; `zci_ace_port` synthesized alone misses setup by 313.7 ps on it (`synth SYN_DESIGN=zci_ace_port`), and it is the port's only negative path |
 | Barrier cost | a memory barrier waits for the completion of every earlier transaction, as a synchronization barrier does, which is later than the point at which they become observable; while a barrier AW half is pending an ACE-Lite port takes AWs every other cycle, and on both port kinds a second barrier AW waits until the first completes, on an ACE port at the head of its AW register with the AWs behind it |
