@@ -2025,7 +2025,8 @@ free way holds no line of the proof.
 Results
 ~~~~~~~
 
-Every result below is a bounded check, and no property is proved unbounded.
+The ``hazard_unbounded`` result holds in every cycle, and the other results
+are bounded checks.
 
 .. list-table::
    :header-rows: 1
@@ -2038,7 +2039,14 @@ Every result below is a bounded check, and no property is proved unbounded.
    * - ``hazard``
      - 8 trackers, reserves 1 and 1, 4 lines in one set
      - ``abc bmc3``
-     - No failure within 14 cycles of reset.
+     - No failure within 14 cycles of reset. The harness invariants are left
+       out (``INVARIANTS`` cleared) to keep the run short. With them the task
+       also passed to depth 14, in 283 s instead of about 50 s.
+   * - ``hazard_unbounded``
+     - 4 trackers, reserves 1 and 1, 2 lines in one set, no write-pending
+       answer and no cancelled write
+     - ``smtbmc`` with Bitwuzla, k-induction to depth 8
+     - Proved in every cycle, together with every harness invariant.
    * - ``cover``
      - as ``hazard``
      - ``smtbmc``
@@ -2054,16 +2062,19 @@ Every result below is a bounded check, and no property is proved unbounded.
        tracker allocated after cycle 4. The hazard properties are checked in
        the same run, at this size.
 
-``make prove`` runs all three tasks, two at a time, and all three pass. At a
-load average of about 14 on eight threads it took 241 s of wall time, set by
-``retire`` (240 s), while ``hazard`` (76 s) and then ``cover`` (117 s) ran
-beside it. An earlier run at a load average of about 20 took 311 s.
+``make prove`` runs all four tasks, two solver processes at a time, and all
+four pass. At a load average of about 22 on eight threads it took 327 s of
+wall time. ``hazard`` finished after 129 s, ``hazard_unbounded`` after 222 s,
+``cover`` after 259 s and ``retire`` after 326 s. At a load average of about
+20, ``hazard_unbounded`` took 148 s with Bitwuzla beside one other run, and
+184 s with Yices alone.
 
 Depth 14 covers about ten cycles of traffic after the first allocation, which
 is enough for chains of up to four trackers, evictions, releases and a bypass,
 but not for a handover after a failed eviction or for a tracker that retires
 and is allocated again. At eight trackers those cases are checked only in
-simulation, by the concurrent assertions. The ``retire`` task checks the same
+simulation, by the concurrent assertions, and ``hazard_unbounded`` covers them
+at four trackers. The ``retire`` task checks the same
 properties to 32 cycles at three trackers, which is long enough for such cases,
 but no cover shows that it reaches them.
 
@@ -2220,12 +2231,27 @@ the cycle of the first failure.
 
 With the entry model the copy without the registered locks passed the
 ``hazard`` task to 17 cycles, and the ``retire`` task to 32 cycles at its size.
-A likely reason, found by reasoning and not checked, is that every victim the
-model allows is a line with an entry, and while its way is locked that line
-belongs to a live tracker or an eviction tracker, which the line compare
-catches first. The lock check is therefore not shown to be needed by
-these tasks, and the lock rule rests on the concurrent assertion
-``a_victim_way_unlocked`` in simulation.
+
+The ``hazard_unbounded`` task was run on two broken copies. On a copy in which
+a waiting tracker stops waiting while its predecessor still holds the line,
+its base case fails 6 cycles after reset, after three allocations of one line,
+on the invariant that every holder except the tail has a waiting successor.
+The ``hazard`` task fails the one-owner and waits-behind-holder properties on
+that copy at cycle 7. The copy without the registered locks passes
+``hazard_unbounded``, so at that size and without write-pending answers the
+lock term is proved unnecessary for every property of the harness.
+
+The decision itself checks every lock taken up to the cycle before it, through
+``a3_locks_r`` and the lock notes. A lock that only the victim check can see
+was therefore taken in the decision cycle, by the victim take of another
+tracker on the same way. No update can reach that way between the two
+answers, because an update needs a lock on the way that the first decision
+would have seen, so both answers named the same victim line. That take has moved an eviction tracker or the hand-over
+tracker onto the line, and the line compare replays the lookup first. A filter
+cannot give an answer that exposes the copy, and the harness offers none. The
+lock term stays in the RTL as a guard, and ``a_victim_way_unlocked`` checks it
+in simulation. A registered decision broadcast or lock mask would change this
+argument, and the broken copy should then be run again.
 
 Dropping only the wait condition from the release did not fail within 14
 cycles, because the one tracker that can be done while it waits is a bypassing

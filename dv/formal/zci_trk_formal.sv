@@ -4,17 +4,17 @@ module zci_trk_formal
   import zci_pkg::*;
   import zci_trk_pkg::*;
 #(
-    parameter int TRACKERS      = 8,
-    parameter int RESERVE_MU    = 1,
-    parameter int RESERVE_EVICT = 1,
-    parameter int LINE_TAGS_W   = 2,
-    parameter bit BOUNDED       = 0,
-    parameter int ANSWER_LIMIT  = 2,
-    parameter int RETIRE_LIMIT  = 64,
-    parameter int ALLOC_CYCLES  = 0,
+    parameter int TRACKERS           = 8,
+    parameter int RESERVE_MU         = 1,
+    parameter int RESERVE_EVICT      = 1,
+    parameter int LINE_TAGS_W        = 2,
+    parameter bit BOUNDED            = 0,
+    parameter int ANSWER_LIMIT       = 2,
+    parameter int RETIRE_LIMIT       = 64,
+    parameter int ALLOC_CYCLES       = 0,
     parameter bit CHECK_RELEASED_ALT = 1,
-    parameter bit WRITE_PENDING = 1,
-    parameter bit INVARIANTS = 1
+    parameter bit WRITE_PENDING      = 1,
+    parameter bit INVARIANTS         = 1
 ) (
     input logic i_clk,
 
@@ -579,6 +579,7 @@ module zci_trk_formal
   trk_vec_t                  alt;
   trk_vec_t                  alt_tail;
   trk_vec_t                  evict;
+  trk_vec_t                  mu;
   trk_vec_t                  lock;
   trk_vec_t                  fresh;
   trk_vec_t                  lkp_busy;
@@ -600,33 +601,34 @@ module zci_trk_formal
   sf_way_t    [TRACKERS-1:0] lock_way;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_state
-    assign valid[t]      = u_trk.st[t].valid;
-    assign holds[t]      = u_trk.st[t].valid && u_trk.st[t].holds;
+    assign valid[t] = u_trk.st[t].valid;
+    assign holds[t] = u_trk.st[t].valid && u_trk.st[t].holds;
     assign holds_flag[t] = u_trk.st[t].holds;
-    assign wait_pred[t]  = u_trk.st[t].wait_pred;
-    assign tail[t]       = u_trk.st[t].tail;
-    assign alt[t]        = u_trk.st[t].alt_valid;
-    assign alt_tail[t]   = u_trk.st[t].alt_tail;
-    assign evict[t]      = u_trk.st[t].is_evict;
-    assign lock[t]       = u_trk.st[t].valid && u_trk.st[t].lock;
-    assign pred[t]       = u_trk.g_entry[t].u_entry.pred_r;
-    assign lkp_busy[t]   = u_trk.g_entry[t].u_entry.lkp_busy_r;
+    assign wait_pred[t] = u_trk.st[t].wait_pred;
+    assign tail[t] = u_trk.st[t].tail;
+    assign alt[t] = u_trk.st[t].alt_valid;
+    assign alt_tail[t] = u_trk.st[t].alt_tail;
+    assign evict[t] = u_trk.st[t].is_evict;
+    assign mu[t] = u_trk.st[t].is_mu;
+    assign lock[t] = u_trk.st[t].valid && u_trk.st[t].lock;
+    assign pred[t] = u_trk.g_entry[t].u_entry.pred_r;
+    assign lkp_busy[t] = u_trk.g_entry[t].u_entry.lkp_busy_r;
     assign lkp_pending[t] = u_trk.g_entry[t].u_entry.lkp_pending_r;
-    assign snp_busy[t]    = u_trk.g_entry[t].u_entry.snp_busy_r;
-    assign rd_busy[t]     = u_trk.g_entry[t].u_entry.rd_busy_r;
-    assign wr_busy[t]     = u_trk.g_entry[t].u_entry.wr_busy_r;
-    assign upd_busy[t]    = u_trk.g_entry[t].u_entry.upd_busy_r;
-    assign need_upd[t]    = u_trk.g_entry[t].u_entry.need_upd_r;
-    assign upd_alt[t]     = u_trk.g_entry[t].u_entry.upd_alt_r;
-    assign upd_poison[t]  = u_trk.g_entry[t].u_entry.upd_poison_r;
-    assign need_snp[t]    = u_trk.g_entry[t].u_entry.need_snp_r;
-    assign need_rd[t]     = u_trk.g_entry[t].u_entry.need_rd_r;
-    assign need_wr[t]     = u_trk.g_entry[t].u_entry.need_wr_r;
+    assign snp_busy[t] = u_trk.g_entry[t].u_entry.snp_busy_r;
+    assign rd_busy[t] = u_trk.g_entry[t].u_entry.rd_busy_r;
+    assign wr_busy[t] = u_trk.g_entry[t].u_entry.wr_busy_r;
+    assign upd_busy[t] = u_trk.g_entry[t].u_entry.upd_busy_r;
+    assign need_upd[t] = u_trk.g_entry[t].u_entry.need_upd_r;
+    assign upd_alt[t] = u_trk.g_entry[t].u_entry.upd_alt_r;
+    assign upd_poison[t] = u_trk.g_entry[t].u_entry.upd_poison_r;
+    assign need_snp[t] = u_trk.g_entry[t].u_entry.need_snp_r;
+    assign need_rd[t] = u_trk.g_entry[t].u_entry.need_rd_r;
+    assign need_wr[t] = u_trk.g_entry[t].u_entry.need_wr_r;
     assign io_open[t] = need_snp[t] || snp_busy[t] || need_rd[t] || rd_busy[t] || need_wr[t] ||
         wr_busy[t] || need_upd[t] || upd_busy[t];
-    assign line[t]       = u_trk.st[t].line;
-    assign alt_line[t]   = u_trk.st[t].alt_line;
-    assign lock_way[t]   = u_trk.st[t].lock_way;
+    assign line[t] = u_trk.st[t].line;
+    assign alt_line[t] = u_trk.st[t].alt_line;
+    assign lock_way[t] = u_trk.st[t].lock_way;
   end
   assign fresh = u_trk.alloc_sel | u_trk.evict_sel;
 
@@ -696,14 +698,9 @@ module zci_trk_formal
     return result;
   endfunction
 
-  trk_vec_t mu;
-  trk_t     upd_trk;
+  trk_t upd_trk;
 
   assign upd_trk = u_trk.u_issue.upd_trk_r;
-
-  for (genvar t = 0; t < TRACKERS; t++) begin : g_mu
-    assign mu[t] = u_trk.st[t].is_mu;
-  end
 
   function automatic int port_count(int port);
     int count;
@@ -714,21 +711,27 @@ module zci_trk_formal
     return count;
   endfunction
 
+  function automatic tag_index_t tag_of(line_addr_t query);
+    return query[LINE_TAGS_W+SF_SET_W:SF_SET_W+1];
+  endfunction
+
   // A staged lookup belongs to a live tracker and carries its request
   function automatic logic stage_ok(lkp_info_t stage);
     trk_state_t entry;
     entry = u_trk.st[stage.trk];
-    return !stage.valid || (in_range(stage.trk) && entry.valid && stage.line == entry.line &&
-                            stage.txn == entry.txn && stage.port == entry.port &&
-                            stage.excl == entry.excl && stage.full_line == entry.full_line);
+    return !stage.valid || (in_range(
+        stage.trk
+    ) && entry.valid && stage.line == entry.line && stage.txn == entry.txn &&
+        stage.port == entry.port && stage.excl == entry.excl && stage.full_line == entry.full_line);
   endfunction
 
   function automatic logic victim_stage_ok(victim_t stage);
     trk_state_t entry;
     entry = u_trk.st[stage.trk];
-    return !stage.valid || (in_range(stage.trk) && entry.valid && stage.line == entry.line &&
-                            stage.txn == entry.txn && stage.port == entry.port &&
-                            stage.excl == entry.excl);
+    return !stage.valid || (in_range(
+        stage.trk
+    ) && entry.valid && stage.line == entry.line && stage.txn == entry.txn &&
+        stage.port == entry.port && stage.excl == entry.excl);
   endfunction
 
   // Lookups in flight, from the pick to the victim compare
@@ -799,61 +802,58 @@ module zci_trk_formal
       if (upd_valid) begin
         assert (in_range(upd_trk) && valid[upd_trk] && upd_busy[upd_trk]);
         assert (upd_in_scope && upd.set == '0);
-        assert (upd_tag == line[upd_trk][LINE_TAGS_W+SF_SET_W:SF_SET_W+1] ||
-                (alt[upd_trk] && upd_tag == alt_line[upd_trk][LINE_TAGS_W+SF_SET_W:SF_SET_W+1]));
+        assert (upd_tag == tag_of(
+            line[upd_trk]
+        ) || (alt[upd_trk] && upd_tag == tag_of(
+            alt_line[upd_trk]
+        )));
       end
 
       for (int i = 0; i < TRACKERS; i++) begin
-        // Check that every live tracker stays on the lines of the proof
+        // Check that every live tracker is a request of the proof or an eviction
         assert (!valid[i] || line_in_scope(line[i]));
-        assert (!alt[i] || line_in_scope(alt_line[i]));
+        assert (!valid[i] || evict[i] || txn_allowed(u_trk.st[i].txn, u_trk.st[i].port));
+        assert (!alt[i] || (evict[i] && line_in_scope(alt_line[i]) && alt_line[i] != line[i]));
+        assert (!older_r[i][i] || !valid[i]);
 
-        // Check that the line a hand-over left behind is poisoned in the filter or not there
-        if (alt[i] && holds[i]) begin
-          assert (!entry_present_r[alt_line[i][LINE_TAGS_W+SF_SET_W:SF_SET_W+1]] ||
-                  entry_poison_r[alt_line[i][LINE_TAGS_W+SF_SET_W:SF_SET_W+1]]);
-        end
-
-        // Check the flags that only a live tracker carries
+        // Check the flags that only a holder carries
         assert (!holds_flag[i] || valid[i]);
-        assert (!wait_pred[i] || holds_flag[i]);
         assert (!tail[i] || valid[i]);
+        assert (!wait_pred[i] || (holds_flag[i] && !evict[i]));
         assert (!(valid[i] && (lkp_busy[i] || lkp_pending[i])) || holds[i]);
         assert (!(valid[i] && io_open[i]) || holds[i]);
+        assert (!(valid[i] && u_trk.st[i].wpend_wait != '0) || holds[i]);
+
+        // Check that a waiting tracker has started nothing but a bypassing write
         assert (!wait_pred[i] || !(lock[i] || need_upd[i] || upd_busy[i] || need_snp[i] ||
                                    snp_busy[i] || need_rd[i] || rd_busy[i]));
         assert (!(wait_pred[i] && (need_wr[i] || wr_busy[i])) || u_trk.st[i].bypass);
 
-        // Check that every answer owed to a tracker is one it waits for
-        assert (!owe_snp_r[i] || (valid[i] && snp_busy[i]));
-        assert (!owe_b_r[i] || (valid[i] && wr_busy[i]));
+        // Check that the steps of one tracker do not overlap
         assert (!(need_snp[i] && snp_busy[i]));
         assert (!(need_wr[i] && wr_busy[i]));
         assert (!(valid[i] && !u_trk.st[i].bypass && (lkp_busy[i] || lkp_pending[i]) &&
                   (need_snp[i] || snp_busy[i] || need_wr[i] || wr_busy[i])));
         assert (!(valid[i] && (need_snp[i] || snp_busy[i]) && (need_wr[i] || wr_busy[i])));
-        assert (!(valid[i] && u_trk.st[i].wpend_wait != '0) || holds[i]);
+
+        // Check that every answer owed to a tracker is one it waits for
+        assert (!owe_snp_r[i] || (valid[i] && snp_busy[i]));
+        assert (!owe_b_r[i] || (valid[i] && wr_busy[i]));
+
+        // Check that no tracker bypasses when the bypass is left out
         if (!WRITE_PENDING) begin
           assert (!(valid[i] && (u_trk.st[i].bypass || u_trk.st[i].wpend_wait != '0)));
           assert (!u_trk.st[i].bydone);
         end
 
-        // Check that a hand-over writes its failed line poisoned
-        if (alt[i] && holds[i] && upd_alt[i] && (need_upd[i] || upd_busy[i])) begin
-          assert (upd_poison[i]);
-        end
+        // Check that an eviction writes only poisoned entries, and that the line a hand-over
+        // left behind is poisoned in the filter or not there while the tracker holds it
         assert (!(valid[i] && upd_alt[i]) || alt[i]);
         assert (!(evict[i] && (need_upd[i] || upd_busy[i])) || upd_poison[i]);
         assert (!(evict[i] && upd_valid && int'(upd_trk) == i) || upd.entry.poison);
-        assert (!valid[i] || evict[i] ||
-                txn_allowed(u_trk.st[i].txn, u_trk.st[i].port));
-        if (alt[i] && holds[i] && upd_valid && int'(upd_trk) == i &&
-            upd_tag == alt_line[i][LINE_TAGS_W+SF_SET_W:SF_SET_W+1]) begin
-          assert (upd.entry.poison);
+        if (alt[i] && holds[i]) begin
+          assert (!entry_present_r[tag_of(alt_line[i])] || entry_poison_r[tag_of(alt_line[i])]);
         end
-        assert (!alt[i] || (evict[i] && alt_line[i] != line[i]));
-        assert (!wait_pred[i] || !evict[i]);
-        assert (!older_r[i][i] || !valid[i]);
 
         // Check that a waiting tracker points at an older live member of its line
         if (wait_pred[i]) begin
