@@ -1957,6 +1957,11 @@ live trackers, so that "older" and "youngest" below are exact.
        never exceeds ``RETIRE_LIMIT``. Every tracker is therefore granted
        retirement within ``RETIRE_LIMIT`` cycles of its allocation.
 
+With ``CHECK_RELEASED_ALT`` cleared, the failed line of a hand-over tracker
+counts for the victim property only while the tracker holds it. The harness
+also asserts the invariants of the unbounded proof, and ``INVARIANTS`` turns
+them off in the bounded tasks to keep those runs short.
+
 The same chain and victim properties are concurrent assertions at the end of
 ``zci_trk`` (``a_one_owner``, ``a_waits_behind_holder``, ``a_release_at_head``,
 ``a_link_youngest``, ``a_victim_untracked_line``, ``a_victim_way_unlocked``
@@ -2125,8 +2130,9 @@ Unbounded proof
 The ``hazard_unbounded`` task proves the hazard properties in every cycle by
 k-induction (``smtbmc`` in prove mode, depth 8) at 4 trackers, reserves 1 and
 1, and 2 lines in one set. The induction needs the invariants below, which the
-harness holds as assertions, so the same run proves them, and the ``hazard``
-task also checks them to depth 14 at 8 trackers.
+harness holds as assertions, so the same run proves them. A run of the
+``hazard`` task with them, outside ``make prove``, also passed to depth 14 at
+8 trackers.
 
 .. list-table::
    :header-rows: 1
@@ -2160,7 +2166,8 @@ task also checks them to depth 14 at 8 trackers.
    * - Requests
      - A queued snoop, memory write or filter update and every owed snoop
        answer or memory B belong to a live tracker that is busy with them. A
-       tracker with a lookup, snoop, read, write or update open holds its line.
+       tracker with a lookup, snoop, read, write or update open holds its line,
+       and so does a tracker that waits for a write-pending write.
        A waiting tracker has no lock and no open snoop, read or update, and
        only a bypassing write has a write open while it waits. No two of a
        lookup, a snoop and a memory write are open together, except the lookup
@@ -2190,10 +2197,14 @@ properties are not proved unbounded for them.
   the victim compare does not look at it. The ``hazard`` task still checks the
   stricter form to depth 14.
 
-Retirement is not proved unbounded. It needs invariants that bound the age of
-a tracker in each state of its flow, and these are not written. ``abc pdr``
-on the hazard properties was still undecided after 15 minutes at 4 trackers
-(frame 11), before the invariants were written.
+Retirement is not proved unbounded. K-induction at depth 10 on the
+retirement task with allocations in every cycle, at 3 trackers and with the
+hazard invariants, passes its base case and fails its induction step on the
+age bound. The failing state has a tracker of age 12 waiting behind a
+predecessor of age 0. The proof needs invariants that tie each age to the
+allocation order and bound it in each step of the flow, and these are not
+written. ``abc pdr`` on the hazard properties was still undecided after 15
+minutes at 4 trackers (frame 11), before the invariants were written.
 
 Each property was shown to fail on a broken copy of the RTL, outside the
 repository, with the ``hazard`` task. The copies were run with the free filter
@@ -2246,8 +2257,9 @@ The decision itself checks every lock taken up to the cycle before it, through
 was therefore taken in the decision cycle, by the victim take of another
 tracker on the same way. No update can reach that way between the two
 answers, because an update needs a lock on the way that the first decision
-would have seen, so both answers named the same victim line. That take has moved an eviction tracker or the hand-over
-tracker onto the line, and the line compare replays the lookup first. A filter
+would have seen, so both answers named the same victim line. That take has
+moved an eviction tracker or the hand-over tracker onto the line, and the line
+compare replays the lookup first. A filter
 cannot give an answer that exposes the copy, and the harness offers none. The
 lock term stays in the RTL as a guard, and ``a_victim_way_unlocked`` checks it
 in simulation. A registered decision broadcast or lock mask would change this
