@@ -2068,9 +2068,10 @@ are bounded checks.
        the same run, at this size.
 
 ``make prove`` runs all four tasks, two solver processes at a time, and all
-four pass. At a load average of about 22 on eight threads it took 327 s of
-wall time. ``hazard`` finished after 129 s, ``hazard_unbounded`` after 222 s,
-``cover`` after 259 s and ``retire`` after 326 s. At a load average of about
+four pass. At a load average of 15 to 21 on eight threads it took 357 s of
+wall time. ``hazard`` finished after 173 s, ``hazard_unbounded`` after 253 s,
+``cover`` after 289 s and ``retire`` after 357 s. The run is set by the
+``retire`` engine, which starts last and takes about three minutes. At a load average of about
 20, ``hazard_unbounded`` took 148 s with Bitwuzla beside one other run, and
 184 s with Yices alone.
 

@@ -992,7 +992,7 @@ covers by step 12. The rest of ``.ci/run`` was not run again. No unit was laid
 out to the end.
 
 The unbounded hazard task was added after that run. ``make prove`` with its
-four tasks was then run on its own at a load average of about 22 and passed
-in 327 s: the hazard task to depth 14, the unbounded hazard task by
+four tasks was then run on its own at a load average of 15 to 21 and passed
+in 357 s: the hazard task to depth 14, the unbounded hazard task by
 k-induction at depth 8 with every harness invariant, the retirement task to
 depth 32, and the five covers. No other target was run for this change.
