@@ -2046,7 +2046,7 @@ are bounded checks.
      - ``abc bmc3``
      - No failure within 14 cycles of reset. The harness invariants are left
        out (``INVARIANTS`` cleared) to keep the run short. With them the task
-       also passed to depth 14, in 283 s instead of about 50 s.
+       also passed to depth 14, in 288 s instead of about 50 s.
    * - ``hazard_unbounded``
      - 4 trackers, reserves 1 and 1, 2 lines in one set, no write-pending
        answer and no cancelled write
@@ -2185,6 +2185,12 @@ sees them computed from states that meet the invariants. If a stage is added
 to the decision or to the lock mask, you must add it to the stage list and
 raise the depth by one for each added cycle. Every other invariant names
 tracker state only.
+
+The covers show that the task is not vacuous. Run at its size and with its
+invariants, outside ``make prove``, they reach an allocation with a
+predecessor (cycle 5), a release and an eviction (cycle 10) and a hand-off to
+the next tracker in a chain (cycle 11). The bypass cover cannot be reached
+there, because no answer is write-pending.
 
 The task leaves out two cases that the bounded tasks keep, so the hazard
 properties are not proved unbounded for them.
