@@ -2023,6 +2023,11 @@ live trackers, so that "older" and "youngest" below are exact.
        never exceeds ``RETIRE_LIMIT``. Every tracker is therefore granted
        retirement within ``RETIRE_LIMIT`` cycles of its allocation.
 
+With ``CHECK_RELEASED_ALT`` cleared, the failed line of a hand-over tracker
+counts for the victim property only while the tracker holds it. The harness
+also asserts the invariants of the unbounded proof, and ``INVARIANTS`` turns
+them off in the bounded tasks to keep those runs short.
+
 The same chain and victim properties are concurrent assertions at the end of
 ``zci_trk`` (``a_one_owner``, ``a_waits_behind_holder``, ``a_release_at_head``,
 ``a_link_youngest``, ``a_victim_untracked_line``, ``a_victim_way_unlocked``
@@ -2056,6 +2061,12 @@ assumptions.
   quarantined port can hide the entry. Without this model a miss could name
   its own line as the victim, and a victim could be the poisoned line that a
   hand-over keeps, neither of which the filter can do.
+* An answer is stale when an update of the set was taken in any of the three
+  cycles before it, as rule 9 states. When an answer that is not stale hides
+  an entry, by a miss of its line or by offering its way as free, the model
+  drops the entry, because the filter names a hidden entry again only after it
+  is written. A poisoned entry is never offered as free, which the filter's
+  poison copy ensures.
 * The snoop engine, the memory interface and the ports answer only requests
   they were given. Memory returns four beats per read with the last flag on
   the fourth. A done pulse follows a completion, and RACK or WACK follows the
@@ -2063,7 +2074,9 @@ assumptions.
   only for trackers that carry it. Every event names a tracker that exists.
 * The other answer fields are free: presence and owner bits, degraded, stale and
   lost-poison flags from the filter, and kept, dirty, data, write-pending, error
-  and time-out masks from the snoop engine.
+  and time-out masks from the snoop engine. With ``WRITE_PENDING`` cleared no
+  snoop answer is write-pending and no port cancels a write, so the bypass is
+  never used.
 
 For the retirement task, the harness also bounds every wait. A ready signal
 is low for fewer than ``ANSWER_LIMIT`` cycles in a row, and an owed answer of
@@ -2083,7 +2096,8 @@ free way holds no line of the proof.
 Results
 ~~~~~~~
 
-Every result below is a bounded check, and no property is proved unbounded.
+The ``hazard_unbounded`` result holds in every cycle, and the other results
+are bounded checks.
 
 .. list-table::
    :header-rows: 1
@@ -2096,7 +2110,14 @@ Every result below is a bounded check, and no property is proved unbounded.
    * - ``hazard``
      - 8 trackers, reserves 1 and 1, 4 lines in one set
      - ``abc bmc3``
-     - No failure within 14 cycles of reset.
+     - No failure within 14 cycles of reset. The harness invariants are left
+       out (``INVARIANTS`` cleared) to keep the run short. With them the task
+       also passed to depth 14, in 288 s instead of about 50 s.
+   * - ``hazard_unbounded``
+     - 4 trackers, reserves 1 and 1, 2 lines in one set, no write-pending
+       answer and no cancelled write
+     - ``smtbmc`` with Bitwuzla, k-induction to depth 8
+     - Proved in every cycle, together with every harness invariant.
    * - ``cover``
      - as ``hazard``
      - ``smtbmc``
@@ -2112,16 +2133,20 @@ Every result below is a bounded check, and no property is proved unbounded.
        tracker allocated after cycle 4. The hazard properties are checked in
        the same run, at this size.
 
-``make prove`` runs all three tasks, two at a time, and all three pass. At a
-load average of about 14 on eight threads it took 241 s of wall time, set by
-``retire`` (240 s), while ``hazard`` (76 s) and then ``cover`` (117 s) ran
-beside it. An earlier run at a load average of about 20 took 311 s.
+``make prove`` runs all four tasks, two solver processes at a time, and all
+four pass. At a load average of 15 to 21 on eight threads it took 357 s of
+wall time. ``hazard`` finished after 173 s, ``hazard_unbounded`` after 253 s,
+``cover`` after 289 s and ``retire`` after 357 s. The run is set by the
+``retire`` engine, which starts last and takes about three minutes. At a load average of about
+20, ``hazard_unbounded`` took 148 s with Bitwuzla beside one other run, and
+184 s with Yices alone.
 
 Depth 14 covers about ten cycles of traffic after the first allocation, which
 is enough for chains of up to four trackers, evictions, releases and a bypass,
 but not for a handover after a failed eviction or for a tracker that retires
 and is allocated again. At eight trackers those cases are checked only in
-simulation, by the concurrent assertions. The ``retire`` task checks the same
+simulation, by the concurrent assertions, and ``hazard_unbounded`` covers them
+at four trackers. The ``retire`` task checks the same
 properties to 32 cycles at three trackers, which is long enough for such cases,
 but no cover shows that it reaches them.
 
@@ -2169,16 +2194,90 @@ retirement grant.
 Unbounded proof
 ~~~~~~~~~~~~~~~
 
-An unbounded proof of the hazard properties was tried and not reached.
-K-induction with ``smtbmc`` at 4 trackers fails at once in an unreachable
-state, with tracker lines outside the set of the proof and a predecessor index
-past the tracker count. It needs strengthening invariants for the line chain
-(allocation order, predecessor, tail and hand-over lines) and for the victim
-pipeline (the registered victim compare, the lock notes and the filter updates
-in flight), and these are not written. ``abc pdr`` was still undecided after 11
-minutes at 3 trackers (frame 13, with 2 of its outputs proved) and, with the
-earlier free filter answers, after 20 minutes at 8 trackers (frame 7). Neither
-is a task.
+The ``hazard_unbounded`` task proves the hazard properties in every cycle by
+k-induction (``smtbmc`` in prove mode, depth 8) at 4 trackers, reserves 1 and
+1, and 2 lines in one set. The induction needs the invariants below, which the
+harness holds as assertions, so the same run proves them. A run of the
+``hazard`` task with them, outside ``make prove``, also passed to depth 14 at
+8 trackers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Group
+     - Invariant
+   * - Chain
+     - A waiting tracker holds its line, is not an eviction tracker and points
+       at an older live member of its line that is no longer the tail there.
+       Two waiting trackers never share a predecessor on one line. Every holder
+       of a line except its tail has a waiting successor on that line, every
+       held line has a holding tail, no two holders are tails of one line, and
+       a holding tail is younger than every other member of its line.
+   * - Order
+     - The allocation order is a strict order among the live trackers. Only a
+       request and an eviction tracker allocated in the same cycle are
+       unordered, and those never share a line.
+   * - Hand-over
+     - A second line belongs to an eviction tracker and differs from its own
+       line. While the tracker holds it, the model has no entry or a poisoned
+       entry for it, and every update that the tracker has open or queued for
+       it is poisoned.
+   * - Counts
+     - The free, eviction, memory-update and per-port counts equal the live
+       trackers of each kind, and an allocation always finds a free tracker.
+   * - Lookups
+     - Each lookup from the pick register to the second victim stage belongs to
+       a different live tracker, which holds its line and has its lookup busy
+       flag set, and carries that tracker's line, type, port and flags.
+   * - Requests
+     - A queued snoop, memory write or filter update and every owed snoop
+       answer or memory B belong to a live tracker that is busy with them. A
+       tracker with a lookup, snoop, read, write or update open holds its line,
+       and so does a tracker that waits for a write-pending write.
+       A waiting tracker has no lock and no open snoop, read or update, and
+       only a bypassing write has a write open while it waits. No two of a
+       lookup, a snoop and a memory write are open together, except the lookup
+       and the write of a bypassing write.
+   * - Updates
+     - A queued update names set 0, the tracker's own line or its second line,
+       and an update of an eviction tracker is poisoned.
+
+Only the lookup group names pipeline stages (``pick_r``, ``lkp_r``, ``a1_r`` to
+``a3_r`` and the two victim stages). The registered locks, the lock notes and
+the registered victim compare have no invariant of their own. The depth of 8
+spans the lookup from the filter request to the victim take, so the induction
+sees them computed from states that meet the invariants. If a stage is added
+to the decision or to the lock mask, you must add it to the stage list and
+raise the depth by one for each added cycle. Every other invariant names
+tracker state only.
+
+The covers show that the task is not vacuous. Run at its size and with its
+invariants, outside ``make prove``, they reach an allocation with a
+predecessor (cycle 5), a release and an eviction (cycle 10) and a hand-off to
+the next tracker in a chain (cycle 11). The bypass cover cannot be reached
+there, because no answer is write-pending.
+
+The task leaves out two cases that the bounded tasks keep, so the hazard
+properties are not proved unbounded for them.
+
+* No snoop answer is write-pending and no write is cancelled
+  (``WRITE_PENDING`` cleared), so the write-pending bypass is never used. The
+  invariants then also assert that the bypass stays idle.
+* The victim check is proved against the second line of a hand-over tracker
+  only while the tracker holds it (``CHECK_RELEASED_ALT`` cleared). After its
+  release the tracker keeps that line in its CAM entry until it retires, and
+  the victim compare does not look at it. The ``hazard`` task still checks the
+  stricter form to depth 14.
+
+Retirement is not proved unbounded. K-induction at depth 10 on the
+retirement task with allocations in every cycle, at 3 trackers and with the
+hazard invariants, passes its base case and fails its induction step on the
+age bound. The failing state has a tracker of age 12 waiting behind a
+predecessor of age 0. The proof needs invariants that tie each age to the
+allocation order and bound it in each step of the flow, and these are not
+written. ``abc pdr`` on the hazard properties was still undecided after 15
+minutes at 4 trackers (frame 11), before the invariants were written.
 
 Each property was shown to fail on a broken copy of the RTL, outside the
 repository, with the ``hazard`` task. The copies were run with the free filter
@@ -2216,12 +2315,28 @@ the cycle of the first failure.
 
 With the entry model the copy without the registered locks passed the
 ``hazard`` task to 17 cycles, and the ``retire`` task to 32 cycles at its size.
-A likely reason, found by reasoning and not checked, is that every victim the
-model allows is a line with an entry, and while its way is locked that line
-belongs to a live tracker or an eviction tracker, which the line compare
-catches first. The lock check is therefore not shown to be needed by
-these tasks, and the lock rule rests on the concurrent assertion
-``a_victim_way_unlocked`` in simulation.
+
+The ``hazard_unbounded`` task was run on two broken copies. On a copy in which
+a waiting tracker stops waiting while its predecessor still holds the line,
+its base case fails 6 cycles after reset, after three allocations of one line,
+on the invariant that every holder except the tail has a waiting successor.
+The ``hazard`` task fails the one-owner and waits-behind-holder properties on
+that copy at cycle 7. The copy without the registered locks passes
+``hazard_unbounded``, so at that size and without write-pending answers the
+lock term is proved unnecessary for every property of the harness.
+
+The decision itself checks every lock taken up to the cycle before it, through
+``a3_locks_r`` and the lock notes. A lock that only the victim check can see
+was therefore taken in the decision cycle, by the victim take of another
+tracker on the same way. No update can reach that way between the two
+answers, because an update needs a lock on the way that the first decision
+would have seen, so both answers named the same victim line. That take has
+moved an eviction tracker or the hand-over tracker onto the line, and the line
+compare replays the lookup first. A filter
+cannot give an answer that exposes the copy, and the harness offers none. The
+lock term stays in the RTL as a guard, and ``a_victim_way_unlocked`` checks it
+in simulation. A registered decision broadcast or lock mask would change this
+argument, and the broken copy should then be run again.
 
 Dropping only the wait condition from the release did not fail within 14
 cycles, because the one tracker that can be done while it waits is a bypassing

@@ -86,9 +86,10 @@ Targets and properties
      - partly covered. ``make prove PROVE_TASKS=retire`` passes a bounded
        check to 32 cycles at 3 trackers, in which every tracker allocated in
        the first 4 cycles retires within 26 cycles while every outside answer
-       comes in the cycle it is owed. The line chain and victim rules pass a
-       bounded check to 14 cycles at 8 trackers in ``make prove``, and are not
-       proved unbounded.
+       comes in the cycle it is owed, and is not proved unbounded. The line
+       chain and victim rules are proved unbounded at 4 trackers without
+       write-pending answers (``hazard_unbounded``) and pass a bounded check
+       to 14 cycles at 8 trackers with them.
    * - P-5
      - Reset alone, in mid-traffic, and an access in the first cycle after
        reset and init
@@ -1075,3 +1076,9 @@ own at a load average of about 14 and passed in 241 s: the hazard task to depth
 14, the retirement task to depth 32 with a limit of 26 cycles, and the five
 covers by step 12. The rest of ``.ci/run`` was not run again. No unit was laid
 out to the end.
+
+The unbounded hazard task was added after that run. ``make prove`` with its
+four tasks was then run on its own at a load average of 15 to 21 and passed
+in 357 s: the hazard task to depth 14, the unbounded hazard task by
+k-induction at depth 8 with every harness invariant, the retirement task to
+depth 32, and the five covers. No other target was run for this change.
