@@ -284,7 +284,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | `test_late_snoop` | its third case has the reset master send the CR of a snoop it took before its reset after RELEASE is written, which the rules for ACE masters exclude; when that CR comes after the owed answers have lapsed, the port takes it as the answer to its next snoop, so the next reader of a line the master held dirty gets the memory value, and the master's own CR for that snoop is never taken (seen again on this release in the third case, after the first two cases logged their LATE_SNOOP events) |
 | Late snoop answer with the timeout logged | with SNOOP_TIMEOUT cleared in POLICY the port is not quarantined, so its timed-out snoop stays open and takes the late CR and CD as its own, which the snoop engine ignores, and no LATE_SNOOP is logged (found by reasoning, not tested) |
 | Release with SNOOP_TIMEOUT 0 | owed snoop answers lapse only after SNOOP_TIMEOUT cycles of silence, so with SNOOP_TIMEOUT at 0 the release of a port whose master was reset with an answer owed waits until SNOOP_TIMEOUT is set again (tested in the port unit test) |
-| Eviction fault fields | a tracker's fault event takes its address and port from the tracker when its fault picker logs it, not when it is raised; an eviction tracker whose victim write fails looks its line up again at once and hands over to the next victim at that decision, so a MEM_WRITE_ERROR that waits in the picker past the decision, because many trackers of the slice hold events at once, names the next victim's line, and one that waits through a second failed write of the same tracker is merged with it (found by reasoning, not tested) |
+| Eviction fault fields | a tracker's fault event takes its address and port from the tracker when its fault picker logs it, not when it is raised. An eviction tracker whose victim write fails now holds its next lookup, and with it the hand-over to the next victim, until its event is logged, and `a_event_line_kept` checks in every simulation that a tracker's line does not change while it has an event waiting; no test makes a MEM_WRITE_ERROR wait in the picker long enough for the old fault to show, so the fix rests on that assertion |
 | `test_degraded_miss_requester` | a ReadOnce, CleanShared, CleanInvalid or MakeInvalid from an ACE port that misses in a degraded set leaves its requester named in the rebuilt entry, not owner-unique, although the requester keeps no copy and the entry is to be written from the snoop answers; the reference model expects no holder. Later requests to the line snoop that port needlessly, so a slow or faulty master can delay a line it never held. WriteUnique and WriteLineUnique misses in a degraded set name their ACE requester in the same way, which the top-level tests allow |
 | ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
 | Degraded clear window | a way that breaks after the cache flush but before DEGRADED_CLEAR is written, and is allocated again before the clear walk reaches its set, still lets the flag clear while its lost line may be cached (found by reasoning, not tested) |
