@@ -136,7 +136,7 @@ each row is the one that measured it.
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded | `prove` |
 | Line and branch coverage of every unit | 90% of each | 13 of 14 units: the others at 98.5% of lines and 97.5% of branches or more, and `zci_sf` at 90.9% of lines and 87.5% of branches, short by the constant ECC functions that Verilator counts but never runs; `zci_top`, `zci_lite_port` and `zci_trk_cam_line` hold no line or branch point. The run took the 188 tests of `make test` (186 passed, and `test_late_snoop` and `test_eviction_write_error_sets` were expected failures) in 85 minutes on three workers of a shared machine, and the six tests of `test_top_cov.py` were then run with `COVERAGE_TESTS`, which raised `zci_trk` from 98.5% to 98.9% of lines and from 97.5% to 97.7% of branches. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
 | Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 109 top-level runs of the 188 tests and again with the six added tests; no bin was left unhit. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
-| Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | -856.9 ps, 2,744 of the 20,000 worst endpoints negative, all in the tracker slices or from the arbiter into them; see Synthesis and layout | `synth-hier` |
+| Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | -81.9 ps, 1,273 of the 20,000 worst endpoints negative, in the tracker slices and from the ACE-Lite AR inputs; see Synthesis and layout | `synth-hier` |
 | W channel busy, one ACE port streaming WriteBacks of distinct lines to both slices, L = 100, 2,000 cycles (`test_write_back_stream`) | 90% | 100.0% (2,000 of 2,000 cycles), memory contents checked | `test` |
 
 L is the memory latency measured at the memory port (AR handshake to the first R
@@ -156,65 +156,64 @@ times the whole design at the slow corner before placement, data pins only,
 with the unit SDC applied at the top level's ports. Run it as
 `make -j3 synth-hier` with `FLOW_HOME` set. The flow's own make is called one
 job at a time for each design, and the units run side by side. On eight shared
-cores the run took 50 to 70 minutes, most of it the two tracker slices.
+cores the run takes 50 to 75 minutes, about 30 of them in the timing of the
+joined netlist.
 
-The figures below were measured by `make synth-hier` on the RTL with the
-pipelining, input registers, registered APB response and tracker CAM of this
-release, before the last four changes (the owner-unique bit kept after a
-WriteClean completed ahead of a ReadOnce, memory read errors left to their
-beats, the lapse of owed snoop answers and the snoop hold of locally answered
-reads), which were not timed again.
+The figures below were measured by `make synth-hier` on the RTL of this
+release with the registered lookup decision and the allocation flags of the
+tracker, in 74 minutes on eight cores shared with test runs (load 15 to 23).
+The first column is the same run before this release's pipelining.
 
 | Figure | Before this release's pipelining | This release |
 |---|---|---|
-| Standard cells | 1,313,922 | 1,353,318 |
-| Flops | 136,255 | 145,775 |
+| Standard cells | 1,313,922 | 1,367,218 |
+| Flops | 136,255 | 147,815 |
 | Macros | 32 fakeram7_2048x39, 40 fakeregfile_128x64, 16 fakeregfile_64x64 | the same |
-| Area (um2) | 286,203.5 | 292,503.9 |
-| Worst setup slack | -403.8 ps | -856.9 ps |
-| Total negative setup slack | -1,489.0 ns | -804.3 ns |
-| Endpoints with negative slack, of the 20,000 worst | 4,685 | 2,744 |
+| Area (um2) | 286,203.5 | 294,449.1 |
+| Worst setup slack | -403.8 ps | -81.9 ps |
+| Total negative setup slack | -1,489.0 ns | -77.1 ns |
+| Endpoints with negative slack, of the 20,000 worst | 4,685 | 1,273 |
 
 | Unit (instance) | Cells | Flops | Macros | Area (um2) |
 |---|---|---|---|---|
-| `g_ace[0..3].u_port` (each) | 77,232 to 78,086 | 10,473 | 2 fakeregfile_64x64 | 10,500 to 10,605 |
-| `g_lite[0..3].u_port` (each) | 69,216 to 69,832 | 9,912 | 2 fakeregfile_64x64 | 9,522 to 9,568 |
-| `g_slice[0..1].u_trk` (each) | 268,654 and 268,914 | 20,194 | none | 32,126 and 32,142 |
-| `g_slice[0..1].u_sf` (each) | 11,801 and 11,895 | 1,150 | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 60,275 and 60,284 |
-| `g_slice[0..1].u_lbuf` (each) | 46,243 | 4,379 | 4 fakeregfile_128x64 | 6,692 |
-| `g_slice[0..1].u_mem` (each) | 9,590 | 1,956 | none | 1,386 |
-| `u_arb` | 21,491 | 2,262 | none | 2,613 |
-| `u_snp` | 26,167 | 3,313 | none | 3,369 |
-| `u_regs` | 30,280 | 2,213 | none | 3,695 |
-| `u_resp` | 8,066 | 148 | none | 739 |
-| `u_bar_dvm` | 5,891 | 935 | none | 844 |
+| `g_ace[0..3].u_port` (each) | 80,713 to 80,976 | 10,896 to 10,898 | 2 fakeregfile_64x64 | 10,990.0 to 11,006.7 |
+| `g_lite[0..3].u_port` (each) | 68,960 to 69,199 | 9,920 and 9,921 | 2 fakeregfile_64x64 | 9,502.0 to 9,542.1 |
+| `g_slice[0..1].u_trk` (each) | 270,498 and 269,538 | 20,343 | none | 32,196.4 and 32,140.6 |
+| `g_slice[0..1].u_sf` (each) | 11,895 and 11,801 | 1,150 | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 60,284.1 and 60,275.1 |
+| `g_slice[0..1].u_lbuf` (each) | 46,243 | 4,379 | 4 fakeregfile_128x64 | 6,692.1 |
+| `g_slice[0..1].u_mem` (each) | 9,590 | 1,956 | none | 1,385.6 |
+| `u_arb` | 21,596 | 2,280 | none | 2,637.7 |
+| `u_snp` | 26,167 | 3,313 | none | 3,368.9 |
+| `u_regs` | 30,280 | 2,213 | none | 3,694.9 |
+| `u_resp` | 8,066 | 148 | none | 738.7 |
+| `u_bar_dvm` | 5,891 | 935 | none | 844.4 |
 
-The ten worst path groups, each a start and an end register with bit and entry
-indices dropped, all start and end in the tracker slices or run from the
-arbiter into them.
+The ten worst path groups are listed below, each a start and an end register
+with bit and entry indices dropped. A start in `(top)` is an input port of
+`zci_top`, timed with 40% of the period outside.
 
 | Slack (ps) | Endpoints | From | To |
 |---|---|---|---|
-| -856.9 | 256 | `u_trk/a3_r` | `u_entry/cpl_resp_r` |
-| -805.6 | 64 | `u_trk/a3_r` | `u_entry/cpl_pending_r` |
-| -805.4 | 64 | `u_trk/a3_r` | `u_entry/cpl_hold_io_r` |
-| -798.5 | 64 | `u_trk/a3_r` | `u_entry/cpl_has_data_r` |
-| -789.8 | 64 | `u_trk/a3_r` | `u_entry/cpl_shared_dyn_r` |
-| -687.9 | 64 | `u_trk/a3_r` | `u_entry/wait_rdone_r` |
-| -632.4 | 64 | `u_trk/a3_r` | `u_entry/done_r` |
-| -260.5 | 1,024 | `u_arb/o_alloc_req` | `u_entry/avoid_r` |
-| -229.6 | 64 | `u_arb/o_alloc_req` | `u_entry/lkp_busy_r` |
-| -208.1 | 64 | `u_arb/o_alloc_req` | `u_entry/lkp_pending_r` |
+| -81.9 | 1,024 | `u_trk/u_entry/valid_r` | `u_trk/u_entry/avoid_r` |
+| -59.4 | 64 | `u_trk/u_entry/valid_r` | `u_trk/u_entry/lkp_pending_r` |
+| -32.6 | 1,152 | `i_lite_arlen` (top) | `g_lite.u_port/u_rd.u_engine.left_r` |
+| -20.1 | 128 | `i_lite_arlen` (top) | `g_lite.u_port/u_rd.u_slots.o_sent` |
+| -0.3 | 64 | `u_trk/u_snoop.o_cmd` | `u_trk/u_entry/lock_r` |
+| +2.9 | 640 | `i_lite_arlen` (top) | `g_lite.u_port/u_rd.u_req.u_present.data_r` |
+| +5.6 | 4 | `i_lite_awlen` (top) | `g_lite.u_port/u_wr.u_aw.o_awready` |
+| +7.8 | 256 | `u_trk/u_decide.o_evict` | `u_trk/u_entry/snoop_type_r` |
+| +9.3 | 64 | `u_trk/u_entry/valid_r` | `u_trk/u_entry/lkp_busy_r` |
+| +11.9 | 28 | `i_lite_awlen` (top) | `g_lite.u_port/u_wr.u_wdata.normal_r` |
 
-The monitor-clear group of the earlier run (`clr_pending_r` into every entry,
--403.8 ps over 2,368 endpoints per slice) and the `valid_r` to `done_r` group
-are gone. The worst path now has 719 ps of logic from the decision register
-`a3_r` and then two unbuffered nets, one of fanout 130 (908 ps) and one of
-fanout 64 (1,022 ps), into the completion state of every entry. The three
-cross-unit paths that the report names are: the AW inputs through the
-checker to AWREADY at +42.3 ps (-115.7 ps before), the arbiter's allocation
-register through the quota checks into the pick at -31.3 ps (+90.3 ps before),
-and the port beat request to the line buffer macro address at +1,227.0 ps.
+The worst path runs from an entry's `valid_r` through the allocation CAM
+(about 680 ps of logic) and then two unbuffered nets, one of fanout 201
+(506 ps) and one of fanout 64 (575 ps), into the way-avoid mask of every
+entry. The decision broadcast from `a3_r`, which failed by -856.9 ps in the
+first timing of this release, now passes, as do the arbiter's allocation
+request into the entries and the monitor-clear pick. The three cross-unit
+paths that the report names are the AW inputs through the checker to AWREADY
+at +5.6 ps, the tracker checks through the pick into the ports at +228.7 ps,
+and the port beat request to the line buffer macro address at +1,230.9 ps.
 
 `make synth SYN_DESIGN=<unit>` synthesizes and times one unit alone at its
 default parameters with the unit SDC. The microarchitecture document gives the
@@ -270,9 +269,8 @@ A test named here is run by `make test` and reported as an expected failure.
 
 | Item | Reason |
 |---|---|
-| Whole-design timing | `make synth-hier` misses 450 MHz before placement: the tracker decision register `a3_r` reaches the completion state of every entry through two unbuffered nets of fanout 130 and 64 at -856.9 ps, and the arbiter's allocation request reaches every entry at -260.5 ps; the change tried was the registered monitor-clear and bypass-end picks, the log-depth pickers and the allocation flags decided before the select, which removed the -403.8 ps monitor-clear group and the `valid_r` to `done_r` group; registering the decision broadcast or giving each group of entries its own copy is not done yet (`synth-hier`) |
-| Tracker allocation fan-out | the arbiter's allocation request drives all 64 entries of a slice through unbuffered nets, -260.5 ps at the top level before placement (`synth-hier`); a per-group copy of the request is not done yet |
-| Beat-read pass-through | the port's registered beat request passes through the reader pick of `zci_resp` to the line buffer read address in one cycle; the unit SDC now budgets that path 35/30/35 across the three units, and `zci_resp` has not been laid out again with it (+1,227.0 ps at the top level before placement, `synth-hier`) |
+| Whole-design timing | `make synth-hier` misses 450 MHz before placement by -81.9 ps after two attempts at the timing. The failing groups are an entry's `valid_r` through the allocation CAM into every entry's way-avoid mask (-81.9 ps, 1,024 endpoints) and lookup-pending flag (-59.4 ps, 64), the ACE-Lite `ARLEN` input into the read engine's beat counts (-32.6 ps, 1,152) and sent flags (-20.1 ps, 128), and the snoop decision into every entry's way lock (-0.3 ps, 64). The changes tried were the registered monitor-clear and bypass-end picks, the log-depth pickers and the allocation flags decided before the select in the first attempt, then the lookup decision registered per group of 16 entries and the allocation flags kept per kind in flight in the second, which removed the -856.9 ps decision broadcast and the -260.5 ps allocation request groups (`synth-hier`) |
+| Beat-read pass-through | the port's registered beat request passes through the reader pick of `zci_resp` to the line buffer read address in one cycle; the unit SDC now budgets that path 35/30/35 across the three units, and `zci_resp` has not been laid out again with it (+1,230.9 ps at the top level before placement, `synth-hier`) |
 | Layout | no unit finished layout: `zci_sf` met setup (+3.32 ps at WC) and hold (+20.19 ps at BC) after global route and was stopped in detailed routing with 3,640 violations left after the first pass, because the machine was needed for whole-design synthesis and CI; the other units were not laid out (`pnr SYN_DESIGN=zci_sf`) |
 | Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded, because the invariants that bound the age of a tracker in each step of its flow are not written. The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
 | Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks passed the `hazard` task to 17 cycles and the `retire` task, and `hazard_unbounded` proves it safe at 4 trackers without write-pending answers. The decision already checks every lock taken before its own cycle, and a lock taken in that cycle by another victim take has put an eviction tracker or the hand-over tracker on the same line, which the line compare catches. No filter answer exposes the copy, so no proof needs the lock term, and the lock rule rests on the concurrent assertion `a_victim_way_unlocked` in simulation. A registered decision broadcast or lock mask can change this |
