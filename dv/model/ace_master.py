@@ -236,6 +236,9 @@ class AceMaster:
         self.respond_to_snoops = True
         self.wrap_fills = 0.0
 
+        # Keep the rule of one open transaction per line, so a line is used again only after its RACK or WACK
+        self.ack_before_reuse = False
+
         # Share of stores that upgrade a shared copy with CleanUnique, and of whole-line stores
         # without a unique copy that use MakeUnique
         self.clean_unique = 0.0
@@ -259,6 +262,8 @@ class AceMaster:
         self.wack_pending = collections.deque()
         self.ack_event = Event()
         self.unacked_lines = collections.Counter()
+        self.unacked_writes = collections.Counter()
+        self.wack_lines = collections.deque()
         self.snoops = []
         self.snoop_busy = False
         self.snoop_line = None
@@ -336,6 +341,13 @@ class AceMaster:
         async with lock:
             yield
 
+    async def _wait_acks(self, addr):
+        """Wait until every RACK and WACK owed for the line has been sent."""
+        key = line_of(addr)
+        epoch = self.epoch
+        while (self.unacked_lines[key] > 0 or self.unacked_writes[key] > 0) and epoch == self.epoch:
+            await RisingEdge(self.clock)
+
     async def _slot(self, kind):
         while (self.read_slots if kind == "r" else self.write_slots) >= (READ_SLOTS if kind == "r" else WRITE_SLOTS):
             self.slot_event.clear()
@@ -357,6 +369,8 @@ class AceMaster:
                    on_complete=None, prot=0, qos=0, cache_attr=0b0011, sent=None):
         """Issue one read and wait for its last R beat."""
         bar, snoop, domain = encoding or READ_ENCODING[txn]
+        if self.ack_before_reuse:
+            await self._wait_acks(addr)
         await self._slot("r")
         if arid is None:
             arid = self.next_read_id
@@ -380,6 +394,8 @@ class AceMaster:
                     accepted=None, sent=None):
         """Issue one write with its W beats and wait for B."""
         bar, snoop, domain = encoding or WRITE_ENCODING[txn]
+        if self.ack_before_reuse:
+            await self._wait_acks(addr)
         await self._slot("w")
         if awid is None:
             awid = self.next_write_id
@@ -741,6 +757,9 @@ class AceMaster:
             if op.on_complete:
                 op.on_complete(op)
             self.wack_pending.append(op.t_b + self._delay(self.wack_delay))
+            if self.ack_before_reuse:
+                self.unacked_writes[line_of(op.addr)] += 1
+                self.wack_lines.append(line_of(op.addr))
             self.ack_event.set()
             op.done.set()
 
@@ -766,6 +785,9 @@ class AceMaster:
                     self.unacked_lines[key] -= 1
             if wack:
                 self.wack_pending.popleft()
+                key = self.wack_lines.popleft() if self.wack_lines else None
+                if key is not None:
+                    self.unacked_writes[key] -= 1
             self.rack.value = int(rack)
             self.wack.value = int(wack)
 
@@ -790,6 +812,8 @@ class AceMaster:
         if not self.in_reset():
             if channel == "b":
                 self.wack_pending.append(self.now() + self._delay(self.wack_delay))
+                if self.ack_before_reuse:
+                    self.wack_lines.append(None)
                 self.ack_event.set()
             elif payload[3]:
                 self.rack_pending.append((self.now() + self._delay(self.rack_delay), None))
@@ -1051,6 +1075,8 @@ class AceMaster:
         self.aw_sent.clear()
         self.update_accepted.clear()
         self.unacked_lines.clear()
+        self.unacked_writes.clear()
+        self.wack_lines.clear()
         self.read_slots = 0
         self.write_slots = 0
         if self.answer_task:
