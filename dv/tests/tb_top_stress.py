@@ -20,7 +20,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from ace_cache import DIRTY, SnoopPolicy  # noqa: E402
 from ace_defs import LINE_BYTES, RESP_OKAY, Snoop, Txn, line_address, line_of, slice_of, tag_of  # noqa: E402
 from tb_top import FULL_STRB, ZciTest  # noqa: E402
-from tb_top_review import QUOTA_RESET, REG_QUOTA, TrackerWatch  # noqa: E402
+from tb_top_review import QUOTA_RESET, REG_QUOTA, TrackerWatch, field  # noqa: E402
 from zci_env import RAM_LATENCY, now  # noqa: E402
 
 SEED_VARIABLE = "ZCI_STRESS_SEED"
@@ -151,7 +151,7 @@ class StressTest(ZciTest):
     lifetime = 8000
 
     def build_phase(self):
-        self.seed = int(os.environ.get(SEED_VARIABLE, self.seed), 0)
+        self.seed = int(os.environ.get(SEED_VARIABLE, str(self.seed)), 0)
         super().build_phase()
         self.logger.info(f"seed {self.seed}")
 
@@ -382,8 +382,6 @@ class SameLineStressTest(StressTest):
 
     seed = 101
     cache_lines = 2
-    transactions = 1500
-    round_cycles = 9000
 
     async def stress(self):
         env = self.env
@@ -399,14 +397,14 @@ class SameLineStressTest(StressTest):
                        "write unique": 0.5, "maintenance": 0.5}
         lite_weights = {"read once": 4, "write unique": 2, "maintenance": 1}
 
-        # Use one line, then two of one set, then four over both slices
+        # Use one line, then two of one set, then four over both slices, each for its transactions or cycles
         rounds = (
-            ("one line", [line_address(0, 0x0C3, 0x210)]),
-            ("two lines of one set", [line_address(1, 0x1D4, 0x220 + t) for t in range(2)]),
+            ("one line", [line_address(0, 0x0C3, 0x210)], 400, 7000),
+            ("two lines of one set", [line_address(1, 0x1D4, 0x220 + t) for t in range(2)], 800, 8000),
             ("four lines in both slices", [line_address(s, 0x0E5 + t % 2, 0x230 + t) for s in range(2)
-                                           for t in range(2)]),
+                                           for t in range(2)], 2000, 18000),
         )
-        for name, lines in rounds:
+        for name, lines, transactions, cycles in rounds:
             lines = self.use(lines)
             steps = []
             for master in self.masters:
@@ -417,7 +415,7 @@ class SameLineStressTest(StressTest):
                 for _ in range(3):
                     worker_rng = random.Random(rng.random())
                     steps.append(lambda p=lite, r=worker_rng: self.lite_op(p, lines, [], r, lite_weights))
-            await self.run_round(name, steps, self.transactions, self.round_cycles)
+            await self.run_round(name, steps, transactions, cycles)
             peaks = {f"0x{line:x}": self.txns.peak_overlap(line) for line in lines}
             self.log(f"{name}: most transactions of a line open at once {peaks}")
             self.expect(max(peaks.values()) >= 6, f"{name}: at most {max(peaks.values())} transactions of a line "
@@ -439,6 +437,7 @@ class SetConflictStressTest(StressTest):
     cache_lines = 48
     transactions = 3000
     cycles = 16000
+    waves = 40
 
     async def stress(self):
         env = self.env
@@ -462,6 +461,18 @@ class SetConflictStressTest(StressTest):
             steps.append(lambda p=lite, r=worker_rng: self.lite_op(p, lines, [], r, lite_weights))
         await self.run_round("set conflicts", steps, self.transactions, self.cycles)
 
+        # Send waves of misses to new lines of the same sets, so lookups race for free ways and victims
+        start = now()
+        wave_weights = {"load": 2, "store": 2, "line store": 1}
+        for wave in range(self.waves):
+            fresh = self.use([line_address(s, (0x155, 0x2AA)[s], 0x800 + 12 * wave + t) for s in range(2)
+                              for t in range(12)])
+            tasks = [cocotb.start_soon(self.ace_op(master, [addr], random.Random(rng.random()), wave_weights))
+                     for master in self.masters for addr in rng.sample(fresh, 6)]
+            for task in tasks:
+                await task
+        self.log(f"{self.waves} waves of misses done in {now() - start} cycles")
+
         # Require back-invalidations of dirty victims
         back = self.back_invalidations()
         dirty = [record for record in back if record.old_state in DIRTY]
@@ -477,73 +488,131 @@ class SetConflictStressTest(StressTest):
 # Allocation pressure
 PRESSURE_TAG = 0xA00
 PRESSURE_PHASES = (("QUOTA 32", QUOTA_RESET, 2500), ("QUOTA 7", 7, 2000), ("QUOTA 8", 8, 2000),
-                   ("QUOTA 2", 2, 1500), ("QUOTA 1", 1, 1500), ("QUOTA 32 again", QUOTA_RESET, 1000))
+                   ("QUOTA 2", 2, 1500), ("QUOTA 1", 1, 2500), ("QUOTA 32 again", QUOTA_RESET, 1000))
 
 
 @pyuvm.test()
 class AllocationPressureTest(StressTest):
-    """ACE-Lite streams fill the normal trackers of slice 0 while WriteBacks and evictions use the reserves."""
+    """Non-snooping streams from all eight ports fill slice 0 while WriteBacks and evictions use the reserves."""
 
     seed = 303
     mem_latency = 150
     cache_lines = 32
-    lite_workers = 16
+    lite_workers = 24
+    ace_workers = 8
     lifetime = 12000
 
     def owner(self, addr):
         if addr is None:
             return None
         port = tag_of(addr) - PRESSURE_TAG
-        return port if 4 <= port < 8 else None
+        return port if 0 <= port < 8 else None
 
-    async def watch_occupancy(self, watch, peaks, full):
-        """Trackers with an open memory request in each slice, after every edge."""
+    def private_lines(self, port, worker):
+        """Two lines of the worker alone, in slice 0 except for every eighth worker."""
+        slice_index = int(worker % 8 == 7)
+        return self.use([line_address(slice_index, 0x040 + 2 * worker + k, PRESSURE_TAG + port) for k in range(2)])
+
+    async def ace_no_snoop(self, master, lines, rng, watch):
+        """ReadNoSnoop or WriteNoSnoop of a full line from an ACE port, checked like the ACE-Lite ones."""
+        env = self.env
+        addr = rng.choice(lines)
+        async with master.line(addr):
+            watch.requested[addr] = now()
+            if rng.random() < 0.6:
+                op = await master.read(addr, Txn.READ_NO_SNOOP)
+                if not op.flushed:
+                    data = op.line_data()
+                    self.expect(op.resp == RESP_OKAY and env.ref.read_window(addr, data, op.t_issue, op.t_last),
+                                f"M{master.port} ReadNoSnoop 0x{addr:x} from cycle {op.t_issue} to {op.t_last}: "
+                                f"RRESP 0x{op.rresp:x}, {env.ref.describe(addr, data)}")
+                self.counts["ACE read no snoop"] += 1
+            else:
+                payload = rng.randbytes(LINE_BYTES)
+                start = now()
+                op = await master.write(addr, Txn.WRITE_NO_SNOOP, payload)
+                if not op.flushed:
+                    self.expect(op.bresp == RESP_OKAY, f"M{master.port} WriteNoSnoop 0x{addr:x} BRESP {op.bresp} at "
+                                f"cycle {op.t_b}")
+                    env.ref.lite_write(addr, payload, FULL_STRB, start, op.t_b)
+                self.counts["ACE write no snoop"] += 1
+
+    async def watch_occupancy(self, watch, mu_lines, conflict):
+        """Tracker indices of slice 0 at the memory port, after every edge.
+
+        Normal requests and memory-update writes take the lowest free tracker and evictions the highest, so a
+        memory read from tracker n, which only a normal tracker sends, was allocated while every tracker below
+        n was busy.
+        """
         dut = self.env.dut
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
-            for slice_index in range(2):
-                busy = len(set(watch.reads[slice_index]) | set(watch.writes[slice_index]))
-                key = (watch.phase, slice_index)
-                peaks[key] = max(peaks.get(key, 0), busy)
-                if busy >= NORMAL_TRACKERS:
-                    full[key] += 1
+            key = watch.phase
+            reads = [index for index in watch.reads[0] if index is not None]
+            self.busy[key] = max(self.busy[key], len(set(reads) | set(watch.writes[0])))
+            top = max(reads, default=0)
+            self.highest[key] = max(self.highest[key], top)
+            if top >= NORMAL_TRACKERS - 1:
+                self.full[key] += 1
+
+            # Sort the memory writes of slice 0 into memory-update writes and evictions
+            if int(dut.mem_awvalid.value) & int(dut.mem_awready.value) & 1:
+                line = field(dut.mem_awaddr, 0, 40)
+                index = field(dut.mem_awid, 0, 6)
+                if line in mu_lines and index is not None and index >= NORMAL_TRACKERS:
+                    self.reserved[(key, "memory-update")] += 1
+                elif line in conflict and index is not None and index >= NORMAL_TRACKERS + 4:
+                    self.reserved[(key, "eviction")] += 1
 
     async def stress(self):
         env = self.env
         rng = self.rng
+        watch = TrackerWatch(env.dut, self.owner)
         self.ready_delays(busy_ports=0.1, busy_memory=0.0)
         for master in self.masters:
             master.cache.policy = SnoopPolicy(keep_on_share=0.7, pass_dirty=0.3, clean_data=0.3)
             self.snoop_delays(master)
-
-        # Give each ACE-Lite port its own lines, most of them in slice 0
-        private = {lite.port: self.use([line_address(int(k >= 14), 0x040 + k, PRESSURE_TAG + lite.port)
-                                        for k in range(16)]) for lite in env.lite}
         shared = self.use([line_address(0, 0x0F0 + t, 0x240 + t) for t in range(4)])
-        conflict = self.use([line_address(0, 0x3C1, 0x400 + 3 * t) for t in range(20)])
+        conflict = self.use([line_address(0, 0x3C1, 0x400 + 3 * t) for t in range(32)])
+
+        # Fill every way of the conflict set with dirty lines first, so that later misses need a dirty victim
+        tasks = [cocotb.start_soon(self.masters[index % 4].store(addr, rng.randbytes(LINE_BYTES)))
+                 for index, addr in enumerate(conflict[:16])]
+        for task in tasks:
+            await task
+        self.log(f"conflict set filled with 16 dirty lines by cycle {now()}")
+
+        # Stream non-snooping lines of one worker alone from every ACE-Lite port
         steps = []
+        mu_lines = set()
         lite_weights = {"read no snoop": 6, "write no snoop": 3, "read once": 1}
         for lite in env.lite:
-            for _ in range(self.lite_workers):
+            for worker in range(self.lite_workers):
                 worker_rng = random.Random(rng.random())
-                steps.append(lambda p=lite, r=worker_rng: self.lite_op(p, shared, private[p.port], r, lite_weights))
+                own = self.private_lines(lite.port, worker)
+                steps.append(lambda p=lite, r=worker_rng, lines=own: self.lite_op(p, shared, lines, r, lite_weights))
 
-        # Write back own lines, and make dirty victims in one set of slice 0
+        # Stream from the ACE ports too, write back own lines and make dirty victims in one set of slice 0
         for master in self.masters:
+            for worker in range(self.ace_workers):
+                worker_rng = random.Random(rng.random())
+                own = self.private_lines(master.port, worker)
+                steps.append(lambda m=master, r=worker_rng, lines=own: self.ace_no_snoop(m, lines, r, watch))
             own = self.use([line_address(0, 0x080 + 4 * k + master.port, 0x250 + master.port) for k in range(8)])
+            mu_lines.update(own)
             for _ in range(2):
                 worker_rng = random.Random(rng.random())
                 steps.append(lambda m=master, r=worker_rng, lines=own: self.ace_op(
                     m, lines, r, {"store": 2, "line store": 1, "evict": 2, "clean": 1}))
-            worker_rng = random.Random(rng.random())
-            steps.append(lambda m=master, r=worker_rng: self.ace_op(
-                m, conflict, r, {"load": 2, "store": 3, "evict": 1}))
+            for _ in range(2):
+                worker_rng = random.Random(rng.random())
+                steps.append(lambda m=master, r=worker_rng: self.ace_op(
+                    m, conflict, r, {"load": 2, "store": 3, "evict": 1}))
 
         # Step QUOTA while the workers run
-        watch = TrackerWatch(env.dut, self.owner)
-        peaks, full = {}, collections.Counter()
-        sampler = cocotb.start_soon(self.watch_occupancy(watch, peaks, full))
+        self.busy, self.highest, self.full, self.reserved = (collections.Counter() for _ in range(4))
+        sampler = cocotb.start_soon(self.watch_occupancy(watch, mu_lines, set(conflict)))
         total = sum(cycles for _, _, cycles in PRESSURE_PHASES)
         traffic = cocotb.start_soon(self.run_round("allocation pressure", steps, 10**6, total + 100))
         spans = {}
@@ -555,15 +624,17 @@ class AllocationPressureTest(StressTest):
             done = len(self.txns.entries)
             await ClockCycles(env.dut.clk, cycles)
             spans[name] = (start, now())
-            self.log(f"{name}: {len(self.txns.entries) - done} transactions retired, most trackers with a memory "
-                     f"request open {peaks.get((name, 0), 0)} in slice 0 and {peaks.get((name, 1), 0)} in slice 1, "
-                     f"{full[(name, 0)]} cycles at {NORMAL_TRACKERS} or more in slice 0")
+            self.log(f"{name}: {len(self.txns.entries) - done} transactions retired; in slice 0 at most "
+                     f"{self.busy[name]} trackers with a memory request open, highest read tracker "
+                     f"{self.highest[name]}, {self.full[name]} cycles with a read of tracker {NORMAL_TRACKERS - 1} or "
+                     f"above open, {self.reserved[(name, 'memory-update')]} memory-update writes and "
+                     f"{self.reserved[(name, 'eviction')]} eviction writes from reserved trackers")
         self.stop = True
         await traffic
         sampler.cancel()
         watch.task.cancel()
 
-        # Check the quota of the ACE-Lite ports
+        # Check the quota of every port on its own lines
         self.log(f"memory requests checked against each QUOTA {dict(sorted(watch.checked.items()))}")
         self.expect(not watch.violations, f"{len(watch.violations)} memory requests found their port above QUOTA "
                     f"in the slice, as (cycle, port handshake, port, slice, trackers, QUOTA, kind, line): "
@@ -572,10 +643,13 @@ class AllocationPressureTest(StressTest):
             self.expect(watch.checked.get(value, 0) >= 20, f"only {watch.checked.get(value, 0)} memory requests were "
                         f"checked against QUOTA {value}")
 
-        # Require a full slice, and WriteBacks and back-invalidations while it was full
-        self.expect(peaks.get(("QUOTA 32", 0), 0) >= NORMAL_TRACKERS,
-                    f"at most {peaks.get(('QUOTA 32', 0), 0)} trackers of slice 0 had a memory request open with "
-                    f"QUOTA 32, so the normal trackers were never all busy")
+        # Require a full slice with both reserves in use
+        for name in ("QUOTA 32", "QUOTA 8"):
+            self.expect(self.full[name] > 0, f"no read of tracker {NORMAL_TRACKERS - 1} or above in slice 0 with "
+                        f"{name}, so the normal trackers were never all busy")
+        for kind in ("memory-update", "eviction"):
+            used = sum(self.reserved[(name, kind)] for name in ("QUOTA 32", "QUOTA 8"))
+            self.expect(used > 0, f"no {kind} write from a reserved tracker of slice 0 with QUOTA 32 or 8")
         start, end = spans["QUOTA 32"]
         write_backs = [entry for entry in self.txns.entries
                        if entry[3] == Txn.WRITE_BACK.value and start <= entry[0] <= end]
@@ -648,9 +722,23 @@ class MemoryDelayStressTest(StressTest):
     round_cycles = 9000
 
     async def vary_latency(self, rng):
+        dut = self.env.dut
+        current = 0
         while True:
-            self.env.mem.set_latency(RAM_LATENCY + rng.choice(MEMORY_DELAYS))
-            await ClockCycles(self.env.dut.clk, rng.randint(1, 24))
+            await ClockCycles(dut.clk, rng.randint(1, 24))
+            delay = rng.choice(MEMORY_DELAYS)
+
+            # Raise the delay only after a cycle in which no delayed AR waited for ARREADY, because the delay
+            # stage must keep an offered AR valid and a longer delay would withdraw it
+            while delay > current:
+                await ReadOnly()
+                stalled = any(int(getattr(dut, f"mem{index}_arvalid").value)
+                              and not int(getattr(dut, f"mem{index}_arready").value) for index in range(2))
+                await RisingEdge(dut.clk)
+                if not stalled:
+                    break
+            self.env.mem.set_latency(RAM_LATENCY + delay)
+            current = delay
 
     async def stress(self):
         env = self.env
