@@ -702,7 +702,8 @@ class SnoopRaceStressTest(StressTest):
 
         # Require both kinds of answer and report the write-pending ones
         pending = sum(1 for master in self.masters for record in master.snoops if record.write_pending)
-        self.log(f"CR delays drawn {dict(self.counts)}, {pending} write-pending answers")
+        drawn = {key: value for key, value in sorted(self.counts.items()) if key.startswith(("CR", "CD"))}
+        self.log(f"snoop delays drawn {drawn}, {pending} write-pending answers")
         self.expect(self.counts["CR zero"] >= 200 and self.counts["CR delayed"] >= 50,
                     f"{self.counts['CR zero']} snoops answered without delay and {self.counts['CR delayed']} late")
 
