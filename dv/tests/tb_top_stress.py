@@ -460,6 +460,7 @@ class SetConflictStressTest(StressTest):
             worker_rng = random.Random(rng.random())
             steps.append(lambda p=lite, r=worker_rng: self.lite_op(p, lines, [], r, lite_weights))
         await self.run_round("set conflicts", steps, self.transactions, self.cycles)
+        await env.check_quiescent(lines)
 
         # Send waves of misses to new lines of the same sets, so lookups race for free ways and victims
         start = now()
