@@ -46,7 +46,6 @@ class TxnLog:
     """Every transaction that finished at the ports, with its issue and end cycles."""
 
     def __init__(self, env):
-        self.env = env
         self.entries = []
         for master in env.masters:
             self.wrap_ace(master)
