@@ -665,6 +665,7 @@ class SnoopRaceStressTest(StressTest):
 
     seed = 404
     cache_lines = 3
+    lifetime = 12000
     transactions = 3000
     cycles = 16000
 
