@@ -488,7 +488,9 @@ class SetConflictStressTest(StressTest):
 # Allocation pressure
 PRESSURE_TAG = 0xA00
 PRESSURE_PHASES = (("QUOTA 32", QUOTA_RESET, 2500), ("QUOTA 7", 7, 2000), ("QUOTA 8", 8, 2000),
-                   ("QUOTA 2", 2, 1500), ("QUOTA 1", 1, 2500), ("QUOTA 32 again", QUOTA_RESET, 1000))
+                   ("QUOTA 2", 2, 1500), ("QUOTA 1", 1, 2500), ("QUOTA toggled", None, 2500),
+                   ("QUOTA 32 again", QUOTA_RESET, 1000))
+TOGGLED_QUOTAS = (1, 2, 3, 7, 8, 16)
 
 
 @pyuvm.test()
@@ -536,6 +538,18 @@ class AllocationPressureTest(StressTest):
                                 f"cycle {op.t_b}")
                     env.ref.lite_write(addr, payload, FULL_STRB, start, op.t_b)
                 self.counts["ACE write no snoop"] += 1
+
+    async def toggle_quota(self, watch, rng, cycles):
+        """Write a new QUOTA every 20 to 200 cycles."""
+        end = now() + cycles
+        writes = 0
+        while now() < end:
+            value = rng.choice(TOGGLED_QUOTAS)
+            await self.env.regs.write(REG_QUOTA, value)
+            watch.set_quota(value)
+            writes += 1
+            await ClockCycles(self.env.dut.clk, rng.randint(20, 200))
+        self.log(f"QUOTA written {writes} times with values of {TOGGLED_QUOTAS}")
 
     async def watch_occupancy(self, watch, mu_lines, conflict):
         """Tracker indices of slice 0 at the memory port, after every edge.
@@ -617,12 +631,15 @@ class AllocationPressureTest(StressTest):
         traffic = cocotb.start_soon(self.run_round("allocation pressure", steps, 10**6, total + 100))
         spans = {}
         for name, value, cycles in PRESSURE_PHASES:
-            await env.regs.write(REG_QUOTA, value)
-            watch.set_quota(value)
             watch.phase = name
             start = now()
             done = len(self.txns.entries)
-            await ClockCycles(env.dut.clk, cycles)
+            if value is None:
+                await self.toggle_quota(watch, random.Random(rng.random()), cycles)
+            else:
+                await env.regs.write(REG_QUOTA, value)
+                watch.set_quota(value)
+                await ClockCycles(env.dut.clk, cycles)
             spans[name] = (start, now())
             self.log(f"{name}: {len(self.txns.entries) - done} transactions retired; in slice 0 at most "
                      f"{self.busy[name]} trackers with a memory request open, highest read tracker "
