@@ -9,24 +9,12 @@ sys.path.insert(0, str(HERE.parent / "common"))
 
 import zci_runner  # noqa: E402
 
-SEED_VARIABLE = "ZCI_STRESS_SEED"
-
-
-def sources():
-    return zci_runner.read_filelist("dv/sim.f") + [
-        zci_runner.REPO / "dv/tb/zci_tb_mem_delay.sv",
-        zci_runner.REPO / "dv/tb/zci_tb_top.sv",
-    ]
-
 
 def run(testcase):
-    # Pass a seed given in the environment on to the test, which uses its own seed otherwise
-    seed = os.environ.get(SEED_VARIABLE)
-    print(f"running {testcase}" + (f" with seed {seed}" if seed else " with its default seed"))
-    tests, failures = zci_runner.run("zci_tb_top", sources(), "top", "tb_top_stress", testcase=testcase,
-                                     test_dir=HERE, extra_env={SEED_VARIABLE: seed} if seed else None)
-    assert tests == 1
-    assert failures == 0
+    # Name the seed, which the simulation takes from ZCI_STRESS_SEED or else from the test's default
+    seed = os.environ.get("ZCI_STRESS_SEED")
+    print(f"{testcase}: seed {seed if seed else 'of the test'}")
+    zci_runner.run_top("tb_top_stress", testcase, HERE)
 
 
 def test_same_line_stress():
