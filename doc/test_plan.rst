@@ -86,9 +86,10 @@ Targets and properties
      - partly covered. ``make prove PROVE_TASKS=retire`` passes a bounded
        check to 32 cycles at 3 trackers, in which every tracker allocated in
        the first 4 cycles retires within 26 cycles while every outside answer
-       comes in the cycle it is owed. The line chain and victim rules pass a
-       bounded check to 14 cycles at 8 trackers in ``make prove``, and are not
-       proved unbounded.
+       comes in the cycle it is owed, and is not proved unbounded. The line
+       chain and victim rules are proved unbounded at 4 trackers without
+       write-pending answers (``hazard_unbounded``) and pass a bounded check
+       to 14 cycles at 8 trackers with them.
    * - P-5
      - Reset alone, in mid-traffic, and an access in the first cycle after
        reset and init
@@ -330,8 +331,10 @@ Flows and interface rules
      - A RACK and a WACK sent after their acknowledge timeout, with POLICY
        set to log, are absorbed and logged as LATE_ACK, and the next read
        holds its line until its own RACK, so another port's snoop of it comes
-       after that RACK
-     - ``LateAckTest``
+       after that RACK. Twelve owed RACKs and twelve owed WACKs sent in
+       consecutive cycles, while illegal reads and writes keep the checker
+       sources busy, log 24 LATE_ACK events
+     - ``LateAckTest``, ``tb_ace_port.test_late_ack_burst``
      - covered
    * - F-32
      - An AC offered with ACREADY low when software quarantines the port
@@ -348,7 +351,8 @@ Flows and interface rules
        sent ahead of an owed CR. An owed answer lapses exactly SNOOP_TIMEOUT
        cycles after the last handshake, the release then goes ahead, nothing
        lapses with SNOOP_TIMEOUT 0 or outside a quarantine, and the next snoop
-       gets its own CR and CD
+       gets its own CR and CD. A CD beat offered when the quarantine starts
+       stays valid for that cycle only and is dropped by the engine
      - ``tb_ace_port_snoop`` (every test)
      - covered at unit level, the top-level test with the fault-injecting
        ACE model is not written yet
@@ -497,8 +501,11 @@ Deadlock rules
      - ``tb_snp.errors_and_timeouts``
      - covered at unit level
    * - D-6
-     - Every wait on an outside master is bounded
+     - Every wait on an outside master is bounded, and acknowledge timeouts
+       firing every other cycle (ACK_TIMEOUT 1) while checker events compete
+       are all logged
      - ``tb_snp.timeout_boundary``, ``tb_ace_port.test_timeouts``,
+       ``tb_ace_port.test_ack_timeout_burst``,
        ``TimeoutQuarantineTest`` (each timeout alone at the top level),
        ``DvmTimeoutTest``
      - covered
@@ -1069,3 +1076,9 @@ own at a load average of about 14 and passed in 241 s: the hazard task to depth
 14, the retirement task to depth 32 with a limit of 26 cycles, and the five
 covers by step 12. The rest of ``.ci/run`` was not run again. No unit was laid
 out to the end.
+
+The unbounded hazard task was added after that run. ``make prove`` with its
+four tasks was then run on its own at a load average of 15 to 21 and passed
+in 357 s: the hazard task to depth 14, the unbounded hazard task by
+k-induction at depth 8 with every harness invariant, the retirement task to
+depth 32, and the five covers. No other target was run for this change.
