@@ -556,7 +556,9 @@ class AllocationPressureTest(StressTest):
 
         Normal requests and memory-update writes take the lowest free tracker and evictions the highest, so a
         memory read from tracker n, which only a normal tracker sends, was allocated while every tracker below
-        n was busy.
+        n was busy, and a memory-update write from tracker 56 or above took one that no normal request could
+        have had. An eviction's index says nothing about the reserve, so an eviction write is counted only
+        while a read of tracker 55 or above is open.
         """
         dut = self.env.dut
         while True:
@@ -567,7 +569,8 @@ class AllocationPressureTest(StressTest):
             self.busy[key] = max(self.busy[key], len(set(reads) | set(watch.writes[0])))
             top = max(reads, default=0)
             self.highest[key] = max(self.highest[key], top)
-            if top >= NORMAL_TRACKERS - 1:
+            saturated = top >= NORMAL_TRACKERS - 1
+            if saturated:
                 self.full[key] += 1
 
             # Sort the memory writes of slice 0 into memory-update writes and evictions
@@ -576,7 +579,7 @@ class AllocationPressureTest(StressTest):
                 index = field(dut.mem_awid, 0, 6)
                 if line in mu_lines and index is not None and index >= NORMAL_TRACKERS:
                     self.reserved[(key, "memory-update")] += 1
-                elif line in conflict and index is not None and index >= NORMAL_TRACKERS + 4:
+                elif line in conflict and index is not None and index >= NORMAL_TRACKERS + 4 and saturated:
                     self.reserved[(key, "eviction")] += 1
 
     async def stress(self):
@@ -644,8 +647,9 @@ class AllocationPressureTest(StressTest):
             self.log(f"{name}: {len(self.txns.entries) - done} transactions retired; in slice 0 at most "
                      f"{self.busy[name]} trackers with a memory request open, highest read tracker "
                      f"{self.highest[name]}, {self.full[name]} cycles with a read of tracker {NORMAL_TRACKERS - 1} or "
-                     f"above open, {self.reserved[(name, 'memory-update')]} memory-update writes and "
-                     f"{self.reserved[(name, 'eviction')]} eviction writes from reserved trackers")
+                     f"above open, {self.reserved[(name, 'memory-update')]} memory-update writes from tracker "
+                     f"{NORMAL_TRACKERS} or above and {self.reserved[(name, 'eviction')]} eviction writes in those "
+                     f"cycles")
         self.stop = True
         await traffic
         sampler.cancel()
@@ -660,13 +664,16 @@ class AllocationPressureTest(StressTest):
             self.expect(watch.checked.get(value, 0) >= 20, f"only {watch.checked.get(value, 0)} memory requests were "
                         f"checked against QUOTA {value}")
 
-        # Require a full slice with both reserves in use
+        # Require a full slice, memory-update writes above the normal trackers and evictions while full
         for name in ("QUOTA 32", "QUOTA 8"):
             self.expect(self.full[name] > 0, f"no read of tracker {NORMAL_TRACKERS - 1} or above in slice 0 with "
                         f"{name}, so the normal trackers were never all busy")
-        for kind in ("memory-update", "eviction"):
-            used = sum(self.reserved[(name, kind)] for name in ("QUOTA 32", "QUOTA 8"))
-            self.expect(used > 0, f"no {kind} write from a reserved tracker of slice 0 with QUOTA 32 or 8")
+        used = sum(self.reserved[(name, "memory-update")] for name in ("QUOTA 32", "QUOTA 8"))
+        self.expect(used > 0, f"no memory-update write from tracker {NORMAL_TRACKERS} or above in slice 0 with "
+                    f"QUOTA 32 or 8")
+        used = sum(self.reserved[(name, "eviction")] for name in ("QUOTA 32", "QUOTA 8"))
+        self.expect(used > 0, f"no eviction write in slice 0 while a read of tracker {NORMAL_TRACKERS - 1} or above "
+                    f"was open, with QUOTA 32 or 8")
         start, end = spans["QUOTA 32"]
         write_backs = [entry for entry in self.txns.entries
                        if entry[3] == Txn.WRITE_BACK.value and start <= entry[0] <= end]
