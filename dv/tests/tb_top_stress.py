@@ -736,6 +736,44 @@ class SnoopRaceStressTest(StressTest):
 # Memory response delays
 MEMORY_DELAYS = (0, 0, 0, 2, 8, 30, 90)
 
+# Memory read latencies that the round with random delays must reach, and the median of the round without
+LONG_LATENCY = 60
+SHORT_LATENCY = 12
+
+
+class MemoryLatency:
+    """Cycles from each memory AR handshake of the fabric to the first R beat of its ID, per round."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.open = {}
+        self.samples = collections.defaultdict(list)
+        self.round = None
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            cycle = now()
+            for slice_index in range(2):
+                bit = 1 << slice_index
+                if int(dut.mem_rvalid.value) & int(dut.mem_rready.value) & bit:
+                    start = self.open.pop((slice_index, field(dut.mem_rid, slice_index, 6)), None)
+                    if start is not None and self.round is not None:
+                        self.samples[self.round].append(cycle - start)
+                if int(dut.mem_arvalid.value) & int(dut.mem_arready.value) & bit:
+                    self.open[(slice_index, field(dut.mem_arid, slice_index, 6))] = cycle
+
+    def summary(self, name):
+        values = sorted(self.samples[name])
+        if not values:
+            return "no memory read"
+        return (f"{len(values)} memory reads, latency {values[0]} to {values[-1]} cycles, median "
+                f"{values[len(values) // 2]}, {sum(value >= LONG_LATENCY for value in values)} of "
+                f"{LONG_LATENCY} cycles or more")
+
 
 @pyuvm.test()
 class MemoryDelayStressTest(StressTest):
@@ -744,14 +782,15 @@ class MemoryDelayStressTest(StressTest):
     seed = 505
     mem_latency = RAM_LATENCY
     cache_lines = 24
-    transactions = 1800
-    round_cycles = 9000
+    transactions = 1500
+    round_cycles = 8000
 
     async def vary_latency(self, rng):
         dut = self.env.dut
         current = 0
         while True:
-            await ClockCycles(dut.clk, rng.randint(1, 24))
+            # Hold each delay at least as long as itself, because a lower delay releases every AR it held
+            await ClockCycles(dut.clk, rng.randint(1, 24) + current)
             delay = rng.choice(MEMORY_DELAYS)
 
             # Raise the delay only after a cycle in which no delayed AR waited for ARREADY, because the delay
@@ -793,8 +832,11 @@ class MemoryDelayStressTest(StressTest):
             return result
 
         # Answer everything at once, memory included
+        latency = MemoryLatency(env.dut)
         env.mem.set_latency(RAM_LATENCY)
+        latency.round = "no delays"
         await self.run_round("no delays", steps(), self.transactions, self.round_cycles)
+        latency.round = None
         await env.check_quiescent()
 
         # Answer after random memory latencies, with random stalls on every channel
@@ -802,8 +844,22 @@ class MemoryDelayStressTest(StressTest):
         for master in self.masters:
             self.snoop_delays(master)
         varying = cocotb.start_soon(self.vary_latency(random.Random(rng.random())))
+        latency.round = "random delays"
         await self.run_round("random delays", steps(), self.transactions, self.round_cycles)
+        latency.round = None
         varying.cancel()
+        latency.task.cancel()
         env.mem.set_latency(RAM_LATENCY)
         back = self.back_invalidations()
         self.log(f"{len(back)} back-invalidation snoops, {sum(r.old_state in DIRTY for r in back)} to a dirty victim")
+
+        # Require short latencies in the first round and long ones in the second
+        for name in ("no delays", "random delays"):
+            self.log(f"{name}: {latency.summary(name)}")
+        quick, slow = latency.samples["no delays"], latency.samples["random delays"]
+        self.expect(len(quick) >= 100 and sorted(quick)[len(quick) // 2] < SHORT_LATENCY,
+                    f"no delays: {latency.summary('no delays')}, expected 100 reads or more with a median under "
+                    f"{SHORT_LATENCY} cycles")
+        self.expect(sum(value >= LONG_LATENCY for value in slow) >= 50, f"random delays: "
+                    f"{latency.summary('random delays')}, expected 50 reads or more of {LONG_LATENCY} cycles")
+        self.expect(len(back) >= 20, f"only {len(back)} back-invalidation snoops")
