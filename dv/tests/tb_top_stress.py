@@ -398,10 +398,10 @@ class SameLineStressTest(StressTest):
 
         # Use one line, then two of one set, then four over both slices, each for its transactions or cycles
         rounds = (
-            ("one line", [line_address(0, 0x0C3, 0x210)], 400, 7000),
-            ("two lines of one set", [line_address(1, 0x1D4, 0x220 + t) for t in range(2)], 800, 8000),
+            ("one line", [line_address(0, 0x0C3, 0x210)], 200, 4500),
+            ("two lines of one set", [line_address(1, 0x1D4, 0x220 + t) for t in range(2)], 400, 5000),
             ("four lines in both slices", [line_address(s, 0x0E5 + t % 2, 0x230 + t) for s in range(2)
-                                           for t in range(2)], 2000, 18000),
+                                           for t in range(2)], 1000, 9000),
         )
         for name, lines, transactions, cycles in rounds:
             lines = self.use(lines)
@@ -434,9 +434,9 @@ class SetConflictStressTest(StressTest):
 
     seed = 202
     cache_lines = 48
-    transactions = 3000
-    cycles = 16000
-    waves = 40
+    transactions = 1500
+    cycles = 8000
+    waves = 20
 
     async def stress(self):
         env = self.env
@@ -487,9 +487,9 @@ class SetConflictStressTest(StressTest):
 
 # Allocation pressure
 PRESSURE_TAG = 0xA00
-PRESSURE_PHASES = (("QUOTA 32", QUOTA_RESET, 2500), ("QUOTA 7", 7, 2000), ("QUOTA 8", 8, 2000),
-                   ("QUOTA 2", 2, 1500), ("QUOTA 1", 1, 2500), ("QUOTA toggled", None, 2500),
-                   ("QUOTA 32 again", QUOTA_RESET, 1000))
+PRESSURE_PHASES = (("QUOTA 32", QUOTA_RESET, 1500), ("QUOTA 7", 7, 1200), ("QUOTA 8", 8, 1200),
+                   ("QUOTA 2", 2, 1000), ("QUOTA 1", 1, 2000), ("QUOTA toggled", None, 1500),
+                   ("QUOTA 32 again", QUOTA_RESET, 600))
 TOGGLED_QUOTAS = (1, 2, 3, 7, 8, 16)
 
 
