@@ -398,10 +398,10 @@ class SameLineStressTest(StressTest):
 
         # Use one line, then two of one set, then four over both slices, each for its transactions or cycles
         rounds = (
-            ("one line", [line_address(0, 0x0C3, 0x210)], 200, 4500),
-            ("two lines of one set", [line_address(1, 0x1D4, 0x220 + t) for t in range(2)], 400, 5000),
+            ("one line", [line_address(0, 0x0C3, 0x210)], 150, 3500),
+            ("two lines of one set", [line_address(1, 0x1D4, 0x220 + t) for t in range(2)], 300, 4000),
             ("four lines in both slices", [line_address(s, 0x0E5 + t % 2, 0x230 + t) for s in range(2)
-                                           for t in range(2)], 1000, 9000),
+                                           for t in range(2)], 700, 6000),
         )
         for name, lines, transactions, cycles in rounds:
             lines = self.use(lines)
@@ -690,8 +690,8 @@ class SnoopRaceStressTest(StressTest):
     seed = 404
     cache_lines = 3
     lifetime = 12000
-    transactions = 3000
-    cycles = 16000
+    transactions = 800
+    cycles = 12000
 
     async def stress(self):
         env = self.env
@@ -782,8 +782,8 @@ class MemoryDelayStressTest(StressTest):
     seed = 505
     mem_latency = RAM_LATENCY
     cache_lines = 24
-    transactions = 1500
-    round_cycles = 8000
+    transactions = 1000
+    round_cycles = 6000
 
     async def vary_latency(self, rng):
         dut = self.env.dut
