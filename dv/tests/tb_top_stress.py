@@ -736,7 +736,7 @@ class SnoopRaceStressTest(StressTest):
 # Memory response delays
 MEMORY_DELAYS = (0, 0, 0, 2, 8, 30, 90)
 
-# Memory read latencies that the round with random delays must reach, and the median of the round without
+# Latency that reads of the delayed round must reach, and a bound on the median of the round without delays
 LONG_LATENCY = 60
 SHORT_LATENCY = 12
 
