@@ -854,6 +854,80 @@ only when a new type or either upgrade was never issued.
        traffic
      - ``RandomMixTest``, ``RandomFlowMixTest``
 
+Stress tests
+------------
+
+The stress tests keep all eight ports busy on a few lines, a few sets or the
+trackers of one slice. Each worker issues its next request as soon as its last
+one ends, and an ACE master model sends no request to a line whose RACK or
+WACK it still owes. Every read is checked against the read window of the
+reference model, every transaction must finish within the test's lifetime
+bound (8,000 or 12,000 cycles), and a run fails when no transaction retires
+for 4,000 cycles while some are open. The filter entry and memory contents of
+every line used are compared with the reference model after each round and at
+the end. A test runs with its own seed unless ``ZCI_STRESS_SEED`` is set, and
+it logs the seed and, on a failure, the last events of the lines named in the
+first error. The figures in the status column come from the default seeds,
+with the test file run alone under pytest, as ``make test`` runs it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 30 22
+
+   * - ID
+     - Case
+     - Test
+     - Status
+   * - S-1
+     - All eight ports on one line, then on two lines of one set, then on four
+       lines in both slices, with every coherent and ACE-Lite type, CleanUnique
+       and MakeUnique upgrades, wrapped fills and random delays on every
+       channel
+     - ``SameLineStressTest``
+     - covered. Each round must have six transactions of one line open at
+       once (16, 14 and 13 were seen), and CleanUnique, MakeUnique, WriteBack,
+       Evict and ReadUnique must all be issued
+   * - S-2
+     - The four ACE ports on 24 lines of one filter set in each slice with
+       ACE-Lite ReadOnce and WriteUnique, then waves of misses to new lines of
+       the same sets, so back-invalidations meet lookups of their set
+     - ``SetConflictStressTest``
+     - covered. At least 50 back-invalidations are required in each slice
+       and 20 of a dirty victim (394 and 391 were seen, 445 of them of a dirty
+       victim)
+   * - S-3
+     - ReadNoSnoop and WriteNoSnoop streams from all eight ports fill slice 0
+       at memory latency 150, while WriteBacks of private lines and misses to
+       one full set of dirty lines need the two reserves. QUOTA is 32, 7, 8,
+       2 and 1, then is written every 20 to 200 cycles, then is 32 again
+     - ``AllocationPressureTest``
+     - covered. No memory request may find its port above the largest QUOTA
+       in force since its port handshake, with at least 20 requests checked
+       against each of 1, 2, 7 and 8. With QUOTA 32 and 8, a read of tracker
+       55 or above (up to 58 was seen), a memory-update write from tracker 56
+       or above (6 were seen), an eviction write while such a read was open
+       (27 were seen), and WriteBacks and back-invalidations must all occur.
+       An eviction takes the highest free tracker at any load, so the use of
+       the eviction reserve itself is not seen at the ports
+   * - S-4
+     - Two ACE ports answer every snoop at once and two after random delays of
+       up to 150 cycles, on three lines, so snoop answers race same-line
+       lookups, write-pending answers and the CleanUnique race
+     - ``SnoopRaceStressTest``
+     - covered. At least 200 snoops must be answered at once and 50 late (292
+       and 115 were seen, with 60 write-pending answers)
+   * - S-5
+     - Coherent and ACE-Lite traffic on contended, set-conflict and private
+       lines, first with every answer at once, then with memory delays of up
+       to 90 cycles, each held at least as long as itself, and random stalls on
+       every channel
+     - ``MemoryDelayStressTest``
+     - covered. The memory read latency, from the fabric's AR handshake to
+       the first R beat, must have a median under 12 cycles in the first
+       round (3 was seen) and reach 60 cycles in at least 50 reads of the
+       second (108 of 425 reads did, up to 105 cycles), with at least 20
+       back-invalidations (141 were seen)
+
 Coverage
 --------
 
