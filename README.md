@@ -291,6 +291,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Lost poisoned way | in a set whose broken way held poison, a line whose last holder writes it back or evicts it is rebuilt poisoned by its next snooping request although memory is current, a ReadNoSnoop of a line with no entry returns memory data with OKAY, and a full-line WriteNoSnoop cannot clear such a line because it never snoops (found by reasoning) |
 | DR-19 at the ports | the one-cycle overshoot of a lowered QUOTA cannot be seen at the ports, so `test_quota_change` checks only that no request taken after a QUOTA write finds its port above the new value |
 | Functional bins at quarantine | a request that a quarantined port answers locally is still sampled in the request bins, because the testbench does not follow quarantines caused by POLICY |
+| Eviction reserve at the ports | an eviction takes the highest free tracker at any load, so the memory IDs cannot show whether it used the eviction reserve, and `AllocationPressureTest` shows only eviction writes finishing while a read of tracker 55 or above is open. The reserves themselves are tested in the tracker unit tests (test plan, section Deadlock rules) |
 | Pending WriteEvict in the master model | the ACE master model answers a snoop of a line whose WriteEvict is pending as not holding it (CRRESP 0), where the specification asks for IsShared without data, so the fabric's write-pending path is not exercised for WriteEvict (found by reading the testbench, not tested) |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
