@@ -884,9 +884,10 @@ with the test file run alone under pytest, as ``make test`` runs it.
        and MakeUnique upgrades, wrapped fills and random delays on every
        channel
      - ``SameLineStressTest``
-     - covered. Each round must have six transactions of one line open at
-       once (16, 14 and 13 were seen), and CleanUnique, MakeUnique, WriteBack,
-       Evict and ReadUnique must all be issued
+     - covered. In each round at least six transactions of one line must be
+       issued by the masters and not yet finished at once (16, 14 and 13 were
+       seen), and CleanUnique, MakeUnique, WriteBack, Evict and ReadUnique
+       must all be issued
    * - S-2
      - The four ACE ports on 24 lines of one filter set in each slice with
        ACE-Lite ReadOnce and WriteUnique, then waves of misses to new lines of
@@ -902,11 +903,13 @@ with the test file run alone under pytest, as ``make test`` runs it.
        2 and 1, then is written every 20 to 200 cycles, then is 32 again
      - ``AllocationPressureTest``
      - covered. No memory request may find its port above the largest QUOTA
-       in force since its port handshake, with at least 20 requests checked
-       against each of 1, 2, 7 and 8. With QUOTA 32 and 8, a read of tracker
-       55 or above (up to 58 was seen), a memory-update write from tracker 56
-       or above (6 were seen), an eviction write while such a read was open
-       (27 were seen), and WriteBacks and back-invalidations must all occur.
+       in force since its port handshake, counted from the port's open memory
+       requests in the slice, which are a lower bound of its trackers. At
+       least 20 requests must be checked against each of 1, 2, 7 and 8. With
+       QUOTA 32 and 8 there must be a read of tracker 55 or above (up to 58
+       was seen), a memory-update write from tracker 56 or above (6 were seen)
+       and an eviction write while such a read was open (27 were seen), and
+       with QUOTA 32 a WriteBack and a back-invalidation (7 and 24 were seen).
        An eviction takes the highest free tracker at any load, so the use of
        the eviction reserve itself is not seen at the ports
    * - S-4
