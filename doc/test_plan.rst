@@ -903,8 +903,9 @@ with the test file run alone under pytest, as ``make test`` runs it.
        2 and 1, then is written every 20 to 200 cycles, then is 32 again
      - ``AllocationPressureTest``
      - covered. No memory request may find its port above the largest QUOTA
-       in force since its port handshake, counted from the port's open memory
-       requests in the slice, which are a lower bound of its trackers. At
+       in force since the port took it (since the master issued it on an ACE
+       port), counted from the port's open memory requests in the slice,
+       which are a lower bound of its trackers. At
        least 20 requests must be checked against each of 1, 2, 7 and 8. With
        QUOTA 32 and 8 there must be a read of tracker 55 or above (up to 58
        was seen), a memory-update write from tracker 56 or above (6 were seen)
