@@ -91,11 +91,9 @@ module zci_regs
   // Filter sources come last
   localparam int SF_SRC = FLT_SRCS - NUM_SLICES;
 
-  // Syndrome log geometry
+  // Syndrome log and counter geometry
   localparam int LOG_DEPTH = 16;
-  localparam int LOG_PTR_W = 4;
-  localparam int LOG_CNT_W = LOG_PTR_W + 1;
-  localparam int SRC_W = FLT_SRCS > 1 ? $clog2(FLT_SRCS) : 1;
+  localparam int LOG_CNT_W = $clog2(LOG_DEPTH) + 1;
   localparam int RANK_W = $clog2(FLT_SRCS + 1);
   localparam int FAULT_CNT_W = 16;
   localparam int ECC_CNT_W = 16;
@@ -176,26 +174,11 @@ module zci_regs
   logic     [  SF_CNT_W-1:0]                   ecc_corr_events;
   logic     [  SF_CNT_W-1:0]                   ecc_uncorr_events;
 
-  // Syndrome log
+  // Fault events and the syndrome log
   logic     [  FLT_SRCS-1:0]                   evt_valid_r;
-  logic     [  FLT_SRCS-1:0]                   evt_log;
   flt_t     [  FLT_SRCS-1:0]                   evt_r;
-  logic     [     SRC_W-1:0]                   evt_ptr_r;
-  logic     [     SRC_W-1:0]                   evt_ptr_nxt;
-  logic     [  FLT_SRCS-1:0][      RANK_W-1:0] evt_rank;
-  logic     [  FLT_SRCS-1:0]                   evt_keep;
-  logic     [    RANK_W-1:0]                   evt_count;
-  logic     [ LOG_CNT_W-1:0]                   log_space;
-  logic     [ LOG_CNT_W-1:0]                   log_push;
   logic                                        log_drop;
-  logic                                        log_pop;
-  flt_t     [ LOG_DEPTH-1:0]                   log_r;
-  flt_t     [ LOG_DEPTH-1:0]                   log_nxt;
-  logic     [ LOG_PTR_W-1:0]                   log_head_r;
-  logic     [ LOG_PTR_W-1:0]                   log_head_nxt;
-  logic     [ LOG_PTR_W-1:0]                   log_tail_r;
-  logic     [ LOG_PTR_W-1:0]                   log_tail_nxt;
-  logic     [ LOG_CNT_W-1:0]                   log_count_r;
+  logic     [ LOG_CNT_W-1:0]                   log_count;
   logic     [ LOG_CNT_W-1:0]                   log_count_nxt;
   flt_t                                        log_head;
 
@@ -253,7 +236,7 @@ module zci_regs
       REG_RELEASE:           rd_data = word_t'(release_pend_r);
       REG_DEGRADED_CLEAR:    rd_data = '0;
       REG_SYN_COUNT: begin
-        rd_data    = word_t'(log_count_r);
+        rd_data    = word_t'(log_count);
         wr_allowed = 1'b0;
       end
       REG_SYN_INFO: begin
@@ -454,89 +437,21 @@ module zci_regs
     evt_r <= i_flt;
   end
 
-  // Source a comes before source b in the order that begins at start
-  function automatic logic ahead(logic [SRC_W-1:0] a, logic [SRC_W-1:0] b, logic [SRC_W-1:0] start);
-    if ((a >= start) == (b >= start)) begin
-      return a < b;
-    end
-    return a >= start;
-  endfunction
-
-  // Log every event except a corrected filter error, which is only counted
-  for (genvar i = 0; i < FLT_SRCS; i++) begin : g_log
-    if (i >= SF_SRC) begin : g_sf
-      assign evt_log[i] = evt_valid_r[i] && evt_r[i].code != SYN_ECC_CORRECTED;
-    end else begin : g_port
-      assign evt_log[i] = evt_valid_r[i];
-    end
-  end
-
-  // Rank events from the rotating start source
-  always_comb begin
-    evt_count = '0;
-    for (int i = 0; i < FLT_SRCS; i++) begin
-      evt_count   = evt_count + RANK_W'(evt_log[i]);
-      evt_rank[i] = '0;
-      for (int j = 0; j < FLT_SRCS; j++) begin
-        if (evt_log[j] && ahead(SRC_W'(j), SRC_W'(i), evt_ptr_r)) begin
-          evt_rank[i] = evt_rank[i] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Keep as many events as the log has room for
-  assign log_pop   = wr_fire && word_addr == REG_SYN_POP && log_count_r != '0;
-  assign log_space = LOG_CNT_W'(LOG_DEPTH) - log_count_r + LOG_CNT_W'(log_pop);
-  assign log_drop  = LOG_CNT_W'(evt_count) > log_space;
-  assign log_push  = log_drop ? log_space : LOG_CNT_W'(evt_count);
-
-  for (genvar i = 0; i < FLT_SRCS; i++) begin : g_keep
-    assign evt_keep[i] = evt_log[i] && LOG_CNT_W'(evt_rank[i]) < log_space;
-  end
-
-  // Start at the first dropped source next time
-  always_comb begin
-    evt_ptr_nxt = evt_ptr_r;
-    for (int i = 0; i < FLT_SRCS; i++) begin
-      if (log_drop && evt_log[i] && LOG_CNT_W'(evt_rank[i]) == log_space) begin
-        evt_ptr_nxt = SRC_W'(i);
-      end
-    end
-  end
-
-  // Push kept events and pop the head
-  always_comb begin
-    log_nxt = log_r;
-    for (int i = 0; i < FLT_SRCS; i++) begin
-      if (evt_keep[i]) begin
-        log_nxt[LOG_PTR_W'(LOG_CNT_W'(log_tail_r)+LOG_CNT_W'(evt_rank[i]))] = evt_r[i];
-      end
-    end
-  end
-
-  assign log_head_nxt  = log_head_r + LOG_PTR_W'(log_pop);
-  assign log_tail_nxt  = log_tail_r + LOG_PTR_W'(log_push);
-  assign log_count_nxt = log_count_r - LOG_CNT_W'(log_pop) + log_push;
-  assign log_head      = log_count_r != '0 ? log_r[log_head_r] : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      evt_ptr_r   <= '0;
-      log_head_r  <= '0;
-      log_tail_r  <= '0;
-      log_count_r <= '0;
-    end else begin
-      evt_ptr_r   <= evt_ptr_nxt;
-      log_head_r  <= log_head_nxt;
-      log_tail_r  <= log_tail_nxt;
-      log_count_r <= log_count_nxt;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    log_r <= log_nxt;
-  end
+  // Syndrome log
+  zci_regs_log #(
+      .FLT_SRCS (FLT_SRCS),
+      .LOG_DEPTH(LOG_DEPTH)
+  ) u_log (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_evt_valid(evt_valid_r),
+      .i_evt      (evt_r),
+      .i_pop      (wr_fire && word_addr == REG_SYN_POP),
+      .o_count    (log_count),
+      .o_count_nxt(log_count_nxt),
+      .o_head     (log_head),
+      .o_drop     (log_drop)
+  );
 
   // Count faults per port
   always_comb begin
@@ -627,7 +542,7 @@ module zci_regs
     irq_sticky_nxt[IRQ_SYNDROME] = 1'b0;
   end
 
-  assign irq_status     = irq_sticky_r | IRQ_W'(log_count_r != '0);
+  assign irq_status     = irq_sticky_r | IRQ_W'(log_count != '0);
   assign irq_status_nxt = irq_sticky_nxt | IRQ_W'(log_count_nxt != '0);
 
   always_ff @(posedge i_clk) begin
@@ -668,18 +583,6 @@ module zci_regs
   ) && $stable(
       i_pwdata
   ));
-
-  // Log pointers agree with the count
-  a_log_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) log_count_r <= LOG_CNT_W'(LOG_DEPTH));
-  a_log_pointers :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (log_tail_r - log_head_r) == log_count_r[LOG_PTR_W-1:0]);
-
-  // Every event is either logged or flagged as lost
-  a_log_accounted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    LOG_CNT_W'(evt_count) != log_push |-> log_drop && log_count_nxt == LOG_CNT_W'(LOG_DEPTH));
 
   // Quarantine holds until its release
   a_quar_release :
