@@ -46,6 +46,7 @@ rtl/zci_sf_ecc_enc.sv
 rtl/zci_sf_plru.sv
 rtl/zci_sf_walk.sv
 rtl/zci_slot_table.sv
+rtl/zci_snp_chan.sv
 rtl/zci_trk_cam.sv
 rtl/zci_trk_cam_line.sv
 rtl/zci_trk_decide.sv

@@ -40,7 +40,7 @@ OWNER = {
     "zci_lbuf": LBUF, "zci_mem_if": MEM_IF, "zci_regs": REGS, "zci_regs_log": REGS,
     "zci_resp": RESP,
     "zci_sf": SF, "zci_sf_ecc_dec": SF, "zci_sf_ecc_enc": SF, "zci_sf_plru": SF,
-    "zci_snp": SNP, "zci_bar_dvm": BAR_DVM, "zci_excl": EXCL,
+    "zci_snp": SNP, "zci_snp_chan": SNP, "zci_bar_dvm": BAR_DVM, "zci_excl": EXCL,
     "zci_trk": TRK, "zci_trk_decide": TRK, "zci_trk_entry": TRK, "zci_trk_flt": TRK,
     "zci_trk_issue": TRK, "zci_trk_snoop": TRK, "zci_trk_cam": TRK, "zci_trk_cam_line": TRK,
 }

@@ -8,7 +8,7 @@ import zci_runner  # noqa: E402
 
 def run_bench(test_module):
     rtl = zci_runner.REPO / "rtl"
-    sources = [rtl / "zci_pkg.sv", rtl / "zci_snp.sv"]
+    sources = [rtl / "zci_pkg.sv", rtl / "zci_snp_chan.sv", rtl / "zci_snp.sv"]
     tests, failures = zci_runner.run("zci_snp", sources, "unit_snp", test_module, test_dir=HERE)
     print(f"zci_snp {test_module}: {tests} tests, {failures} failures")
     assert failures == 0
