@@ -86,6 +86,12 @@ instances), ``zci_trk_cam`` (the line searches and the free-tracker picks),
 ``zci_trk_note`` (read-data notices) and ``zci_trk_flt`` (fault events), and
 it holds the slice's exclusive monitors in ``zci_excl``.
 
+The snoop engine keeps the request table, the launch pick, the results and the
+open DVM snoop in ``zci_snp``. Each ACE port's AC register, CR and CD
+collection, CD queue, snoop timeout and fault events, and the CD writes into
+the line buffers, are in ``zci_snp_chan``. The register file keeps the syndrome
+log with its ranking of simultaneous events in ``zci_regs_log``.
+
 The read channel of both port kinds is ``zci_port_rd``, which joins
 ``zci_port_rd_req`` (checker, read split, request presentation and ARREADY),
 ``zci_port_rd_slots`` (slot table, completions, same-ID order, RACK order and

@@ -1036,7 +1036,8 @@ by a test.
    * - ``zci_port_wait`` hold of a timer after it fired
      - not reached: in every test the wait ends in the cycle after its
        timeout fires
-   * - ``zci_regs`` if branch of ``ahead``, which ends in ``return``
+   * - ``zci_regs`` if branch of ``ahead`` in ``zci_regs_log``, which ends in
+       ``return``
      - a counting fault of Verilator, which loses the count of that branch.
        The function ran 6,486,998 times in the unit test and took its else
        branch 1,580,664 times, so the if branch ran the rest.

@@ -131,7 +131,7 @@ each row is the one that measured it.
 | Wait of a low-QoS request under high-QoS saturation (`test_qos`) | at most QOS_AGE + 15 cycles at the arbiter | 64 cycles over the idle latency with QOS_AGE = 64, and shares of 0.143, 0.285 and 0.571 for weights 1, 2 and 4 | `test` |
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
-| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 69 rows, at least three on every unit; on this release the 28 rows of `zci_ace_port`, `zci_regs`, `zci_lite_port` and `zci_trk`, whose RTL changed, were run: 27 killed and M07 proved equivalent with eqy, as the table says (`mutants MUTANT_ARGS="--units zci_ace_port zci_regs zci_lite_port zci_trk"`); M14 and M22, whose lines moved to `zci_port_wr_slots.sv` and `zci_port_wr_resp.sv` when the write channel was split, were run again at their new lines and killed (`dv/mutants/run.py --only`); the rows of the other units were not run again; the previous release gave 65 killed, 3 proved equivalent with eqy and 1 waived survivor (M19) | `mutants` |
+| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 69 rows, at least three on every unit; on this release the 28 rows of `zci_ace_port`, `zci_regs`, `zci_lite_port` and `zci_trk`, whose RTL changed, were run: 27 killed and M07 proved equivalent with eqy, as the table says (`mutants MUTANT_ARGS="--units zci_ace_port zci_regs zci_lite_port zci_trk"`); M14 and M22, whose lines moved to `zci_port_wr_slots.sv` and `zci_port_wr_resp.sv` when the write channel was split, were run again at their new lines and killed (`dv/mutants/run.py --only`); the 13 rows of `zci_snp` and `zci_regs`, whose lines moved when those files were split, were run again at their new lines, and 12 were killed and M19 survived as its waiver says (`dv/mutants/run.py --only`); the rows of the other units were not run again; the previous release gave 65 killed, 3 proved equivalent with eqy and 1 waived survivor (M19) | `mutants` |
 | Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way) | proved | proved unbounded by k-induction at 4 trackers and 2 lines, with the chain, lookup and filter-model invariants proved in the same run, but without write-pending answers and cancelled writes. Bounded to depth 14 at 8 trackers and 4 lines with every answer. See the known issues | `prove` |
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded | `prove` |
 | Line and branch coverage of every unit | 90% of each | 13 of 14 units: the others at 98.5% of lines and 97.5% of branches or more, and `zci_sf` at 90.9% of lines and 87.5% of branches, short by the constant ECC functions that Verilator counts but never runs; `zci_top`, `zci_lite_port` and `zci_trk_cam_line` hold no line or branch point. The run took the 188 tests of `make test` (186 passed, and `test_late_snoop` and `test_eviction_write_error_sets` were expected failures) in 85 minutes on three workers of a shared machine, and the six tests of `test_top_cov.py` were then run with `COVERAGE_TESTS`, which raised `zci_trk` from 98.5% to 98.9% of lines and from 97.5% to 97.7% of branches. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
@@ -295,4 +295,4 @@ A test named here is run by `make test` and reported as an expected failure.
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
 | Write-pending answers in the reference model | after a write-pending answer the reference model does not compare the owner-unique bit left by the next fill of that line, although the specification gives the writer's end state after a ReadShared or ReadClean snoop, and a mark left by a snoop that no fill follows (ReadOnce, CleanShared) stays until the next fill (found by reading the testbench, not tested) |
 | CI time | the one `.ci/run` of this release, on a clean clone with an empty HOME while a whole-design synthesis and other test runs shared the machine (load 10 to 48 on eight cores), took 71 s for `make model`, 181 s for `make prove` (hazard, retire and cover) and 2,305 s for `make coverage` (188 tests: 183 passed, 1 expected failure, 4 failed), and was still in `make mutants` when this release was handed over; on a quiet machine the previous release took 44 minutes, against the half-hour aim. Three of the four failures were tests whose expectations this release changed (the lapse timing of owed snoop answers and memory read errors kept on their beats) and were corrected after that run; the fourth was `test_eviction_write_error_sets`, whose expectation left no room for events dropped at a full syndrome log and was corrected afterwards. The tracker mutants dominate `make mutants`, because each builds the tracker model again |
-| File size | `zci_trk.sv` (1,131 lines), `zci_trk_entry.sv` (903), `zci_top.sv` (901), `zci_snp.sv` (812) and `zci_sf.sv` (655), counted with declarations, comments and assertions, are past the 600-line split guideline |
+| File size | `zci_trk.sv` (1,269 lines), `zci_trk_entry.sv` (917), `zci_top.sv` (905) and `zci_sf.sv` (655), counted with declarations, comments and assertions, are past the 600-line split guideline, and `zci_regs.sv` (601) is at it. `zci_top.sv` holds no logic, only the unit instances and their wiring |
