@@ -78,6 +78,7 @@ module zci_trk_snoop
     logic       unique_write;
     logic       replaces;
     logic       lost;
+    logic       requester_keeps;
 
     entry = i_state[s1_r.trk];
     requester = port_mask(entry.port);
@@ -147,10 +148,15 @@ module zci_trk_snoop
     end
 
     // Filter update
-    stays              = entry.rebuild ? requester : entry.hit_presence & requester;
+    // A rebuild never sees the requester, so it names the requester only after a type that can
+    // leave it a copy. A CleanShared counts, because its master may send it with a clean copy held.
+    requester_keeps = entry.txn inside {TXN_READ_UNIQUE, TXN_CLEAN_UNIQUE, TXN_MAKE_UNIQUE,
+                                        TXN_CLEAN_SHARED};
+    stays = entry.rebuild ? (requester_keeps ? requester : '0) : entry.hit_presence & requester;
+
     o_cmd.upd_after_wr = write_back;
-    o_cmd.touch        = 1'b1;
-    o_cmd.poison       = poison;
+    o_cmd.touch = 1'b1;
+    o_cmd.poison = poison;
     if (shared_read) begin
       o_cmd.upd          = 1'b1;
       o_cmd.presence     = kept | (poison ? '0 : requester);
@@ -176,13 +182,13 @@ module zci_trk_snoop
     end else if (once_shared) begin
       // Leave the holders that keep a copy shared, with memory made current above
       o_cmd.upd = 1'b1;
-      o_cmd.presence = kept | (entry.rebuild ? requester : entry.hit_presence & requester);
+      o_cmd.presence = kept | stays;
       o_cmd.owner_unique = !poison && !entry.rebuild && entry.hit_owner_unique && kept == '0 &&
           (entry.hit_presence & requester) != '0;
     end else if (entry.txn == TXN_READ_ONCE && (poison || entry.rebuild)) begin
       o_cmd.upd = 1'b1;
-      o_cmd.presence = entry.rebuild ? kept | requester : entry.hit_presence & ~timed_out;
-      o_cmd.owner_unique = entry.rebuild && !poison && requester == '0 && kept != '0 &&
+      o_cmd.presence = entry.rebuild ? kept : entry.hit_presence & ~timed_out;
+      o_cmd.owner_unique = entry.rebuild && !poison && kept != '0 &&
           (kept & (kept - 1'b1)) == '0 &&
           (kept & s1_r.was_unique) != '0;
     end else if (entry.txn == TXN_READ_ONCE && pending != '0) begin

@@ -540,6 +540,74 @@ async def degraded_rebuild(dut):
     h.finish()
 
 
+async def degraded_miss(h, port, txn, line, holders=None, lost_poison=0):
+    """Lose the line's entry with the given holders, then send one request that misses and rebuilds it."""
+    h.preload(holders or {}, line)
+    h.filter.lose(line, lost_poison=lost_poison)
+    tx = h.issue(port, txn, line)
+    await h.wait_for([tx])
+    expect(h, tx.cpl is not None and tx.cpl["resp"] & 3 == OKAY, f"{tx} in a degraded set: {tx.cpl}")
+    snooped = [targets for kind, targets in snoops_of(h, line)]
+    expect(h, snooped and snooped[-1] == 0b1111 & ~(1 << port),
+           f"{tx} in a degraded set snooped {snooped}")
+    return entry_of(h, line)
+
+
+@cocotb.test()
+async def degraded_miss_requester(dut):
+    """A rebuild names its ACE requester only when the request can leave the requester a copy."""
+    h = await start(dut)
+    base = 72
+    names = {READ_ONCE: "ReadOnce", CLEAN_INVALID: "CleanInvalid", MAKE_INVALID: "MakeInvalid",
+             WRITE_UNIQUE: "WriteUnique", WRITE_LINE_UNIQUE: "WriteLineUnique", CLEAN_UNIQUE: "CleanUnique",
+             MAKE_UNIQUE: "MakeUnique"}
+
+    # Check the types that leave the requester nothing
+    for number, code in enumerate((READ_ONCE, CLEAN_INVALID, MAKE_INVALID, WRITE_UNIQUE, WRITE_LINE_UNIQUE)):
+        txn = names[code]
+        line = line_of(base + number, 0xA100)
+        dut._log.info(f"Degraded miss of {txn} from port 0 with no holder")
+        entry = await degraded_miss(h, 0, code, line)
+        expect(h, entry is None, f"{txn} from port 0 left entry {entry}, expected none")
+
+        line = line_of(base + number, 0xA101)
+        dut._log.info(f"Degraded miss of {txn} from port 1 while port 3 holds the line")
+        entry = await degraded_miss(h, 1, code, line, {3: "UC"})
+        kept = 0b1000 if h.cache_state(3, line) != "I" else 0
+        expect(h, (entry["presence"] if entry else 0) == kept,
+               f"{txn} from port 1 left entry {entry}, expected presence {kept:04b}")
+        if kept:
+            expect(h, entry["owner_unique"] == 1, f"{txn} from port 1 left the unique holder shared: {entry}")
+
+    # Keep a clean entry with no holder after a full-line write over a lost poisoned way
+    line = line_of(base + 5, 0xA200)
+    dut._log.info("Degraded miss of a full-line WriteLineUnique from port 2 over a lost poisoned way")
+    await degraded_miss(h, 2, WRITE_LINE_UNIQUE, line, lost_poison=1)
+    await expect_cleared(h, line, "ACE WriteLineUnique miss")
+
+    # Check that CleanShared keeps a requester that may hold a clean copy
+    line = line_of(base + 6, 0xA300)
+    dut._log.info("Degraded miss of CleanShared from port 0, which holds the line shared")
+    entry = await degraded_miss(h, 0, CLEAN_SHARED, line, {0: "SC", 2: "SC"})
+    expect(h, entry is not None and entry["presence"] == 0b0101 and entry["owner_unique"] == 0,
+           f"CleanShared from a sharer left entry {entry}")
+    line = line_of(base + 6, 0xA301)
+    dut._log.info("Degraded miss of CleanShared from port 0 with no holder")
+    entry = await degraded_miss(h, 0, CLEAN_SHARED, line)
+    expect(h, entry is not None and entry["presence"] == 0b0001, f"CleanShared from port 0 left entry {entry}")
+
+    # Check the upgrades, which leave the requester unique
+    for number, code in enumerate((CLEAN_UNIQUE, MAKE_UNIQUE)):
+        txn = names[code]
+        line = line_of(base + 7 + number, 0xA400)
+        dut._log.info(f"Degraded miss of {txn} from port 3")
+        entry = await degraded_miss(h, 3, code, line, {3: "SC", 1: "SC"} if code == CLEAN_UNIQUE else {1: "SC"})
+        expect(h, entry is not None and entry["presence"] == 0b1000 and entry["owner_unique"] == 1,
+               f"{txn} from port 3 left entry {entry}")
+        expect(h, h.cache_state(1, line) == "I", f"{txn} left port 1 a copy")
+    h.finish()
+
+
 async def rebuild_poisoned(h, line, holders=None):
     """Lose a poisoned way in the line's set, then rebuild the line poisoned through a ReadOnce miss."""
     h.preload(holders or {}, line)
