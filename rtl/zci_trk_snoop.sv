@@ -79,6 +79,9 @@ module zci_trk_snoop
     logic       replaces;
     logic       lost;
     logic       requester_keeps;
+    logic       unique_elsewhere;
+    logic       sole_owner;
+    ace_mask_t  rebuilt;
 
     entry = i_state[s1_r.trk];
     requester = port_mask(entry.port);
@@ -150,9 +153,18 @@ module zci_trk_snoop
     // Filter update
     // A rebuild never sees the requester, so it names the requester only after a type that can
     // leave it a copy. A CleanShared counts, because its master may send it with a clean copy held.
+    // A CleanShared requester is left out when a snooped port was unique, which leaves it no copy.
     requester_keeps = entry.txn inside {TXN_READ_UNIQUE, TXN_CLEAN_UNIQUE, TXN_MAKE_UNIQUE,
                                         TXN_CLEAN_SHARED};
-    stays = entry.rebuild ? (requester_keeps ? requester : '0) : entry.hit_presence & requester;
+    unique_elsewhere = entry.txn == TXN_CLEAN_SHARED && (s1_r.was_unique & good) != '0;
+    stays = entry.rebuild ? (requester_keeps && !unique_elsewhere ? requester : '0) :
+        entry.hit_presence & requester;
+
+    // A rebuilt entry that names one port is owner-unique when that port may hold the line unique:
+    // the requester after a CleanShared, or a kept port that was unique.
+    rebuilt = kept | stays;
+    sole_owner = entry.rebuild && !poison && rebuilt != '0 && (rebuilt & (rebuilt - 1'b1)) == '0 &&
+        (stays != '0 || (kept & s1_r.was_unique) != '0);
 
     o_cmd.upd_after_wr = write_back;
     o_cmd.touch = 1'b1;
@@ -166,9 +178,10 @@ module zci_trk_snoop
       o_cmd.presence     = poison ? stays : requester;
       o_cmd.owner_unique = !poison;
     end else if (entry.txn == TXN_CLEAN_SHARED) begin
-      o_cmd.upd          = 1'b1;
-      o_cmd.presence     = kept | stays;
-      o_cmd.owner_unique = !poison && !entry.rebuild && entry.hit_owner_unique && kept != '0;
+      o_cmd.upd = 1'b1;
+      o_cmd.presence = rebuilt;
+      o_cmd.owner_unique = entry.rebuild ? sole_owner :
+          !poison && entry.hit_owner_unique && kept != '0;
     end else if (entry.txn inside {TXN_CLEAN_INVALID, TXN_MAKE_INVALID}) begin
       o_cmd.upd      = 1'b1;
       o_cmd.presence = stays;
@@ -188,9 +201,7 @@ module zci_trk_snoop
     end else if (entry.txn == TXN_READ_ONCE && (poison || entry.rebuild)) begin
       o_cmd.upd = 1'b1;
       o_cmd.presence = entry.rebuild ? kept : entry.hit_presence & ~timed_out;
-      o_cmd.owner_unique = entry.rebuild && !poison && kept != '0 &&
-          (kept & (kept - 1'b1)) == '0 &&
-          (kept & s1_r.was_unique) != '0;
+      o_cmd.owner_unique = sole_owner;
     end else if (entry.txn == TXN_READ_ONCE && pending != '0) begin
       // Leave a writer in the state its pending write produces
       o_cmd.upd = 1'b1;

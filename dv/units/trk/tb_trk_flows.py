@@ -594,7 +594,22 @@ async def degraded_miss_requester(dut):
     line = line_of(base + 6, 0xA301)
     dut._log.info("Degraded miss of CleanShared from port 0 with no holder")
     entry = await degraded_miss(h, 0, CLEAN_SHARED, line)
-    expect(h, entry is not None and entry["presence"] == 0b0001, f"CleanShared from port 0 left entry {entry}")
+    expect(h, entry is not None and entry["presence"] == 0b0001 and entry["owner_unique"] == 1,
+           f"CleanShared from port 0 left entry {entry}")
+    line = line_of(base + 9, 0xA302)
+    dut._log.info("Degraded miss of CleanShared from port 0, which holds the line unique")
+    entry = await degraded_miss(h, 0, CLEAN_SHARED, line, {0: "UC"})
+    expect(h, entry is not None and entry["presence"] == 0b0001 and entry["owner_unique"] == 1,
+           f"CleanShared from a unique holder left entry {entry}")
+
+    # Leave the requester out of a CleanShared rebuild when a snooped port was unique
+    for number, port in enumerate((0, 4)):
+        line = line_of(base + 9, 0xA310 + number)
+        dut._log.info(f"Degraded miss of CleanShared from port {port} while port 2 holds the line dirty")
+        entry = await degraded_miss(h, port, CLEAN_SHARED, line, {2: "UD"})
+        expect(h, entry is not None and entry["presence"] == 0b0100 and entry["owner_unique"] == 1,
+               f"CleanShared from port {port} after a unique answer left entry {entry}")
+        expect(h, h.mem_value(line) == h.history.latest(line), f"CleanShared from port {port} left memory stale")
 
     # Check the upgrades, which leave the requester unique
     for number, code in enumerate((CLEAN_UNIQUE, MAKE_UNIQUE)):
