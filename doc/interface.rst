@@ -464,10 +464,21 @@ field holding the slice and the tracker.
 
 A snooping request that misses in a degraded set snoops every ACE port other
 than the requester with its usual snoop type and rebuilds the entry from the
-answers. The rebuilt entry holds the ports that keep a copy and, for an ACE
-requester, the requester. The request is answered SLVERR and the rebuilt
-entry is poisoned when the lost way was poisoned or when a port timed out or
-answered CRRESP Error. ReadNoSnoop, WriteNoSnoop, WriteBack, WriteClean,
+answers. The rebuilt entry holds the ports that keep a copy. An ACE requester is
+named in it after a ReadClean, ReadNotSharedDirty, ReadShared, ReadUnique,
+CleanUnique, MakeUnique or CleanShared, because its master can hold the line
+after these. A CleanShared can come from a master that holds a clean copy, and
+the answers do not tell whether it does. The requester is left out after a
+ReadOnce, CleanInvalid, MakeInvalid, WriteUnique or WriteLineUnique, which a
+master sends only for a line that it does not hold, and after a CleanShared that
+a snooped port answered with WasUnique, because no other cache can then hold the
+line. The entry rebuilt by a CleanShared or a ReadOnce is owner-unique when it
+names exactly one port that can hold the line unique: the ACE requester of a
+CleanShared that no snooped port kept, or a kept port that answered WasUnique.
+An entry that names no port is not kept, unless it is poisoned or a full-line
+write leaves it clean as described below. The request is answered SLVERR and the
+rebuilt entry is poisoned when the lost way was poisoned or when a port timed
+out or answered CRRESP Error. ReadNoSnoop, WriteNoSnoop, WriteBack, WriteClean,
 WriteEvict and Evict do not broadcast. A WriteBack or WriteClean that misses in
 a degraded set is written to memory and leaves the filter unchanged, so that a
 cache flush before DEGRADED_CLEAR keeps its data.
@@ -673,6 +684,8 @@ rules.
   pending.
 * A master issues WriteBack and WriteClean only for a dirty line, Evict only for
   a clean line, and CleanUnique only from SharedClean or SharedDirty.
+* A master issues ReadOnce, CleanInvalid, MakeInvalid, WriteUnique and
+  WriteLineUnique only for a line that it does not hold.
 * A master makes the store of a CleanUnique or MakeUnique before it sends RACK.
 * A snooped master with a dirty line returns data, except on MakeInvalid.
 * A master answers snoops without waiting for its own open requests. A master

@@ -1322,6 +1322,16 @@ the snoop of its type. The snoop decision then writes the whole entry from the
 answers, for every type, with ``hit_owner_unique`` taken as set for the
 broadcast so that a port that times out or answers CRRESP Error poisons the
 line. The ``lost_poison`` flag of the answer poisons the rebuilt entry as well.
+The requester is never snooped, so the snoop decision adds an ACE requester only
+for the shared reads, ReadUnique, CleanUnique, MakeUnique and CleanShared, which
+can leave it a copy. A CleanShared requester is left out when a good answer had
+WasUnique set, because the requester then holds nothing. After a ReadOnce,
+CleanInvalid, MakeInvalid, WriteUnique or WriteLineUnique the entry holds only
+the ports that kept a copy, and it is written empty when none did. A CleanShared
+or ReadOnce rebuild that names one port sets owner-unique when that port is the
+requester or answered WasUnique, since either can hold the line UniqueClean
+afterwards.
+
 When the broadcast takes a victim, the decision first writes the new tag with no
 presence bit, which removes the victim from the array before its eviction
 tracker can retire.
