@@ -276,7 +276,10 @@ Flows and interface rules
        scrubbed. An uncorrectable one degrades its set, counts, raises the
        interrupt and is rebuilt by broadcast snoops, and DEGRADED_CLEAR
        clears the set
-     - ``FilterEccTest``
+     - ``FilterEccTest``, ``DegradedMissRequesterTest``,
+       ``tb_trk_flows.degraded_rebuild`` and ``degraded_miss_requester``
+       (the requester and owner-unique bit of an entry rebuilt by ReadOnce,
+       the upgrades, the cache maintenance types and the unique writes)
      - covered
    * - F-27
      - At one ACE port, a barrier AR half waits for every earlier read and holds
@@ -1119,8 +1122,11 @@ specification.
        the degraded set is answered SLVERR with ALL_WAYS_POISONED.
    * - ``DegradedMissRequesterTest``
      - a ReadOnce, CleanShared, CleanInvalid or MakeInvalid from an ACE port
-       that misses in a degraded set, after which the filter must not name the
-       requester. It fails, see the known issues in the README.
+       that misses in a degraded set on a line that no cache holds. The
+       rebuilt entry names the requester after the CleanShared only. A
+       CleanShared from the master that holds the lost line UniqueClean
+       leaves it owner-unique, and another master then reads the data of its
+       silent store.
 
 The README gives the figures of the last coverage run, with the tests it
 took, and the bins it did not hit.

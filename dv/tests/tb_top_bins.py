@@ -421,15 +421,12 @@ class DegradedSetBinsTest(BinsTest):
             await m1.load(lite_cmo)
             await self.lite_cmo(lite, lite_cmo, txn)
 
-        # Writes from an ACE port. A miss in a degraded set rebuilds its entry with the ACE requester in it,
-        # although this requester keeps no copy, so the filter may name M0.
+        # Writes from an ACE port, whose misses in the degraded set leave M0 out of the rebuilt entries
         await m3.write_line(w, Txn.WRITE_CLEAN)
         op = await m0.write_unique(line_unique, Txn.WRITE_LINE_UNIQUE, rng.randbytes(LINE_BYTES))
         self.expect(op.bresp == RESP_OKAY, f"{what}: M0 WriteLineUnique BRESP {op.bresp}")
         op = await m0.write_unique(unique, Txn.WRITE_UNIQUE, placed(16, rng.randbytes(16)), strb=strobes(16, 16))
         self.expect(op.bresp == RESP_OKAY, f"{what}: M0 WriteUnique BRESP {op.bresp}")
-        for addr in (line_unique, unique):
-            env.ref.entry(addr).maybe.add(m0.port)
         payload = rng.randbytes(LINE_BYTES)
         resp, start, end = await self.ace_no_snoop_write(m0, no_snoop, payload)
         self.expect(resp == RESP_OKAY, f"{what}: M0 WriteNoSnoop BRESP {resp}")

@@ -224,10 +224,45 @@ class DegradedWriteBinsTest(DegradedTest):
 
 @pyuvm.test()
 class DegradedMissRequesterTest(DegradedTest):
-    """A ReadOnce or a maintenance from an ACE port that misses in a degraded set leaves the requester out of the
-    rebuilt entry."""
+    """A ReadOnce, CleanInvalid or MakeInvalid from an ACE port that misses in a degraded set leaves the requester out
+    of the rebuilt entry, and a CleanShared names it, owner-unique when no other port kept a copy."""
 
     timeout_us = 6000
+
+    async def unique_holder(self, slice_index):
+        env = self.env
+        m0, m1 = self.masters[0], self.masters[1]
+        set_index = 0x2A4 + slice_index
+        u = line_address(slice_index, set_index, 0x2D0)
+        what = f"M0 CleanShared of 0x{u:x} held UniqueClean in degraded set 0x{set_index:x} of slice {slice_index}"
+
+        # Hold the line UniqueClean in M0, then break its word: M0's presence bit and a tag bit
+        await m0.load(u)
+        await env.quiesce()
+        self.expect(m0.cache.state(u) == State.UC, f"{what}: M0 holds {m0.cache.state(u).value} before the request")
+        before = await env.regs.read(REG_ECC_UNCORRECTABLE)
+        env.flip_filter_bits(u, [2, 10])
+
+        # Send the CleanShared from the holder, whose miss rebuilds the entry with M0 owner-unique
+        self.expect_bin(u, "degraded set", what)
+        op = await m0.maintain(u, Txn.CLEAN_SHARED)
+        self.expect(op.resp == RESP_OKAY, f"{what}: RRESP {op.resp}")
+        await env.quiesce()
+        after = await env.regs.read(REG_ECC_UNCORRECTABLE)
+        self.expect(after == before + 1, f"{what}: ECC_UNCORRECTABLE went from {before} to {after}")
+        entries = await self.take_syndromes({SYN_ECC_UNCORRECTABLE})
+        self.expect(any(e["code"] == SYN_ECC_UNCORRECTABLE for e in entries), f"{what}: log {entries}")
+        self.expect(m0.cache.state(u) == State.UC, f"{what}: M0 holds {m0.cache.state(u).value} after it")
+        await env.check_quiescent([u])
+
+        # Store silently in M0, then read the line from M1, which must get the stored data
+        payload = self.rng.randbytes(LINE_BYTES)
+        self.expect(await m0.store(u, payload), f"{what}: M0 store failed")
+        loaded = await m1.load(u)
+        self.expect(loaded == env.ref.value(u), f"{what}: M1 load after the store returned "
+                    f"{'no line' if loaded is None else 'other data'}")
+        await env.check_quiescent([u])
+        self.log(f"{what}: done")
 
     async def body(self):
         env = self.env
@@ -250,6 +285,11 @@ class DegradedMissRequesterTest(DegradedTest):
                 else:
                     op = await m0.maintain(x, txn)
                     self.expect(op.resp == RESP_OKAY, f"{what}: RRESP {op.resp}")
+
+                # Expect M0 named after a CleanShared, because the rebuild cannot tell it from a master with a
+                # clean copy
+                if txn == Txn.CLEAN_SHARED:
+                    env.ref.entry(x).presence.add(m0.port)
                 await env.check_quiescent([x])
 
                 # Fill the line in another cache, which must get it unique
@@ -258,6 +298,7 @@ class DegradedMissRequesterTest(DegradedTest):
                             f"{m1.cache.state(x).value}")
                 self.log(f"{what}: done")
             await env.check_quiescent([z])
+            await self.unique_holder(slice_index)
 
 
 @pyuvm.test()
