@@ -283,6 +283,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Late snoop answer with the timeout logged | with SNOOP_TIMEOUT cleared in POLICY the port is not quarantined, so its timed-out snoop stays open and takes the late CR and CD as its own, which the snoop engine ignores, and no LATE_SNOOP is logged (found by reasoning, not tested) |
 | Release with SNOOP_TIMEOUT 0 | owed snoop answers lapse only after SNOOP_TIMEOUT cycles of silence, so with SNOOP_TIMEOUT at 0 the release of a port whose master was reset with an answer owed waits until SNOOP_TIMEOUT is set again (tested in the port unit test) |
 | Eviction fault fields | a tracker's fault event takes its address and port from the tracker when its fault picker logs it, not when it is raised. An eviction tracker whose victim write fails now holds its next lookup, and with it the hand-over to the next victim, until its event is logged, and `a_event_line_kept` checks in every simulation that a tracker's line does not change while it has an event waiting; no test makes a MEM_WRITE_ERROR wait in the picker long enough for the old fault to show, so the fix rests on that assertion |
+| Unbounded hazard proof | On the current RTL the `hazard_unbounded` task of `make prove` passes its base case to depth 8 but fails its induction step, at the harness check that a queued snoop request belongs to a live tracker that waits for it, so the hazard properties are not proved unbounded at present. The `hazard`, `retire` and `cover` tasks pass. No strengthening invariant for it has been written yet (`prove`) |
 | Read-error event check | the concurrent assertion `a_event_line_kept` of `zci_trk` fails about 280 ns into `tb_trk.fault_burst` and into `tb_trk_mut.read_error_queued_completion`, both of which send ReadNoSnoop requests from ACE-Lite ports that meet memory read errors, and the simulation stops there, so `test_trk` and `test_trk_mut` fail without running their later tests. The cause has not been found. Run by name without those two, the other 26 tests of `tb_trk` and the other 2 of `tb_trk_mut` pass |
 | Degraded CleanShared requester | a CleanShared from an ACE port that misses in a degraded set names its requester, owner-unique when no snooped port kept a copy, whether or not the master holds the line, because the snoop answers cannot tell. Later requests to the line snoop that port, and a timeout of that snoop poisons the line, so a slow or faulty master can delay or poison a line it never held (the naming is checked by `DegradedMissRequesterTest`, the later timeout was found by reasoning and not tested) |
 | ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
