@@ -23,6 +23,7 @@ UNIQUE = {State.UC, State.UD}
 DIRTY = {State.UD, State.SD}
 CLEAN = {State.UC, State.SC}
 SHARING_SNOOPS = {Snoop.READ_SHARED, Snoop.READ_CLEAN, Snoop.READ_NOT_SHARED_DIRTY}
+WRITE_PENDING_TYPES = {Txn.WRITE_BACK, Txn.WRITE_CLEAN, Txn.WRITE_EVICT}
 
 
 class ProtocolError(Exception):
@@ -217,8 +218,8 @@ class AceCache:
             self._set(key, State.I)
             return SnoopAnswer(CR_ERROR, None, old, State.I)
 
-        # Answer IsShared without data while the own WriteBack or WriteClean is open
-        if self.pending.get(key) in (Txn.WRITE_BACK, Txn.WRITE_CLEAN):
+        # Answer IsShared without data while the own WriteBack, WriteClean or WriteEvict is open
+        if self.pending.get(key) in WRITE_PENDING_TYPES:
             new = old
             if line is not None:
                 if snoop in INVALIDATING_SNOOPS:

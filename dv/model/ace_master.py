@@ -891,7 +891,7 @@ class AceMaster:
             self.snoop_busy = False
             return
 
-        # Answer a line with an own WriteBack or WriteClean only once its AW is accepted
+        # Answer a line with an own memory-update write only once its AW is accepted
         accepted = self.update_accepted.get(line_of(addr))
         if accepted is not None and not accepted.is_set():
             await accepted.wait()

@@ -196,6 +196,17 @@ def test_snoop_meets_pending_writeback():
     assert cache.state(0x80) == State.I
 
 
+def test_snoop_meets_pending_write_evict():
+    cache = AceCache(1)
+    cache.fill(0xC0, Txn.READ_SHARED, 0, bytes(64))
+    cache.begin_write(0xC0, Txn.WRITE_EVICT)
+    answer = cache.snoop(0xC0, Snoop.READ_SHARED)
+    assert answer.crresp == CR_IS_SHARED and answer.data is None and answer.write_pending
+    assert answer.new_state == State.I
+    cache.end_write(0xC0)
+    assert cache.snoop(0xC0, Snoop.READ_SHARED).crresp == 0
+
+
 def test_store_needs_unique():
     cache = AceCache(2)
     cache.fill(0x100, Txn.READ_SHARED, RRESP_IS_SHARED, bytes(64))
