@@ -540,7 +540,7 @@ class AceMaster:
                 return
             try:
                 if self.ref:
-                    self.ref.fill(self.port, op.addr, txn, op.rresp, op.line_data(), self.now())
+                    self.ref.fill(self.port, op.addr, txn, op.rresp, op.line_data(), self.now(), op.t_issue)
                 else:
                     self.cache.fill(op.addr, txn, op.rresp, op.line_data())
             except ProtocolError as exc:
@@ -662,7 +662,7 @@ class AceMaster:
         def complete(op):
             resps = [resp for _, resp in op.beats]
             if self.ref:
-                self.ref.exclusive_fill(self.port, op.addr, txn, resps, op.line_data(), self.now())
+                self.ref.exclusive_fill(self.port, op.addr, txn, resps, op.line_data(), self.now(), op.t_issue)
             elif any(resp & 3 != 1 for resp in resps):
                 self.error(f"exclusive {txn.value} 0x{op.addr:x} got RRESP {[hex(r) for r in resps]}")
             else:
@@ -900,7 +900,7 @@ class AceMaster:
         answer = self.cache.snoop(addr, snoop)
         self.answer_line = line_of(addr)
         if self.ref:
-            self.ref.snoop(self.port, addr, snoop, answer)
+            self.ref.snoop(self.port, addr, snoop, answer, t_ac)
         self.snoops.append(SnoopRecord(addr, snoop, answer.crresp, t_ac, answer.data is not None,
                                        answer.old_state, answer.new_state, answer.write_pending))
 

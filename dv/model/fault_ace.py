@@ -125,7 +125,7 @@ class FaultAceMaster(AceMaster):
                 if not self.failure_allowed(op.addr, txn, op.resp):
                     self.error(f"{txn.value} 0x{op.addr:x} got RRESP 0x{op.rresp:x}")
                 return
-            self.ref.fill(self.port, op.addr, txn, op.rresp, op.line_data(), self.now())
+            self.ref.fill(self.port, op.addr, txn, op.rresp, op.line_data(), self.now(), op.t_issue)
         return await self.read(line_of(addr), txn, on_complete=complete)
 
     async def _write_line(self, addr, txn, awid=None, wbeats=None, accepted=None):
@@ -319,7 +319,7 @@ class FaultAceMaster(AceMaster):
             nonlocal fault
             fault = self._record("RACK missing", SYN_RACK_TIMEOUT, CHAN_R, arid, key, self.now(), timeout)
             if op.resp == RESP_OKAY:
-                self.ref.fill(self.port, op.addr, txn, op.rresp, op.line_data(), self.now())
+                self.ref.fill(self.port, op.addr, txn, op.rresp, op.line_data(), self.now(), op.t_issue)
         op = await self.read(key, txn, arid=arid, on_complete=complete)
         return fault, op
 

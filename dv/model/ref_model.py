@@ -17,6 +17,10 @@ MONITOR_CLEARING_READS = {
     Txn.READ_CLEAN, Txn.READ_NOT_SHARED_DIRTY, Txn.READ_SHARED, Txn.READ_UNIQUE, Txn.CLEAN_UNIQUE,
     Txn.MAKE_UNIQUE, Txn.MAKE_INVALID,
 }
+SNOOP_OF_FILL = {
+    Txn.READ_CLEAN: Snoop.READ_CLEAN, Txn.READ_NOT_SHARED_DIRTY: Snoop.READ_NOT_SHARED_DIRTY,
+    Txn.READ_SHARED: Snoop.READ_SHARED, Txn.READ_UNIQUE: Snoop.READ_UNIQUE,
+}
 MONITOR_CLEARING_WRITES = {
     Txn.WRITE_NO_SNOOP, Txn.WRITE_UNIQUE, Txn.WRITE_LINE_UNIQUE, Txn.WRITE_BACK, Txn.WRITE_CLEAN,
 }
@@ -35,6 +39,14 @@ class FilterEntry:
     owner_unique: bool = False
     poison: bool = False
     maybe: set = dataclasses.field(default_factory=set)
+
+
+@dataclasses.dataclass
+class WritePendingAnswer:
+    """A snooped master answered IsShared for its own pending WriteBack, WriteClean or WriteEvict."""
+    writer: int
+    snoop: Snoop
+    time: int | None
 
 
 @dataclasses.dataclass
@@ -112,7 +124,7 @@ class RefModel:
         self.filter = {}
         self.errors = []
         self.checks = 0
-        self.write_pending_answers = set()
+        self.write_pending_answers = {}
         self.pending = {}
         self.dropped = set()
         self.read_memory = None
@@ -186,8 +198,11 @@ class RefModel:
         self.versions[key].append(Version(time, time, self.golden[key]))
         self.check_line(key, f"after M{port} store")
 
-    def fill(self, port, addr, txn, rresp, data, time):
-        """Check a cache fill against the golden value and update the expected filter."""
+    def fill(self, port, addr, txn, rresp, data, time, issued=None):
+        """Check a cache fill against the golden value and update the expected filter.
+
+        issued is the cycle of the read's AR, which ties a write-pending answer to the read that met it.
+        """
         self.checks += 1
         key = line_of(addr)
         golden = self.value(key)
@@ -201,21 +216,29 @@ class RefModel:
         if txn in MONITOR_CLEARING_READS:
             self.monitors.clear(key)
         entry = self.entry(key)
+        answers = self.write_pending_answers.pop(key, [])
+        met = [a for a in answers if a.snoop == SNOOP_OF_FILL.get(txn)
+               and (issued is None or a.time is None or issued <= a.time)]
         if txn == Txn.READ_UNIQUE:
             entry.presence = {port}
             entry.owner_unique = True
+        elif met:
+            # Expect IsShared and owner-unique from the holders kept, because the writers are in their end states
+            kept = sorted(entry.presence - {port})
+            if bool(rresp & RRESP_IS_SHARED) != bool(kept):
+                self.error(f"M{port} {txn.value} 0x{key:x} after a write-pending answer of "
+                           f"{sorted(a.writer for a in met)} returned IsShared {rresp >> 3 & 1}, "
+                           f"expected {int(bool(kept))} with {kept} kept")
+            entry.presence.add(port)
+            entry.owner_unique = not kept
         else:
             entry.presence.add(port)
             entry.owner_unique = not (rresp & RRESP_IS_SHARED)
-            # A write-pending answer leaves owner-unique to the fabric's choice
-            if key in self.write_pending_answers:
-                entry.owner_unique = None
-        self.write_pending_answers.discard(key)
         entry.poison = False
         self.check_line(key, f"after M{port} {txn.value} filled {state.value}")
 
-    def snoop(self, port, addr, snoop, answer):
-        """Account for a snoop answered by master port."""
+    def snoop(self, port, addr, snoop, answer, time=None):
+        """Account for a snoop answered by master port; time is the cycle of its AC handshake."""
         key = line_of(addr)
         entry = self.entry(key)
 
@@ -237,7 +260,7 @@ class RefModel:
         if answer.new_state == State.I:
             entry.presence.discard(port)
         if answer.write_pending:
-            self.write_pending_answers.add(key)
+            self.write_pending_answers.setdefault(key, []).append(WritePendingAnswer(port, snoop, time))
         if snoop in INVALIDATING_SNOOPS and answer.new_state != State.I:
             self.error(f"M{port} kept 0x{key:x} after an invalidating snoop")
         if answer.crresp & CR_DATA_TRANSFER and answer.data is None:
@@ -274,7 +297,7 @@ class RefModel:
         self.versions[key] = [Version(-1, -1, self.golden[key])]
         self.pending.pop(key, None)
         self.dropped.discard(key)
-        self.write_pending_answers.discard(key)
+        self.write_pending_answers.pop(key, None)
         self.filter[key] = FilterEntry(set(), None, True, set(maybe))
 
     def describe(self, addr, data):
@@ -317,7 +340,7 @@ class RefModel:
         entry = self.entry(key)
         entry.presence = {port}
         entry.owner_unique = True
-        self.write_pending_answers.discard(key)
+        self.write_pending_answers.pop(key, None)
         if txn == Txn.MAKE_UNIQUE:
             entry.poison = False
             self.dropped.discard(key)
@@ -526,13 +549,13 @@ class RefModel:
             self.entry(key).poison = False
         return True
 
-    def exclusive_fill(self, port, addr, txn, rresps, data, time):
+    def exclusive_fill(self, port, addr, txn, rresps, data, time, issued=None):
         """Exclusive ReadShared or ReadClean: a normal fill whose beats all return EXOKAY."""
         if any(resp & 3 != RESP_EXOKAY for resp in rresps) or not rresps:
             self.error(f"M{port} exclusive {txn.value} 0x{line_of(addr):x} got RRESP "
                        f"{[resp & 3 for resp in rresps]}, expected EXOKAY on every beat")
             return
-        self.fill(port, addr, txn, rresps[-1] & ~3, data, time)
+        self.fill(port, addr, txn, rresps[-1] & ~3, data, time, issued)
 
     def exclusive_upgrade(self, port, addr, rresp, data, time):
         """Exclusive CleanUnique response; True when it passed and the store was made.

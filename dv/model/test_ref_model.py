@@ -207,6 +207,60 @@ def test_snoop_meets_pending_write_evict():
     assert cache.snoop(0xC0, Snoop.READ_SHARED).crresp == 0
 
 
+def write_pending_pair(txn, snoop, seed=3):
+    """M0 writes a dirty line with txn while M1's read snoops it; returns the model and the line."""
+    ref = RefModel(seed=seed)
+    caches = [AceCache(p) for p in range(2)]
+    for cache in caches:
+        ref.add_cache(cache)
+    key = 0x600
+    ref.fill(0, key, Txn.READ_UNIQUE, 0, ref.value(key), 1)
+    ref.store(0, key, b"\x11", 2)
+    caches[0].begin_write(key, txn)
+    ref.snoop(0, key, snoop, caches[0].snoop(key, snoop), 5)
+    return ref, key
+
+
+def test_fill_after_write_pending_answer():
+    # A WriteClean writer keeps a clean copy, so the reader shares and the entry is not owner-unique
+    ref, key = write_pending_pair(Txn.WRITE_CLEAN, Snoop.READ_SHARED)
+    ref.fill(1, key, Txn.READ_SHARED, RRESP_IS_SHARED, ref.value(key), 9, issued=4)
+    ref.write_done(0, key, Txn.WRITE_CLEAN, 0)
+    assert ref.errors == []
+    ref.check_filter(key, FilterEntry({0, 1}, False))
+    assert ref.errors == []
+    ref.check_filter(key, FilterEntry({0, 1}, True))
+    assert any("owner-unique" in e for e in ref.errors)
+
+    # IsShared 0 with the writer kept is caught at the fill
+    ref, key = write_pending_pair(Txn.WRITE_CLEAN, Snoop.READ_CLEAN)
+    ref.fill(1, key, Txn.READ_CLEAN, 0, ref.value(key), 9, issued=4)
+    assert any("after a write-pending answer" in e for e in ref.errors)
+
+    # A WriteBack writer is gone, so the reader is owner-unique
+    ref, key = write_pending_pair(Txn.WRITE_BACK, Snoop.READ_SHARED)
+    ref.fill(1, key, Txn.READ_SHARED, 0, ref.value(key), 9, issued=4)
+    ref.write_done(0, key, Txn.WRITE_BACK, 0)
+    ref.check_filter(key, FilterEntry({1}, True))
+    assert ref.errors == []
+    ref.check_filter(key, FilterEntry({1}, False))
+    assert any("owner-unique" in e for e in ref.errors)
+
+
+def test_write_pending_mark_of_read_once():
+    # The writer stays owner-unique after a ReadOnce snoop, and a later fill is compared as usual
+    ref, key = write_pending_pair(Txn.WRITE_CLEAN, Snoop.READ_ONCE)
+    ref.write_done(0, key, Txn.WRITE_CLEAN, 0)
+    ref.check_filter(key, FilterEntry({0}, True))
+    assert ref.errors == []
+    answer = ref.caches[0].snoop(key, Snoop.READ_SHARED)
+    ref.snoop(0, key, Snoop.READ_SHARED, answer, 20)
+    ref.fill(1, key, Txn.READ_SHARED, RRESP_IS_SHARED, ref.value(key), 30, issued=18)
+    assert ref.errors == [] and ref.write_pending_answers == {}
+    ref.check_filter(key, FilterEntry({0, 1}, True))
+    assert any("owner-unique" in e for e in ref.errors)
+
+
 def test_store_needs_unique():
     cache = AceCache(2)
     cache.fill(0x100, Txn.READ_SHARED, RRESP_IS_SHARED, bytes(64))

@@ -636,7 +636,7 @@ class CrossedIdTest(ZciTest):
     def filler(self, master, txn):
         def complete(op):
             if op.resp == RESP_OKAY and not master.cache.holds(op.addr):
-                self.env.ref.fill(master.port, op.addr, txn, op.rresp, op.line_data(), now())
+                self.env.ref.fill(master.port, op.addr, txn, op.rresp, op.line_data(), now(), op.t_issue)
         return complete
 
     async def writebacks(self, master, lines, ident):

@@ -287,7 +287,7 @@ class FaultTest(ZciTest):
         """Raw line read that fills the cache on OKAY; return the op."""
         def complete(op):
             if op.resp == RESP_OKAY and not master.cache.holds(op.addr):
-                self.ref.fill(master.port, op.addr, txn, op.rresp, op.line_data(), now())
+                self.ref.fill(master.port, op.addr, txn, op.rresp, op.line_data(), now(), op.t_issue)
             elif op.resp == RESP_SLVERR:
                 self.ref.failed_reads.append((master.port, line_of(op.addr), now()))
         return await master.read(line_of(addr), txn, arid=arid, on_complete=complete)

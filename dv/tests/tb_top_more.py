@@ -57,7 +57,7 @@ def filler(env, master, txn):
     """Completion callback that fills the cache of a raw read as load() would."""
     def complete(op):
         if op.resp == RESP_OKAY and not master.cache.holds(op.addr):
-            env.ref.fill(master.port, op.addr, txn, op.rresp, op.line_data(), now())
+            env.ref.fill(master.port, op.addr, txn, op.rresp, op.line_data(), now(), op.t_issue)
     return complete
 
 
