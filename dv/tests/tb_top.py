@@ -15,8 +15,8 @@ sys.path.insert(0, str(DV / "tb"))
 
 from ace_cache import SnoopPolicy, State  # noqa: E402
 from ace_defs import (  # noqa: E402
-    CARRIED, CHAN_AR, CHAN_AW, LINE_BYTES, READ_ENCODING, RESP_DECERR, RESP_EXOKAY, RESP_OKAY, RESP_SLVERR,
-    SYN_BAD_SIZE_LEN, SYN_FIXED_BURST, SYN_ILLEGAL_ENCODING, SYN_LINE_CROSS, SYN_NOT_SUPPORTED,
+    CARRIED, CHAN_AR, CHAN_AW, CR_IS_SHARED, LINE_BYTES, READ_ENCODING, RESP_DECERR, RESP_EXOKAY, RESP_OKAY,
+    RESP_SLVERR, SYN_BAD_SIZE_LEN, SYN_FIXED_BURST, SYN_ILLEGAL_ENCODING, SYN_LINE_CROSS, SYN_NOT_SUPPORTED,
     SYN_TYPE_NOT_ALLOWED, Txn, line_address,
 )
 from ace_master import BURST_FIXED, BURST_INCR  # noqa: E402
@@ -688,6 +688,105 @@ class WriteBackSnoopTest(ZciTest):
                     self.expect(not m0.cache.holds(x), "writer kept the line after WriteBack")
                 await env.check_quiescent()
                 self.log(f"{variant.value} against a ReadShared snoop, slice {slice_index} done")
+
+
+@pyuvm.test()
+class WriteEvictSnoopTest(ZciTest):
+    """Snoops of four types meet a pending WriteEvict, which leaves the writer invalid and memory as it was."""
+
+    cr_delay = 40
+    snoop_limit = 2000
+
+    async def request(self, reader, txn, x):
+        """Issue the snooping request and return (resp, data or None, RRESP[3:2] or None)."""
+        if reader.port >= len(self.masters):
+            if txn == Txn.READ_ONCE:
+                resp, data, _, _ = await reader.read(x, LINE_BYTES, txn)
+                return resp, data, None
+            beats, _, _ = await reader.raw_read(x, txn)
+            resp = max((beat[1] & 3 for beat in beats), default=None)
+            if resp == RESP_OKAY:
+                self.env.ref.maintenance(reader.port, x, txn, beats[-1][1], now())
+            return resp, None, None
+        data = await reader.load(x, txn)
+        return (RESP_OKAY if data is not None else None), data, reader.cache.state(x)
+
+    async def cr_times(self, port, times):
+        """Note the cycle of every CR handshake at the port."""
+        valid, ready = getattr(self.env.dut, f"ace{port}_crvalid"), getattr(self.env.dut, f"ace{port}_crready")
+        while True:
+            await RisingEdge(self.env.dut.clk)
+            await ReadOnly()
+            if int(valid.value) and int(ready.value):
+                times.append(now())
+
+    async def body(self):
+        env = self.env
+        writer, reader = self.masters[0], self.masters[1]
+        cases = [(reader, Txn.READ_SHARED), (reader, Txn.READ_UNIQUE), (env.lite[0], Txn.READ_ONCE),
+                 (env.lite[1], Txn.CLEAN_INVALID)]
+        cr_seen = []
+        cocotb.start_soon(self.cr_times(writer.port, cr_seen))
+        number = 0
+        for slice_index in range(2):
+            for requester, txn in cases:
+                number += 1
+                x = self.line(slice_index, 80 + number, set_index=0x48)
+                what = f"port {requester.port} {txn.value} of 0x{x:x} against M0's pending WriteEvict"
+
+                # Leave the line UniqueClean in the writer alone
+                await writer.load(x)
+                self.expect(writer.cache.state(x) == State.UC,
+                            f"{what}: writer holds {writer.cache.state(x).value}, expected UC")
+                value = env.ref.value(x)
+                mark = now()
+
+                # Start the WriteEvict while the snoop waits for the writer's CR
+                writer.cr_delay = self.cr_delay
+                request = cocotb.start_soon(self.request(requester, txn, x))
+                for _ in range(self.snoop_limit):
+                    if writer.snoop_busy and writer.snoop_line == x:
+                        break
+                    await RisingEdge(env.dut.clk)
+                self.expect(writer.snoop_busy and writer.snoop_line == x, f"{what}: the writer was never snooped")
+                evict = cocotb.start_soon(writer.write_back(x, Txn.WRITE_EVICT))
+                resp, data, state = await request
+                write = await evict
+                writer.cr_delay = 0
+                await env.quiesce()
+
+                # Check the write-pending answer, and that the B came after its CR
+                records = [r for r in writer.snoops if r.addr == x and r.t_ac >= mark]
+                self.expect(len(records) == 1 and records[0].write_pending and records[0].crresp == CR_IS_SHARED
+                            and not records[0].has_data,
+                            f"{what}: expected one write-pending answer IsShared without data, records {records}")
+                cr = [cycle for cycle in cr_seen if cycle >= mark]
+                self.expect(write is not None and write.bresp == RESP_OKAY,
+                            f"{what}: WriteEvict BRESP {None if write is None else write.bresp}")
+                self.expect(write is not None and cr and write.t_b > cr[0],
+                            f"{what}: WriteEvict B at {None if write is None else write.t_b}, CR at {cr[:1]}")
+                self.expect(not writer.cache.holds(x), f"{what}: the writer still holds the line")
+
+                # Check the request against memory, which the WriteEvict left unchanged
+                self.expect(resp == RESP_OKAY, f"{what}: response {resp}, expected OKAY")
+                if txn == Txn.READ_ONCE:
+                    self.expect(data == value, f"{what}: ReadOnce returned stale data")
+                if requester is reader:
+                    self.expect(state == State.UC, f"{what}: reader holds {state.value}, expected UC, because "
+                                f"no other holder is kept")
+                self.expect(env.mem.line(x) == value, f"{what}: memory changed")
+
+                # Check that only a filling reader is left in the filter, owner-unique
+                entry = env.read_filter(x)
+                if requester is reader:
+                    self.expect(entry is not None and entry.presence == {reader.port} and entry.owner_unique
+                                and not entry.poison, f"{what}: filter entry {entry}, expected M1 alone and "
+                                f"owner-unique")
+                else:
+                    self.expect(entry is None or not (entry.presence or entry.poison),
+                                f"{what}: filter entry {entry}, expected no holder")
+                await env.check_quiescent([x])
+                self.log(f"{what}: done")
 
 
 @pyuvm.test()

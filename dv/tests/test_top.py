@@ -53,6 +53,10 @@ def test_write_back_snoop():
     run("WriteBackSnoopTest")
 
 
+def test_write_evict_snoop():
+    run("WriteEvictSnoopTest")
+
+
 def test_write_clean_open_b():
     run("WriteCleanOpenBTest")
 
