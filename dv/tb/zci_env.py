@@ -333,12 +333,15 @@ class RegAgent(uvm_component):
 
     async def read(self, addr, error_expected=False):
         """Read a register; error_expected True expects PSLVERR, which the APB master checks."""
+        start = now()
         value = int(await self.apb.read(addr, error_expected=error_expected))
-        self.parent.fcov.sample_register(addr, value)
+        self.parent.fcov.sample_register(addr, value, start)
         return value
 
     async def write(self, addr, value):
+        self.parent.fcov.register_write(addr, value, done=False)
         await self.apb.write(addr, value)
+        self.parent.fcov.register_write(addr, value, done=True)
         if addr == REG_DEGRADED_CLEAR:
             self.parent.fcov.degraded.clear()
 
@@ -389,7 +392,7 @@ class ZciEnv(uvm_env):
         self.ace = [AceAgent(f"ace{p}", self, p) for p in range(NUM_ACE)]
         self.lite = [LiteAgent(f"lite{l}", self, l) for l in range(NUM_LITE)]
         self.regs = RegAgent("regs", self)
-        self.fcov = FunctionalCoverage(self)
+        self.fcov = FunctionalCoverage(self, now)
         self.in_reset = True
         self.init_done_cycle = None
         self.first_ready_cycle = None
@@ -421,6 +424,7 @@ class ZciEnv(uvm_env):
         self.status_zero_cycle = None
         self.dut.rst_n.value = 0
         self.fcov.degraded.clear()
+        self.fcov.reset()
         for master in self.masters:
             master.flush(fabric=True)
         for lite in self.lite:

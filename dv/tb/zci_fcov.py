@@ -1,5 +1,7 @@
 """Functional coverage of the top-level tests"""
 
+import collections
+import dataclasses
 import json
 from pathlib import Path
 
@@ -8,8 +10,10 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from ace_cache import UNIQUE, State
 from ace_defs import (
-    CR_DATA_TRANSFER, CR_ERROR, CR_IS_SHARED, CR_PASS_DIRTY, CR_WAS_UNIQUE, NUM_ACE, NUM_LITE, REG_ECC_CORRECTED,
-    REG_SYN_INFO, SYN_ECC_CORRECTED, Txn, decode_read, line_of, set_of, slice_of,
+    CR_DATA_TRANSFER, CR_ERROR, CR_IS_SHARED, CR_PASS_DIRTY, CR_WAS_UNIQUE, IRQ_OVERFLOW, NUM_ACE, NUM_LITE,
+    REG_ECC_CORRECTED, REG_IRQ_STATUS, REG_POLICY, REG_QUARANTINE, REG_RELEASE, REG_STATUS, REG_SYN_COUNT,
+    REG_SYN_INFO, REG_SYN_POP, RESP_EXOKAY, RESP_OKAY, SYN_ECC_CORRECTED, SYN_ECC_UNCORRECTABLE, SYN_PORT_DISABLED,
+    Txn, decode_read, line_of, set_of, slice_of,
 )
 
 LINE_STATES = ("miss", "shared clean", "owner-unique clean", "owner-unique dirty", "poisoned", "degraded set")
@@ -25,6 +29,9 @@ BEAT_SIZE = 4
 PAGE_BYTES = 4096
 REG_PORT_ENABLE = 0x008
 ALL_PORTS = 0xFF
+POLICY_RESET = 0x00473800
+FILTER_EVENTS = {SYN_ECC_CORRECTED, SYN_ECC_UNCORRECTABLE}
+LOG_DEPTH = 16
 WRITE_TABLE = {0b000: Txn.WRITE_UNIQUE, 0b001: Txn.WRITE_LINE_UNIQUE, 0b010: Txn.WRITE_CLEAN,
                0b011: Txn.WRITE_BACK, 0b100: Txn.EVICT, 0b101: Txn.WRITE_EVICT}
 FILE_NAME = "fcov.json"
@@ -75,28 +82,178 @@ def crresp_bin(crresp):
     return "+".join(names) or "none"
 
 
-class FunctionalCoverage:
-    """Samples request types against line states, CRRESP answers and syndrome codes."""
+@dataclasses.dataclass
+class Request:
+    """A request taken at a port, with the bin it counts for once it is known to have met the filter."""
+    bin: tuple | None
+    taken: int
+    answered: int | None = None
 
-    def __init__(self, env):
+
+class FunctionalCoverage:
+    """Samples request types against line states, CRRESP answers and syndrome codes.
+
+    A quarantined port answers every new request with SLVERR and drops its open responses, so a request
+    counts for its bin at an OKAY or EXOKAY answer, and at an error answer only once the port is shown not
+    to have been quarantined since the request was taken.
+    """
+
+    def __init__(self, env, now):
         self.env = env
+        self.now = now
         self.requests = set()
         self.crresp = set()
         self.syndromes = set()
         self.degraded = set()
         self.writers = {}
-        self.enabled = ALL_PORTS
+        self.left_out = collections.Counter()
+        self.clear_ports()
 
-    def sample_register(self, addr, value):
-        """Count every syndrome code a test reads from the log, whichever reader pops it.
+    def clear_ports(self):
+        """Register and port state as after a fabric reset."""
+        self.enabled = ALL_PORTS
+        self.policy = POLICY_RESET
+        self.policy_before = 0
+        self.policy_written = -1
+        self.quarantined = 0
+        self.released = collections.defaultdict(lambda: -1)
+        self.open = collections.defaultdict(collections.deque)
+        self.suspects = collections.defaultdict(list)
+        self.burst_resp = {}
+        self.log_tainted = False
+        self.log_drain = None
+        self.info_read = False
+
+    def reset(self):
+        """Drop what a fabric reset leaves undecided, then start afresh."""
+        self.drop_undecided("open or not shown outside quarantine at a fabric reset")
+        self.clear_ports()
+
+    def drop_undecided(self, reason):
+        for queue in self.open.values():
+            self.left_out[reason] += sum(request.bin is not None for request in queue)
+            queue.clear()
+        for port in list(self.suspects):
+            self.left_out[reason] += len(self.suspects.pop(port))
+
+    # Registers
+    def sample_register(self, addr, value, start=None):
+        """Count every syndrome code a test reads from the log, whichever reader pops it, and follow the
+        quarantine state that the read shows.
 
         An empty log reads code 0, which is no event. A corrected filter error is never logged, so it
-        counts when a test reads a nonzero ECC_CORRECTED.
+        counts when a test reads a nonzero ECC_CORRECTED. start is the cycle in which the read began.
         """
+        start = self.now() if start is None else start
         if addr == REG_SYN_INFO and value & 0x1F:
-            self.syndromes.add(value & 0x1F)
+            code, port = value & 0x1F, value >> 8 & 7
+            self.syndromes.add(code)
+            self.info_read = True
+            if code not in FILTER_EVENTS and (self.policy | self.policy_before) >> code & 1:
+                self.quarantine_seen(port, f"quarantining code {code} in the log")
+            elif code == SYN_PORT_DISABLED:
+                self.drop_suspects(port, "answered while the port was disabled")
         if addr == REG_ECC_CORRECTED and value & 0xFFFF:
             self.syndromes.add(SYN_ECC_CORRECTED)
+        if addr == REG_SYN_COUNT:
+            count = value & 0x1F
+            if count >= LOG_DEPTH - 1:
+                self.log_tainted = True
+            self.log_drain = [start, count]
+            if count == 0:
+                self.drained()
+        if addr == REG_IRQ_STATUS and value & IRQ_OVERFLOW:
+            self.log_tainted = True
+        if addr == REG_STATUS:
+            self.quarantine_read(value >> 8 & ALL_PORTS, start)
+        if addr == REG_QUARANTINE:
+            self.quarantine_read(value & ALL_PORTS, start)
+
+    def register_write(self, addr, value, done):
+        """Follow a register write, at its start (done False) and once it has completed (done True)."""
+        if addr == REG_PORT_ENABLE:
+            self.enabled = value & ALL_PORTS if done else self.enabled & value
+        if done:
+            return
+        if addr == REG_POLICY:
+            self.policy_before |= self.policy
+            self.policy = value
+            self.policy_written = self.now()
+        elif addr == REG_QUARANTINE:
+            for port in range(NUM_ACE + NUM_LITE):
+                if value >> port & 1:
+                    self.quarantine_seen(port, "quarantined by a QUARANTINE write")
+        elif addr == REG_RELEASE:
+            for port in range(NUM_ACE + NUM_LITE):
+                if value >> port & 1:
+                    self.released[port] = self.now()
+        elif addr == REG_SYN_POP:
+            # An entry popped unread may have named a quarantine
+            if not self.info_read:
+                self.log_tainted = True
+            self.info_read = False
+            if self.log_drain is not None:
+                self.log_drain[1] -= 1
+                if self.log_drain[1] <= 0:
+                    self.drained()
+
+    def drained(self):
+        """Every event logged before the count read has been read, so a port without a quarantining one was
+        not quarantined then. An event logged under an earlier POLICY has been read too."""
+        start = self.log_drain[0]
+        self.log_drain = None
+        if start > self.policy_written:
+            self.policy_before = 0
+        if self.log_tainted:
+            return
+        for port in list(self.suspects):
+            if not self.quarantined >> port & 1:
+                self.commit_suspects(port, start)
+
+    def quarantine_read(self, mask, start):
+        for port in range(NUM_ACE + NUM_LITE):
+            if mask >> port & 1:
+                self.quarantine_seen(port, "quarantined in a STATUS or QUARANTINE read")
+                continue
+            if self.quarantined >> port & 1:
+                self.quarantined &= ~(1 << port)
+                self.forget_dropped(port)
+            self.commit_suspects(port, start)
+
+    def quarantine_seen(self, port, reason):
+        """Drop every request of the port that may have been answered in quarantine."""
+        self.quarantined |= 1 << port
+        self.drop_suspects(port, reason)
+        for queue in self.open_of(port):
+            for request in queue:
+                if request.bin is not None:
+                    self.left_out[reason] += 1
+                    request.bin = None
+
+    def drop_suspects(self, port, reason):
+        self.left_out[reason] += len(self.suspects.pop(port, []))
+
+    def commit_suspects(self, port, cycle):
+        """Count the error answers of the port given before cycle, when no RELEASE was written since their
+        request was taken, because the port cannot have been quarantined in between."""
+        kept = []
+        for request in self.suspects.get(port, []):
+            if request.answered < cycle and self.released[port] < request.taken:
+                self.requests.add(request.bin)
+            else:
+                kept.append(request)
+        self.suspects[port] = kept
+
+    def open_of(self, port):
+        return [queue for (owner, _, _), queue in self.open.items() if owner == port]
+
+    def forget_dropped(self, port):
+        """Forget the requests taken before the RELEASE write, because a released port has answered them or
+        dropped their responses."""
+        for queue in self.open_of(port):
+            kept = [request for request in queue if request.taken >= self.released[port]]
+            queue.clear()
+            queue.extend(kept)
 
     def line_state(self, addr, writer=None):
         """State the reference model holds for the line, with sets made degraded by the testbench first.
@@ -123,16 +280,40 @@ class FunctionalCoverage:
                 return "owner-unique dirty" if state == State.UD else "owner-unique clean"
         return "shared clean"
 
+    # Ports
     def sample_request(self, port, txn, sig, channel):
-        if txn is None or txn in NO_LINE_TYPES or not self.enabled >> port & 1:
-            return
+        """Queue every request on its ID, with the bin it counts for once its answer is known."""
+        queue = self.open[(port, channel, int(sig[f"{channel}id"].value))]
+        sampled = txn is not None and txn not in NO_LINE_TYPES and self.enabled >> port & 1 \
+            and not self.quarantined >> port & 1
         addr = int(sig[f"{channel}addr"].value)
-        if not carried(txn, port < NUM_ACE, addr, *(int(sig[f"{channel}{name}"].value)
-                                                     for name in ("len", "size", "burst", "lock"))):
-            return
-        kind = "ACE" if port < NUM_ACE else "ACE-Lite"
-        writer = port if txn in MEMORY_UPDATES else None
-        self.requests.add((txn.value, self.line_state(addr, writer), kind))
+        if sampled and carried(txn, port < NUM_ACE, addr, *(int(sig[f"{channel}{name}"].value)
+                                                            for name in ("len", "size", "burst", "lock"))):
+            kind = "ACE" if port < NUM_ACE else "ACE-Lite"
+            writer = port if txn in MEMORY_UPDATES else None
+            queue.append(Request((txn.value, self.line_state(addr, writer), kind), self.now()))
+        else:
+            queue.append(Request(None, self.now()))
+
+    def sample_response(self, port, channel, ident, resp, last, offered):
+        """Take the answer of the oldest open request on the ID once its last beat is taken.
+
+        An OKAY or EXOKAY beat offered at the port shows that it was not quarantined then.
+        """
+        key = (port, channel, ident)
+        worst = max(self.burst_resp.pop(key, RESP_OKAY), resp & 3)
+        if not last:
+            self.burst_resp[key] = worst
+        elif self.open[key]:
+            request = self.open[key].popleft()
+            if request.bin is not None:
+                if worst in (RESP_OKAY, RESP_EXOKAY):
+                    self.requests.add(request.bin)
+                else:
+                    request.answered = self.now()
+                    self.suspects[port].append(request)
+        if resp & 3 in (RESP_OKAY, RESP_EXOKAY) and not self.quarantined >> port & 1:
+            self.commit_suspects(port, offered)
 
     def watch_writes(self):
         """Note each cache's state of a line as it starts a memory-update write, which drops or cleans it."""
@@ -145,21 +326,39 @@ class FunctionalCoverage:
                 return begin(addr, txn)
             cache.begin_write = noted
 
+    def watch_responses(self, port, sig, offers):
+        """Sample the R beats and B taken at a port, with the cycle in which each was first offered."""
+        for channel, valid, ready, ident, resp, last in (("ar", "rvalid", "rready", "rid", "rresp", "rlast"),
+                                                         ("aw", "bvalid", "bready", "bid", "bresp", None)):
+            if not int(sig[valid].value):
+                offers.pop(channel, None)
+                continue
+            offered = offers.setdefault(channel, self.now())
+            if int(sig[ready].value):
+                offers.pop(channel)
+                self.sample_response(port, channel, int(sig[ident].value), int(sig[resp].value),
+                                     last is None or int(sig[last].value), offered)
+
     async def run(self):
-        """Watch AR, AW and CR handshakes at every port."""
+        """Watch AR, AW, R, B and CR handshakes at every port."""
         dut = self.env.dut
         burst = [f"{channel}{name}" for channel in ("ar", "aw") for name in ("len", "size", "burst", "lock")]
+        responses = ["arid", "awid", "rvalid", "rready", "rid", "rresp", "rlast", "bvalid", "bready", "bid", "bresp"]
         ace = [{name: getattr(dut, f"ace{p}_{name}") for name in [
             "arvalid", "arready", "araddr", "arsnoop", "ardomain", "arbar", "awvalid", "awready", "awaddr",
-            "awsnoop", "awdomain", "awbar", "crvalid", "crready", "crresp"] + burst} for p in range(NUM_ACE)]
+            "awsnoop", "awdomain", "awbar", "crvalid", "crready", "crresp"] + burst + responses}
+            for p in range(NUM_ACE)]
         lite = [{name: getattr(dut, f"lite{index}_{name}") for name in [
-            "arvalid", "arready", "araddr", "aruser", "awvalid", "awready", "awaddr", "awuser"] + burst}
+            "arvalid", "arready", "araddr", "aruser", "awvalid", "awready", "awaddr", "awuser"] + burst + responses}
             for index in range(NUM_LITE)]
+        offers = [{} for _ in range(NUM_ACE + NUM_LITE)]
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
             if self.env.in_reset:
                 continue
+            for port, sig in enumerate(ace + lite):
+                self.watch_responses(port, sig, offers[port])
             for port, sig in enumerate(ace):
                 if int(sig["arvalid"].value) and int(sig["arready"].value):
                     txn = decode_read(int(sig["arbar"].value), int(sig["arsnoop"].value), int(sig["ardomain"].value))
@@ -187,6 +386,10 @@ class FunctionalCoverage:
 
     def write(self, folder="."):
         """Write the bins hit by this run, for the coverage report to merge."""
+        self.drop_undecided("open or not shown outside quarantine at the end")
+        for reason, count in sorted(self.left_out.items()):
+            if count:
+                self.env.logger.info(f"functional coverage: {count} request(s) left out, {reason}")
         data = {"requests": sorted(list(item) for item in self.requests), "crresp": sorted(self.crresp),
                 "syndromes": sorted(self.syndromes)}
         (Path(folder) / FILE_NAME).write_text(json.dumps(data, indent=1) + "\n")
