@@ -413,6 +413,14 @@ Flows and interface rules
      - ``tb_trk.write_clean_pending_keeps_unique``,
        ``tb_trk.write_clean_ahead_read_once``, ``WriteCleanReadOnceTest``
      - covered
+   * - F-41
+     - A ReadShared, ReadUnique, ReadOnce or CleanInvalid whose snoop meets a
+       pending WriteEvict gets the write-pending answer (IsShared without
+       data), the WriteEvict gets OKAY only after that CR, the writer is left
+       invalid, memory keeps its value, a ReadShared or ReadUnique requester
+       is left alone in the filter and owner-unique, and no syndrome is logged
+     - ``WriteEvictSnoopTest``
+     - covered
 
 Corner cases of the requirements
 --------------------------------
@@ -540,7 +548,10 @@ failing case and its fix.
      - ``WriteBackSnoopTest``, ``SameIdWriteBackTest``, ``FixedWriteIdTest``
      - covered, ``SameIdWriteBackTest`` issues the WriteUnique and the
        WriteBack on one AWID while the other master reads both lines on one
-       ARID, in both slices
+       ARID, in both slices. The reference model expects the reader's IsShared
+       and the filter's owner-unique bit after the write-pending answer from
+       the holders kept (none after a WriteBack, the writer after a
+       WriteClean), and the quiescent check compares that bit
    * - DR-3
      - A 16-line WriteNoSnoop from an ACE-Lite port
      - ``NoSnoopBurstTest`` at the top level, ``tb_lite_port.test_checker``,
@@ -877,9 +888,22 @@ miss, shared clean, owner-unique clean or dirty, poisoned, or a set into which
 the test injected a double-bit error, until DEGRADED_CLEAR or reset. A request
 that the port's burst, lock or encoding checks answer locally never meets the
 filter, so it is not sampled, and neither is a request of a port that the test
-disabled in PORT_ENABLE. A request that a quarantined port answers is still
-sampled, because the testbench does not follow quarantines caused by POLICY.
-Barriers and DVM transactions name no line and are not sampled. A
+disabled in PORT_ENABLE. A quarantined port answers its requests locally as
+well, so the testbench follows quarantine from what the ports and registers
+show. Each request waits on its ID for its own response. One answered OKAY or
+EXOKAY counts at once, because a quarantined port answers SLVERR and drops its
+open responses. One answered with an error counts only once the port is shown
+not to have been quarantined in between, with no RELEASE written since the
+request was taken: by a later OKAY or EXOKAY response offered at the port, by a
+STATUS or QUARANTINE read that shows the port free, or by a read of the whole
+syndrome log (no entry popped unread, no count of 15 or more, no OVERFLOW read)
+that holds no event whose POLICY bit quarantines the port. A quarantining
+event read from the log, a QUARANTINE write or a read that shows the port
+quarantined drops every request of the port that is still open or not yet
+shown, and the port is not sampled again until a STATUS or QUARANTINE read
+shows it released. A request still undecided at a fabric reset or at the end
+of the test is left out, and the test logs how many requests were left out
+and why. Barriers and DVM transactions name no line and are not sampled. A
 memory-update write is sampled against the state in which its writer held the
 line before the write began, as long as the filter still names the writer,
 because the master model drops or cleans its copy as it issues the write.

@@ -135,7 +135,8 @@ each row is the one that measured it.
 | Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way) | proved | proved unbounded by k-induction at 4 trackers and 2 lines, with the chain, lookup and filter-model invariants proved in the same run, but without write-pending answers and cancelled writes. Bounded to depth 14 at 8 trackers and 4 lines with every answer. See the known issues | `prove` |
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded | `prove` |
 | Line and branch coverage of every unit | 90% of each | 13 of 14 units: the others at 98.5% of lines and 97.5% of branches or more, and `zci_sf` at 90.9% of lines and 87.5% of branches, short by the constant ECC functions that Verilator counts but never runs; `zci_top`, `zci_lite_port` and `zci_trk_cam_line` hold no line or branch point. The run took the 188 tests of `make test` (186 passed, and `test_late_snoop` and `test_eviction_write_error_sets` were expected failures) in 85 minutes on three workers of a shared machine, and the six tests of `test_top_cov.py` were then run with `COVERAGE_TESTS`, which raised `zci_trk` from 98.5% to 98.9% of lines and from 97.5% to 97.7% of branches. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
-| Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 109 top-level runs of the 188 tests and again with the six added tests; no bin was left unhit. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
+| Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 109 top-level runs of the 188 tests and again with the six added tests; no bin was left unhit. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage). These figures were taken before the request bins followed quarantine and PORT_ENABLE, and `make coverage` was not run again since | `coverage` |
+| Functional bins of the top-level tests, with the request bins following quarantine and PORT_ENABLE | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, merged by `dv/common/coverage_report.py` from the 116 runs that wrote bins when the 117 top-level tests were run alone on two workers (115 passed, and `test_late_snoop`, which writes no bins, and `test_degraded_miss_requester` were expected failures). 198 requests were left out as possibly answered in quarantine or never decided, 128 of them the error answers at the end of `test_cr_error_eviction` and `test_eviction_write_error_sets`, whose syndrome logs fill up. The stale WriteBack of `test_snoop_timeout_dirty_line` still falls outside the bins | `test` |
 | Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | -856.9 ps, 2,744 of the 20,000 worst endpoints negative, all in the tracker slices or from the arbiter into them; see Synthesis and layout | `synth-hier` |
 | W channel busy, one ACE port streaming WriteBacks of distinct lines to both slices, L = 100, 2,000 cycles (`test_write_back_stream`) | 90% | 100.0% (2,000 of 2,000 cycles), memory contents checked | `test` |
 
@@ -290,10 +291,8 @@ A test named here is run by `make test` and reported as an expected failure.
 | Degraded clear window | a way that breaks after the cache flush but before DEGRADED_CLEAR is written, and is allocated again before the clear walk reaches its set, still lets the flag clear while its lost line may be cached (found by reasoning, not tested) |
 | Lost poisoned way | in a set whose broken way held poison, a line whose last holder writes it back or evicts it is rebuilt poisoned by its next snooping request although memory is current, a ReadNoSnoop of a line with no entry returns memory data with OKAY, and a full-line WriteNoSnoop cannot clear such a line because it never snoops (found by reasoning) |
 | DR-19 at the ports | the one-cycle overshoot of a lowered QUOTA cannot be seen at the ports, so `test_quota_change` checks only that no request taken after a QUOTA write finds its port above the new value |
-| Functional bins at quarantine | a request that a quarantined port answers locally is still sampled in the request bins, because the testbench does not follow quarantines caused by POLICY |
-| Pending WriteEvict in the master model | the ACE master model answers a snoop of a line whose WriteEvict is pending as not holding it (CRRESP 0), where the specification asks for IsShared without data, so the fabric's write-pending path is not exercised for WriteEvict (found by reading the testbench, not tested) |
+| Quarantine in the request bins | an error answer counts once a read of the whole syndrome log finds no quarantining event of its port. An event dropped at a full log while such a read is under way, after a count below 15, is not seen, so a local answer of that port can be counted (found by reasoning, not tested) |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
-| Write-pending answers in the reference model | after a write-pending answer the reference model does not compare the owner-unique bit left by the next fill of that line, although the specification gives the writer's end state after a ReadShared or ReadClean snoop, and a mark left by a snoop that no fill follows (ReadOnce, CleanShared) stays until the next fill (found by reading the testbench, not tested) |
 | CI time | the one `.ci/run` of this release, on a clean clone with an empty HOME while a whole-design synthesis and other test runs shared the machine (load 10 to 48 on eight cores), took 71 s for `make model`, 181 s for `make prove` (hazard, retire and cover) and 2,305 s for `make coverage` (188 tests: 183 passed, 1 expected failure, 4 failed), and was still in `make mutants` when this release was handed over; on a quiet machine the previous release took 44 minutes, against the half-hour aim. Three of the four failures were tests whose expectations this release changed (the lapse timing of owed snoop answers and memory read errors kept on their beats) and were corrected after that run; the fourth was `test_eviction_write_error_sets`, whose expectation left no room for events dropped at a full syndrome log and was corrected afterwards. The tracker mutants dominate `make mutants`, because each builds the tracker model again |
 | File size | `zci_trk.sv` (1,131 lines), `zci_trk_entry.sv` (903), `zci_top.sv` (901), `zci_snp.sv` (812) and `zci_sf.sv` (655), counted with declarations, comments and assertions, are past the 600-line split guideline |
