@@ -556,7 +556,7 @@ class AceMaster:
                 return
             try:
                 if self.ref:
-                    self.ref.fill(self.port, op.addr, txn, op.rresp, op.line_data(), self.now())
+                    self.ref.fill(self.port, op.addr, txn, op.rresp, op.line_data(), self.now(), op.t_issue)
                 else:
                     self.cache.fill(op.addr, txn, op.rresp, op.line_data())
             except ProtocolError as exc:
@@ -678,7 +678,7 @@ class AceMaster:
         def complete(op):
             resps = [resp for _, resp in op.beats]
             if self.ref:
-                self.ref.exclusive_fill(self.port, op.addr, txn, resps, op.line_data(), self.now())
+                self.ref.exclusive_fill(self.port, op.addr, txn, resps, op.line_data(), self.now(), op.t_issue)
             elif any(resp & 3 != 1 for resp in resps):
                 self.error(f"exclusive {txn.value} 0x{op.addr:x} got RRESP {[hex(r) for r in resps]}")
             else:
@@ -915,7 +915,7 @@ class AceMaster:
             self.snoop_busy = False
             return
 
-        # Answer a line with an own WriteBack or WriteClean only once its AW is accepted
+        # Answer a line with an own memory-update write only once its AW is accepted
         accepted = self.update_accepted.get(line_of(addr))
         if accepted is not None and not accepted.is_set():
             await accepted.wait()
@@ -924,7 +924,7 @@ class AceMaster:
         answer = self.cache.snoop(addr, snoop)
         self.answer_line = line_of(addr)
         if self.ref:
-            self.ref.snoop(self.port, addr, snoop, answer)
+            self.ref.snoop(self.port, addr, snoop, answer, t_ac)
         self.snoops.append(SnoopRecord(addr, snoop, answer.crresp, t_ac, answer.data is not None,
                                        answer.old_state, answer.new_state, answer.write_pending))
 
