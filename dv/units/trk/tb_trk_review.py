@@ -39,6 +39,7 @@ class Monitor:
         self.port_wait_checks = 0
         self.apply_cycles = 0
         self.line_checks = 0
+        self.last_free_allocs = 0
 
     async def run(self):
         while True:
@@ -80,6 +81,8 @@ class Monitor:
             self.evictions += 1
         if int(dut.i_alloc_valid.value) and int(dut.alloc_mu.value):
             self.mu_allocs += 1
+        if int(dut.i_alloc_valid.value) and free == 1:
+            self.last_free_allocs += 1
         if int(dut.lkp_cmd_valid_r.value):
             self.apply_cycles += 1
 
@@ -132,7 +135,8 @@ class Monitor:
         self.dut._log.info(
             f"  monitor: {self.cycle} cycles, {self.apply_cycles} decision applications, "
             f"{self.boundary_cycles} cycles at the reserve boundary, {self.mu_allocs} memory-update "
-            f"allocations, {self.evictions} evictions, {self.port_wait_checks} wait checks, "
+            f"allocations, {self.last_free_allocs} allocations of the last free tracker, "
+            f"{self.evictions} evictions, {self.port_wait_checks} wait checks, "
             f"{self.line_checks} line checks")
 
 
@@ -258,8 +262,8 @@ async def decision_window_random(dut):
 @cocotb.test()
 async def reserves_under_churn(dut):
     """Back-to-back allocations at the reserve boundary while trackers retire."""
-    h, monitor = await start_with_monitor(dut, quota=12, seed=23, mem_latency=(30, 90),
-                                          snoop_delay=(2, 10))
+    h, monitor = await start_with_monitor(dut, quota=12, seed=23, mem_latency=(60, 150),
+                                          snoop_delay=(20, 60))
     rng = random.Random(23)
 
     # Fill two filter sets so that misses there evict
@@ -269,12 +273,19 @@ async def reserves_under_churn(dut):
             line = line_of(set_index, 0x800 + way)
             h.preload({way % NUM_ACE: "UD" if way % 3 == 0 else "SC"}, line, way=way)
             shared.append(line)
-    h.store_lines = shared
-    h.store_rate = 0.2
+
+    # Give every ACE port dirty lines of its own, so that WriteBacks stay in flight
+    dirty = []
+    for index in range(64):
+        line = line_of(40 + index % 8, 0xB00 + index)
+        h.preload({index % NUM_ACE: "UD"}, line)
+        dirty.append(line)
+    h.store_lines = shared + dirty
+    h.store_rate = 0.5
     misses = [line_of(16, 0x900 + i) for i in range(12)] + [line_of(17, 0x900 + i) for i in range(12)]
     private = [line_of(18 + i // 16, 0xA00 + i) for i in range(96)]
     dut._log.info("Churn run: seed 23, 6000 cycles, quota 12, long memory latency")
-    issued = await random_traffic(h, rng, 6000, shared + misses, private, rate=0.9)
+    issued = await random_traffic(h, rng, 6000, shared + misses + dirty, private, rate=0.9)
     h.store_rate = 0.0
     await h.wait_for(issued, limit=40000)
     dut._log.info(f"Churn run done: {len(issued)} transactions")
@@ -282,4 +293,43 @@ async def reserves_under_churn(dut):
     expect(h, monitor.boundary_cycles > 100, "the run did not reach the reserve boundary")
     expect(h, monitor.mu_allocs > 20, "too few memory-update allocations")
     expect(h, monitor.evictions > 10, "too few evictions")
+    expect(h, monitor.last_free_allocs > 0, "no allocation took the last free tracker")
+    h.finish()
+
+
+
+
+@cocotb.test()
+async def eviction_lookup_behind_held_update(dut):
+    """A failed eviction looks its line up again while the update of the way's new line waits."""
+    h = await start(dut)
+    set_index = 6
+    for way in range(16):
+        h.preload({1: "UD"}, line_of(set_index, 0x300 + way), way=way)
+    h.error_ports.add(1)
+
+    # Hold every filter update for 40 cycles after the miss is issued
+    release = h.cycle + 40
+
+    def hold_updates(ready):
+        if h.cycle < release:
+            ready["upd"] = 0
+
+    h.upd_on_write_error = True
+    h.gate_update = hold_updates
+    dut._log.info("Miss in a full set of dirty lines of a port that answers Error, updates held")
+    new = line_of(set_index, 0x777)
+    rd = h.issue(0, READ_SHARED, new)
+    await h.wait_for([rd], limit=20000)
+    h.error_ports.clear()
+    for line in sorted({line for _, _, line, _, _ in h.snoops if line != new}):
+        way, entry = h.filter.find(line)
+        dut._log.info(f"  victim {line:#x}: way {way}, entry {entry}")
+        expect(h, entry is not None and entry["poison"] == 1,
+               f"victim {line:#x} lost its dirty data and is not poisoned: {entry}")
+    way, entry = h.filter.find(new)
+    state = h.cache_state(0, new)
+    dut._log.info(f"  new line {new:#x}: way {way}, entry {entry}, port 0 holds it {state}")
+    expect(h, state == "I" or (entry is not None and entry["presence"] & 1),
+           f"port 0 holds the new line {state} but the filter entry is {entry}")
     h.finish()
