@@ -260,6 +260,25 @@ async def decision_window_random(dut):
 
 
 @cocotb.test()
+async def decision_window_evictions(dut):
+    """Random misses into one full set with the shortest answers, so lookups replay and evict."""
+    h, monitor = await start_with_monitor(dut, seed=22, snoop_delay=(1, 3), mem_latency=(2, 5),
+                                          backpressure=0.1)
+    rng = random.Random(22)
+    h.store_lines = [line_of(25, 0x100 + i) for i in range(20)]
+    h.store_rate = 0.3
+    private = [line_of(26, 0x700 + i) for i in range(16)]
+    dut._log.info("Random run: seed 22, 4000 cycles, 20 lines of one set")
+    issued = await random_traffic(h, rng, 4000, h.store_lines, private, rate=0.6)
+    h.store_rate = 0.0
+    await h.wait_for(issued, limit=20000)
+    dut._log.info(f"Random run done: {len(issued)} transactions, {len(h.snoops)} snoops")
+    monitor.report()
+    expect(h, monitor.evictions > 50, "too few evictions")
+    h.finish()
+
+
+@cocotb.test()
 async def reserves_under_churn(dut):
     """Back-to-back allocations at the reserve boundary while trackers retire."""
     h, monitor = await start_with_monitor(dut, quota=12, seed=23, mem_latency=(60, 150),

@@ -5,7 +5,10 @@ HERE = Path(__file__).resolve().parent
 sys.path.insert(0, str(HERE.parents[1] / "common"))
 import zci_runner  # noqa: E402
 
-PIPELINE_TESTS = ["decision_window_same_line", "decision_window_random", "reserves_under_churn"]
+PIPELINE_TESTS = [
+    "decision_window_same_line", "decision_window_random", "decision_window_evictions",
+    "reserves_under_churn",
+]
 
 
 def test_trk_pipelining():
