@@ -1251,6 +1251,20 @@ module zci_trk
                    victim_take |-> !(lkp_cmd_lock_r && lkp_cmd_set_r == line_set(
       victim_line
   ) && lkp_cmd_way_r == victim_way));
+
+  // Way locks
+  for (genvar i = 0; i < TRACKERS; i++) begin : g_lock
+    for (genvar j = i + 1; j < TRACKERS; j++) begin : g_pair
+      a_one_lock_per_way :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       !(lock_vec[i] && lock_vec[j] && way_vec[i] == way_vec[j] &&
+                         line_set(
+          line_vec[i]
+      ) == line_set(
+          line_vec[j]
+      )));
+    end
+  end
 `endif
 
 endmodule

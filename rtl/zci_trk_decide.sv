@@ -78,6 +78,7 @@ module zci_trk_decide
     logic      wants_way;
     logic      free_ok;
     logic      victim_ok;
+    logic      hit_locked;
     logic      all_poisoned;
     logic      writer_known;
     logic      writes_memory;
@@ -121,6 +122,12 @@ module zci_trk_decide
         !excl_fail;
     free_ok = i_lkp_rsp.free_valid && !locks_now[i_lkp_rsp.free_way];
     victim_ok = !i_lkp_rsp.free_valid && i_lkp_rsp.victim_valid && !locks_now[i_lkp_rsp.victim_way];
+
+    // A hit on a locked way finds a line whose way has been given to another line, because
+    // the new line's update is still queued. Replay until that lock drops, so that no update
+    // of this line lands in the way after the new line's update.
+    hit_locked = i_lkp_rsp.hit && locks_now[i_lkp_rsp.hit_way];
+
     all_poisoned = !i_lkp_rsp.free_valid && !i_lkp_rsp.victim_valid && i_lkp_rsp.no_way
                    && i_lkp.sent_mask == '0;
 
@@ -134,7 +141,7 @@ module zci_trk_decide
     o_flt.trk = i_lkp.trk;
     o_flt.chan = CHAN_AR;
 
-    if (i_lkp_rsp.stale || i_lkp_rsp.ecc_corrected
+    if (i_lkp_rsp.stale || i_lkp_rsp.ecc_corrected || hit_locked
         || (wants_way && !free_ok && !victim_ok && !all_poisoned)) begin
       o_lkp_cmd.replay      = 1'b1;
       o_lkp_cmd.avoid_clear = i_lkp_rsp.no_way;
@@ -582,6 +589,9 @@ module zci_trk_decide
                    o_victim_cmd_valid && o_victim_cmd.handover |-> line_match(
       i_valid, i_lines, v2_line
   ) == '0);
+  a_lkp_way_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_lkp_cmd_valid && o_lkp_cmd.lock |-> !locks_now[o_lkp_cmd.way]);
   a_answer_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_rsp_valid |-> i_lkp.valid);
   a_excl_fail_quiet :
