@@ -352,3 +352,49 @@ async def eviction_lookup_behind_held_update(dut):
     expect(h, state == "I" or (entry is not None and entry["presence"] & 1),
            f"port 0 holds the new line {state} but the filter entry is {entry}")
     h.finish()
+
+
+@cocotb.test()
+async def eviction_done_lookup_behind_held_update(dut):
+    """A request for an evicted line looks it up while the update of the way's new line waits."""
+    h = await start(dut)
+    set_index = 7
+    for way in range(16):
+        h.preload({1: "UD"}, line_of(set_index, 0x400 + way), way=way)
+
+    # Hold every filter update for 120 cycles after the miss is issued
+    release = h.cycle + 120
+
+    def hold_updates(ready):
+        if h.cycle < release:
+            ready["upd"] = 0
+
+    h.upd_on_write_error = True
+    h.gate_update = hold_updates
+    dut._log.info("Miss in a full set of dirty lines, updates held")
+    new = line_of(set_index, 0x777)
+    rd = h.issue(0, READ_SHARED, new)
+
+    # Wait until the victim's dirty data has its B, then give the eviction tracker time to retire
+    victim = None
+    while victim is None and h.cycle < release:
+        await h.cycles(1)
+        victim = next((line for _, _, line in h.mem_b_log if line != new), None)
+    expect(h, victim is not None, "the victim write had no B before the updates were released")
+    if victim is None:
+        h.finish()
+        return
+    await h.cycles(4)
+    dut._log.info(f"  victim {victim:#x} written back by cycle {h.cycle}, ReadShared of it from port 2")
+    again = h.issue(2, READ_SHARED, victim)
+    while again.alloc_cycle is None:
+        await h.cycles(1)
+    expect(h, h.cycle < release - 20, "the second request started too late to meet the held update")
+    await h.wait_for([rd, again], limit=20000)
+    for line, port in ((new, 0), (victim, 2)):
+        way, entry = h.filter.find(line)
+        state = h.cache_state(port, line)
+        dut._log.info(f"  line {line:#x}: way {way}, entry {entry}, port {port} holds it {state}")
+        expect(h, state == "I" or (entry is not None and entry["presence"] >> port & 1),
+               f"port {port} holds {line:#x} {state} but the filter entry is {entry}")
+    h.finish()

@@ -27,3 +27,12 @@ def test_trk_eviction_lookup_held_update():
     print(f"zci_trk eviction lookup behind a held update: {tests} tests, {failures} failures")
     assert tests == 1
     assert failures == 0
+
+
+def test_trk_eviction_done_lookup_held_update():
+    sources = zci_runner.trk_sources()
+    tests, failures = zci_runner.run("zci_trk", sources, "unit_trk", "tb_trk_review",
+                                     testcase="eviction_done_lookup_behind_held_update", test_dir=HERE)
+    print(f"zci_trk lookup of an evicted line behind a held update: {tests} tests, {failures} failures")
+    assert tests == 1
+    assert failures == 0
