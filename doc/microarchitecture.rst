@@ -874,11 +874,15 @@ Lookup pipeline
 A tracker sends its lookup in its allocation cycle when the lookup register is
 free, else through a staging register that also carries replays and chain heads.
 The lookup carries the locks of its set at issue and the ways that the tracker
-has marked to avoid. Because locks taken after issue are missing from that
-mask, the decision adds the locks registered one cycle before the answer, the
-locks taken by the lookup decisions of the two previous cycles and the lock
-taken by the victim decision of the previous cycle. A free or victim way that is
-locked by then is not taken, and the lookup replays. A stale answer, a
+has marked to avoid. Because locks taken after issue are missing from that mask,
+the decision adds the locks registered one cycle before the answer, the locks
+taken by the lookup decisions of the two previous cycles and the lock taken by
+the victim decision of the previous cycle. A free or victim way that is locked
+by then is not taken, and the lookup replays. A hit in a way that is locked by
+then also replays. A victim check has given that way to another line, and the
+filter still shows the old line only because the new line's update has not been
+written yet, so an update queued from the hit would land after the new line's
+update and remove it. After the lock drops the line misses. A stale answer, a
 correctable error or a miss with no usable way also replays. The answer of a
 tracker that waits on its predecessor, or has entered the write-pending bypass,
 is dropped, and that tracker sends its lookup again once it may start.
@@ -897,6 +901,8 @@ requester of a snoop decided in the previous cycle is counted in the ports that
 wait for snoops. Assertions check that in that cycle the entry is not looked up
 again, gets no grant, read beat, bypass start or allocation, receives no snoop
 or victim decision, and that no victim is taken on the way the decision locks.
+They also check that no lookup decision locks a way that is locked and that no
+two trackers hold the lock of one way.
 
 Memory and snoop paths
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1250,16 +1256,20 @@ An eviction tracker fails when a holder of an owner-unique victim times out or
 answers CRRESP Error, when a dirty holder answers CRRESP Error, when the memory
 write of the victim's dirty data fails, or when a bypassing write it waits on
 fails or is cancelled. It then keeps its line and sends an allocating lookup for
-it. A hit or a free way gets the poisoned entry at once. A full set sends the
-answer through the victim compare, and the decision writes the poisoned entry
-into the victim way and hands the victim's line, presence and owner-unique bit
-to the same tracker, which snoops the holders with CleanInvalid as a new
-eviction. The hand-over clears the tracker's line in the line buffer, because
-the victim's CD beats are written with ``fill`` and would otherwise leave the
-failed line's data in place. A retirement waits a cycle when it meets that
-clear. No second tracker is needed, so four eviction trackers failing
-together against one port cannot stall the slice. The chain of hand-overs ends,
-because each round poisons one more way and poisoned ways are never victims.
+it. That lookup can be answered while the requester's update of the victim way
+is still queued, so the filter still holds the failed line there. Because the
+requester holds the lock of that way, the lookup replays until the update has
+been written, and the failed line then misses. A hit or a free way gets the
+poisoned entry at once. A full set sends the answer through the victim compare,
+and the decision writes the poisoned entry into the victim way and hands the
+victim's line, presence and owner-unique bit to the same tracker, which snoops
+the holders with CleanInvalid as a new eviction. The hand-over clears the
+tracker's line in the line buffer, because the victim's CD beats are written
+with ``fill`` and would otherwise leave the failed line's data in place. A
+retirement waits a cycle when it meets that clear. No second tracker is needed,
+so four eviction trackers failing together against one port cannot stall the
+slice. The chain of hand-overs ends, because each round poisons one more way and
+poisoned ways are never victims.
 
 During a hand-over the tracker stands in the CAM for two lines. Its own line
 field moves to the new victim at the decision, so requests for that line chain
@@ -1272,10 +1282,11 @@ poisoned, the entry is dropped with ``ALL_WAYS_POISONED``.
 The memory write of a handed-over victim can fail while the hand-over's own
 update is still open. The tracker then queues no poison update into its way,
 which holds the line it handed over, and its next lookup enters the victim's
-line as poisoned. In every tracker a way lock is dropped only after all memory
-responses of the cycle have been applied, so an error that queues a poison
-update in the cycle another update lands keeps the way locked until the poison
-update is written.
+line as poisoned. That lookup replays while the tracker's own lock of the way is
+held, so it misses once the hand-over's update has been written. In every
+tracker a way lock is dropped only after all memory responses of the cycle have
+been applied, so an error that queues a poison update in the cycle another
+update lands keeps the way locked until the poison update is written.
 
 Degraded sets
 ~~~~~~~~~~~~~

@@ -160,10 +160,11 @@ cores the run took 50 to 70 minutes, most of it the two tracker slices.
 
 The figures below were measured by `make synth-hier` on the RTL with the
 pipelining, input registers, registered APB response and tracker CAM of this
-release, before the last four changes (the owner-unique bit kept after a
+release, before the last five changes (the owner-unique bit kept after a
 WriteClean completed ahead of a ReadOnce, memory read errors left to their
-beats, the lapse of owed snoop answers and the snoop hold of locally answered
-reads), which were not timed again.
+beats, the lapse of owed snoop answers, the snoop hold of locally answered
+reads and the replay of a lookup that hits a locked way), which were not timed
+again.
 
 | Figure | Before this release's pipelining | This release |
 |---|---|---|
@@ -279,7 +280,6 @@ A test named here is run by `make test` and reported as an expected failure.
 | Release with SNOOP_TIMEOUT 0 | owed snoop answers lapse only after SNOOP_TIMEOUT cycles of silence, so with SNOOP_TIMEOUT at 0 the release of a port whose master was reset with an answer owed waits until SNOOP_TIMEOUT is set again (tested in the port unit test) |
 | Late snoop events | like LATE_ACK, LATE_SNOOP does not wait for room in the port's fault queue and can be lost in a burst (found by reasoning, not tested) |
 | Eviction fault fields | a tracker's fault event takes its address and port from the tracker when its fault picker logs it, not when it is raised; an eviction tracker whose victim write fails looks its line up again at once and hands over to the next victim at that decision, so a MEM_WRITE_ERROR that waits in the picker past the decision, because many trackers of the slice hold events at once, names the next victim's line, and one that waits through a second failed write of the same tracker is merged with it (found by reasoning, not tested) |
-| `test_trk_eviction_lookup_held_update` | an eviction tracker whose snoop answer loses the victim's dirty data looks the victim line up again at once, and the filter can still hold the victim in the way that the victim check gave to the requester, because the requester's update of that way has not been taken yet. The lookup then hits that locked way, and its poison update lands after the requester's, so the requester's new line leaves the filter while its master holds it UniqueClean. The unit testbench shows it when every filter update is held for 24 cycles or more after the miss (with 24, the requester's update is written in cycle 24 and the victim's poison update over it in cycle 25), and the test holds them for 40. With 20, 12 or no cycles of hold the filter kept every held line. It has not been reproduced at the top level, where an update waits only behind the other trackers' updates and the filter's repair and walker writes |
 | `test_degraded_miss_requester` | a ReadOnce, CleanShared, CleanInvalid or MakeInvalid from an ACE port that misses in a degraded set leaves its requester named in the rebuilt entry, not owner-unique, although the requester keeps no copy and the entry is to be written from the snoop answers; the reference model expects no holder. Later requests to the line snoop that port needlessly, so a slow or faulty master can delay a line it never held. WriteUnique and WriteLineUnique misses in a degraded set name their ACE requester in the same way, which the top-level tests allow |
 | ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
 | Degraded clear window | a way that breaks after the cache flush but before DEGRADED_CLEAR is written, and is allocated again before the clear walk reaches its set, still lets the flag clear while its lost line may be cached (found by reasoning, not tested) |
