@@ -876,16 +876,19 @@ free, else through a staging register that also carries replays and chain heads.
 The lookup carries the locks of its set at issue and the ways that the tracker
 has marked to avoid. Because locks taken after issue are missing from that mask,
 the decision adds the locks registered one cycle before the answer, the locks
-taken by the lookup decisions of the two previous cycles and the lock taken by
-the victim decision of the previous cycle. A free or victim way that is locked
-by then is not taken, and the lookup replays. A hit in a way that is locked by
-then also replays. A victim check has given that way to another line, and the
-filter still shows the old line only because the new line's update has not been
-written yet, so an update queued from the hit would land after the new line's
-update and remove it. After the lock drops the line misses. A stale answer, a
-correctable error or a miss with no usable way also replays. The answer of a
-tracker that waits on its predecessor, or has entered the write-pending bypass,
-is dropped, and that tracker sends its lookup again once it may start.
+taken by the lookup decisions of the two previous cycles, the lock taken by the
+victim decision of the previous cycle and the way that the victim check weighs
+in the same cycle, whether or not it takes it. The last one matters because a
+quarantine that starts after the victim's answer can show that way free to a
+later lookup. A free or victim way that is locked by then is not taken, and the
+lookup replays. A hit in a way that is locked by then also replays. A victim
+check has given that way to another line, and the filter still shows the old
+line only because the new line's update has not been written yet, so an update
+queued from the hit would land after the new line's update and remove it. After
+the lock drops the line misses. A stale answer, a correctable error or a miss
+with no usable way also replays. The answer of a tracker that waits on its
+predecessor, or has entered the write-pending bypass, is dropped, and that
+tracker sends its lookup again once it may start.
 
 The lookup decision is registered before it reaches the entries, so an entry
 applies it one cycle after the decision. The register has one copy for every

@@ -100,8 +100,14 @@ module zci_trk_decide
     requester = port_mask(i_lkp.port);
     others = hit_presence & ~requester;
     dropped = i_dropped;
+
+    // Count the way that the victim check weighs in this cycle as locked. Its lock is noted only
+    // from the next cycle, and a quarantine that starts after the victim's answer can show that
+    // way free to this lookup.
     locks_now = i_locks | note_mask(note_lkp_r, set) | note_mask(note_lkp_late_r, set) |
-        note_mask(note_victim_r, set);
+        note_mask(note_victim_r, set) |
+        ((v2_r.valid && line_set(v2_r.line) == set) ? SF_WAYS'(1) << v2_r.way : '0);
+
     whole_line = i_lkp.full_line || txn == TXN_WRITE_LINE_UNIQUE;
 
     // Keep a clean entry with no holder for a line that a full-line write leaves unheld in a set

@@ -269,6 +269,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Layout | no unit finished layout: `zci_sf` met setup (+3.32 ps at WC) and hold (+20.19 ps at BC) after global route and was stopped in detailed routing with 3,640 violations left after the first pass, because the machine was needed for whole-design synthesis and CI; the other units were not laid out (`pnr SYN_DESIGN=zci_sf`) |
 | Tracker proofs bounded | the hazard properties are checked to depth 14 at 8 trackers and the retirement bound to depth 32 at 3 trackers, and neither is proved unbounded; k-induction needs strengthening invariants of the line chain and of the victim pipeline that are not written, and `abc pdr` did not finish at 3 trackers; the retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
 | Lock rule of the victim check in the proofs | since the harness answers lookups from a model of the filter entries, the `hazard` task no longer fails on a copy of the tracker whose victim check ignores the registered locks; with free filter answers it failed at cycle 12, and with the model it did not fail within 17 cycles, nor in the `retire` task to 32 cycles at 3 trackers, so that rule rests on the concurrent assertion `a_victim_way_unlocked` in simulation |
+| Same-cycle victim way | a lookup decision counts the way that the victim check weighs in the same cycle as locked, because a quarantine that starts after the victim's answer can show that way free to a later lookup of its set. The `hazard` proof found that case and checks the rule to depth 14, and `a_one_lock_per_way` checks it in simulation, but no unit or top-level test starts a quarantine in that window, so no test reaches it |
 | Snoop CD valid | `o_cd_valid` of the ACE snoop channels is combinational from `i_quar`, a path from an input to an output of the port that the 40/60 budgets leave no time; `zci_ace_port` synthesized alone misses setup by 313.7 ps on it (`synth SYN_DESIGN=zci_ace_port`), and it is the port's only negative path |
 | Barrier cost | a memory barrier waits for the completion of every earlier transaction, as a synchronization barrier does, which is later than the point at which they become observable; while a barrier AW half is pending an ACE-Lite port takes AWs every other cycle, and on both port kinds a second barrier AW waits until the first completes, on an ACE port at the head of its AW register with the AWs behind it |
 | Barrier pairing queue | a lone barrier half from a faulty master holds a pairing queue entry for ACK_TIMEOUT cycles; with ACK_TIMEOUT = 0 four such halves stop that channel of the port until quarantine (found by reasoning, not tested) |
