@@ -2001,18 +2001,21 @@ live trackers, so that "older" and "youngest" below are exact.
      - When a victim way is taken, for an eviction or a handover, no tracker is
        a member of the victim line, the request allocated in that cycle is not
        of the victim line, and no tracker holds a lock on the victim way.
+   * - One lock per way
+     - No two trackers hold the lock of the same way of one set.
    * - Retirement
      - A counter per tracker counts the cycles since its allocation, and an
        immediate assertion checks, while the tracker is valid, that the count
        never exceeds ``RETIRE_LIMIT``. Every tracker is therefore granted
        retirement within ``RETIRE_LIMIT`` cycles of its allocation.
 
-The same chain and victim properties are concurrent assertions at the end of
-``zci_trk`` (``a_one_owner``, ``a_waits_behind_holder``, ``a_release_at_head``,
-``a_link_youngest``, ``a_victim_untracked_line``, ``a_victim_way_unlocked``
-and ``a_victim_not_allocated``), so every unit and top-level test checks them
-at the full size. In simulation the retirement counter is ``a_retire_bound``
-with a limit of 100,000 cycles.
+The same chain, victim and lock properties are concurrent assertions at the end
+of ``zci_trk`` (``a_one_owner``, ``a_waits_behind_holder``,
+``a_release_at_head``, ``a_link_youngest``, ``a_victim_untracked_line``,
+``a_victim_way_unlocked``, ``a_victim_not_allocated`` and
+``a_one_lock_per_way``), so every unit and top-level test checks them at the
+full size. In simulation the retirement counter is ``a_retire_bound`` with a
+limit of 100,000 cycles.
 
 Harness
 ~~~~~~~
@@ -2100,6 +2103,15 @@ Every result below is a bounded check, and no property is proved unbounded.
 load average of about 14 on eight threads it took 241 s of wall time, set by
 ``retire`` (240 s), while ``hazard`` (76 s) and then ``cover`` (117 s) ran
 beside it. An earlier run at a load average of about 20 took 311 s.
+
+After the one-lock property was added, the three tasks were run again at a
+load average of 16 to 26, as ``hazard`` alone (268 s) and then ``retire``
+(886 s) beside ``cover`` (331 s), and all three passed. On the tracker before
+the replay of a hit on a locked way, ``hazard`` fails that property at step
+11, where a lookup hits a way that another tracker has taken as free, which the
+harness allows because a quarantine can hide an entry. With that replay but
+without the same-cycle victim way among the locks, it fails at step 12, where a
+lookup takes as free the way that the victim check takes in the same cycle.
 
 Depth 14 covers about ten cycles of traffic after the first allocation, which
 is enough for chains of up to four trackers, evictions, releases and a bypass,

@@ -643,6 +643,12 @@ module zci_trk_formal
               assert (!(holds[i] && !wait_pred[i] && holds[j] && !wait_pred[j] && share(i, j)));
             end
 
+            // Two trackers never lock one way
+            if (i < j) begin
+              assert (!(lock[i] && lock[j] && lock_way[i] == lock_way[j] &&
+                        line_set(line[i]) == line_set(line[j])));
+            end
+
             // A tracker behind a holder of its line holds it and waits
             assert (!(valid[j] && holds[i] && older_r[i][j] && share(
                 i, j
