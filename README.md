@@ -160,11 +160,11 @@ cores the run took 50 to 70 minutes, most of it the two tracker slices.
 
 The figures below were measured by `make synth-hier` on the RTL with the
 pipelining, input registers, registered APB response and tracker CAM of this
-release, before the last five changes (the owner-unique bit kept after a
+release, before the last six changes (the owner-unique bit kept after a
 WriteClean completed ahead of a ReadOnce, memory read errors left to their
 beats, the lapse of owed snoop answers, the snoop hold of locally answered
-reads and the replay of a lookup that hits a locked way), which were not timed
-again.
+reads, the replay of a lookup that hits a locked way and the same-cycle victim
+way among the locks of a lookup decision), which were not timed again.
 
 | Figure | Before this release's pipelining | This release |
 |---|---|---|
