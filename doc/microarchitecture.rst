@@ -910,14 +910,21 @@ Lookup pipeline
 A tracker sends its lookup in its allocation cycle when the lookup register is
 free, else through a staging register that also carries replays and chain heads.
 The lookup carries the locks of its set at issue and the ways that the tracker
-has marked to avoid. Because locks taken after issue are missing from that
-mask, the decision adds the locks registered one cycle before the answer, the
-locks taken by the lookup decisions of the two previous cycles and the lock
-taken by the victim decision of the previous cycle. A free or victim way that is
-locked by then is not taken, and the lookup replays. A stale answer, a
-correctable error or a miss with no usable way also replays. The answer of a
-tracker that waits on its predecessor, or has entered the write-pending bypass,
-is dropped, and that tracker sends its lookup again once it may start.
+has marked to avoid. Because locks taken after issue are missing from that mask,
+the decision adds the locks registered one cycle before the answer, the locks
+taken by the lookup decisions of the two previous cycles, the lock taken by the
+victim decision of the previous cycle and the way that the victim check weighs
+in the same cycle, whether or not it takes it. The last one matters because a
+quarantine that starts after the victim's answer can show that way free to a
+later lookup. A free or victim way that is locked by then is not taken, and the
+lookup replays. A hit in a way that is locked by then also replays. A victim
+check has given that way to another line, and the filter still shows the old
+line only because the new line's update has not been written yet, so an update
+queued from the hit would land after the new line's update and remove it. After
+the lock drops the line misses. A stale answer, a correctable error or a miss
+with no usable way also replays. The answer of a tracker that waits on its
+predecessor, or has entered the write-pending bypass, is dropped, and that
+tracker sends its lookup again once it may start.
 
 The lookup decision is registered before it reaches the entries, so an entry
 applies it one cycle after the decision. The register has one copy for every
@@ -933,6 +940,8 @@ requester of a snoop decided in the previous cycle is counted in the ports that
 wait for snoops. Assertions check that in that cycle the entry is not looked up
 again, gets no grant, read beat, bypass start or allocation, receives no snoop
 or victim decision, and that no victim is taken on the way the decision locks.
+They also check that no lookup decision locks a way that is locked and that no
+two trackers hold the lock of one way.
 
 Memory and snoop paths
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1286,16 +1295,20 @@ An eviction tracker fails when a holder of an owner-unique victim times out or
 answers CRRESP Error, when a dirty holder answers CRRESP Error, when the memory
 write of the victim's dirty data fails, or when a bypassing write it waits on
 fails or is cancelled. It then keeps its line and sends an allocating lookup for
-it. A hit or a free way gets the poisoned entry at once. A full set sends the
-answer through the victim compare, and the decision writes the poisoned entry
-into the victim way and hands the victim's line, presence and owner-unique bit
-to the same tracker, which snoops the holders with CleanInvalid as a new
-eviction. The hand-over clears the tracker's line in the line buffer, because
-the victim's CD beats are written with ``fill`` and would otherwise leave the
-failed line's data in place. A retirement waits a cycle when it meets that
-clear. No second tracker is needed, so four eviction trackers failing
-together against one port cannot stall the slice. The chain of hand-overs ends,
-because each round poisons one more way and poisoned ways are never victims.
+it. That lookup can be answered while the requester's update of the victim way
+is still queued, so the filter still holds the failed line there. Because the
+requester holds the lock of that way, the lookup replays until the update has
+been written, and the failed line then misses. A hit or a free way gets the
+poisoned entry at once. A full set sends the answer through the victim compare,
+and the decision writes the poisoned entry into the victim way and hands the
+victim's line, presence and owner-unique bit to the same tracker, which snoops
+the holders with CleanInvalid as a new eviction. The hand-over clears the
+tracker's line in the line buffer, because the victim's CD beats are written
+with ``fill`` and would otherwise leave the failed line's data in place. A
+retirement waits a cycle when it meets that clear. No second tracker is needed,
+so four eviction trackers failing together against one port cannot stall the
+slice. The chain of hand-overs ends, because each round poisons one more way and
+poisoned ways are never victims.
 
 During a hand-over the tracker stands in the CAM for two lines. Its own line
 field moves to the new victim at the decision, so requests for that line chain
@@ -1308,10 +1321,11 @@ poisoned, the entry is dropped with ``ALL_WAYS_POISONED``.
 The memory write of a handed-over victim can fail while the hand-over's own
 update is still open. The tracker then queues no poison update into its way,
 which holds the line it handed over, and its next lookup enters the victim's
-line as poisoned. In every tracker a way lock is dropped only after all memory
-responses of the cycle have been applied, so an error that queues a poison
-update in the cycle another update lands keeps the way locked until the poison
-update is written.
+line as poisoned. That lookup replays while the tracker's own lock of the way is
+held, so it misses once the hand-over's update has been written. In every
+tracker a way lock is dropped only after all memory responses of the cycle have
+been applied, so an error that queues a poison update in the cycle another
+update lands keeps the way locked until the poison update is written.
 
 Degraded sets
 ~~~~~~~~~~~~~
@@ -2033,6 +2047,8 @@ live trackers, so that "older" and "youngest" below are exact.
      - When a victim way is taken, for an eviction or a handover, no tracker is
        a member of the victim line, the request allocated in that cycle is not
        of the victim line, and no tracker holds a lock on the victim way.
+   * - One lock per way
+     - No two trackers hold the lock of the same way of one set.
    * - Retirement
      - A counter per tracker counts the cycles since its allocation, and an
        immediate assertion checks, while the tracker is valid, that the count
@@ -2044,12 +2060,13 @@ counts for the victim property only while the tracker holds it. The harness
 also asserts the invariants of the unbounded proof, and ``INVARIANTS`` turns
 them off in the bounded tasks to keep those runs short.
 
-The same chain and victim properties are concurrent assertions at the end of
-``zci_trk`` (``a_one_owner``, ``a_waits_behind_holder``, ``a_release_at_head``,
-``a_link_youngest``, ``a_victim_untracked_line``, ``a_victim_way_unlocked``
-and ``a_victim_not_allocated``), so every unit and top-level test checks them
-at the full size. In simulation the retirement counter is ``a_retire_bound``
-with a limit of 100,000 cycles.
+The same chain, victim and lock properties are concurrent assertions at the end
+of ``zci_trk`` (``a_one_owner``, ``a_waits_behind_holder``,
+``a_release_at_head``, ``a_link_youngest``, ``a_victim_untracked_line``,
+``a_victim_way_unlocked``, ``a_victim_not_allocated`` and
+``a_one_lock_per_way``), so every unit and top-level test checks them at the
+full size. In simulation the retirement counter is ``a_retire_bound`` with a
+limit of 100,000 cycles.
 
 Harness
 ~~~~~~~
@@ -2156,6 +2173,15 @@ wall time. ``hazard`` finished after 173 s, ``hazard_unbounded`` after 253 s,
 ``retire`` engine, which starts last and takes about three minutes. At a load average of about
 20, ``hazard_unbounded`` took 148 s with Bitwuzla beside one other run, and
 184 s with Yices alone.
+
+After the one-lock property was added, the three tasks were run again at a
+load average of 16 to 26, as ``hazard`` alone (268 s) and then ``retire``
+(886 s) beside ``cover`` (331 s), and all three passed. On the tracker before
+the replay of a hit on a locked way, ``hazard`` fails that property at step
+11, where a lookup hits a way that another tracker has taken as free, which the
+harness allows because a quarantine can hide an entry. With that replay but
+without the same-cycle victim way among the locks, it fails at step 12, where a
+lookup takes as free the way that the victim check takes in the same cycle.
 
 Depth 14 covers about ten cycles of traffic after the first allocation, which
 is enough for chains of up to four trackers, evictions, releases and a bypass,

@@ -78,6 +78,7 @@ module zci_trk_decide
     logic      wants_way;
     logic      free_ok;
     logic      victim_ok;
+    logic      hit_locked;
     logic      all_poisoned;
     logic      writer_known;
     logic      writes_memory;
@@ -99,8 +100,14 @@ module zci_trk_decide
     requester = port_mask(i_lkp.port);
     others = hit_presence & ~requester;
     dropped = i_dropped;
+
+    // Count the way that the victim check weighs in this cycle as locked. Its lock is noted only
+    // from the next cycle, and a quarantine that starts after the victim's answer can show that
+    // way free to this lookup.
     locks_now = i_locks | note_mask(note_lkp_r, set) | note_mask(note_lkp_late_r, set) |
-        note_mask(note_victim_r, set);
+        note_mask(note_victim_r, set) |
+        ((v2_r.valid && line_set(v2_r.line) == set) ? SF_WAYS'(1) << v2_r.way : '0);
+
     whole_line = i_lkp.full_line || txn == TXN_WRITE_LINE_UNIQUE;
 
     // Keep a clean entry with no holder for a line that a full-line write leaves unheld in a set
@@ -121,6 +128,12 @@ module zci_trk_decide
         !excl_fail;
     free_ok = i_lkp_rsp.free_valid && !locks_now[i_lkp_rsp.free_way];
     victim_ok = !i_lkp_rsp.free_valid && i_lkp_rsp.victim_valid && !locks_now[i_lkp_rsp.victim_way];
+
+    // A hit on a locked way finds a line whose way has been given to another line, because
+    // the new line's update is still queued. Replay until that lock drops, so that no update
+    // of this line lands in the way after the new line's update.
+    hit_locked = i_lkp_rsp.hit && locks_now[i_lkp_rsp.hit_way];
+
     all_poisoned = !i_lkp_rsp.free_valid && !i_lkp_rsp.victim_valid && i_lkp_rsp.no_way
                    && i_lkp.sent_mask == '0;
 
@@ -134,7 +147,7 @@ module zci_trk_decide
     o_flt.trk = i_lkp.trk;
     o_flt.chan = CHAN_AR;
 
-    if (i_lkp_rsp.stale || i_lkp_rsp.ecc_corrected
+    if (i_lkp_rsp.stale || i_lkp_rsp.ecc_corrected || hit_locked
         || (wants_way && !free_ok && !victim_ok && !all_poisoned)) begin
       o_lkp_cmd.replay      = 1'b1;
       o_lkp_cmd.avoid_clear = i_lkp_rsp.no_way;
@@ -582,6 +595,9 @@ module zci_trk_decide
                    o_victim_cmd_valid && o_victim_cmd.handover |-> line_match(
       i_valid, i_lines, v2_line
   ) == '0);
+  a_lkp_way_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_lkp_cmd_valid && o_lkp_cmd.lock |-> !locks_now[o_lkp_cmd.way]);
   a_answer_expected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_lkp_rsp_valid |-> i_lkp.valid);
   a_excl_fail_quiet :
