@@ -765,6 +765,24 @@ module zci_trk_formal
     u_trk.u_decide.v2_r.trk
   };
 
+  // Lookup decision registered for the entry that applies it in this cycle, one copy per
+  // group of 16 entries as in the tracker
+  localparam int GROUPS = (TRACKERS + 15) / 16;
+  localparam int STAGE_V1 = 1;
+
+  logic     decision_valid;
+  trk_cmd_t decision;
+  logic     decision_snoop;
+
+  always_comb begin
+    decision_valid = u_trk.lkp_cmd_valid_r != '0;
+    decision = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      if (u_trk.lkp_cmd_valid_r[g]) decision = u_trk.lkp_cmd_r[g];
+    end
+    decision_snoop = decision_valid && decision.snoop && decision.snoop_direct;
+  end
+
   always_comb begin
     if (rst_n && INVARIANTS) begin
       // Check that each lookup in flight belongs to a live tracker that waits for it
@@ -784,6 +802,23 @@ module zci_trk_formal
         end
       end
 
+      // Check that a registered decision ends the lookup of a live tracker, which has no other
+      // lookup in flight, and that only a miss held for its victim check sits in the first
+      // victim stage
+      assert ($countones(u_trk.lkp_cmd_valid_r) <= 1);
+      assert (u_trk.u_decide.v1_r.valid == (decision_valid && decision.hold));
+      if (decision_valid) begin
+        assert (in_range(decision.trk) && u_trk.lkp_apply == pick(1'b1, decision.trk));
+        assert (holds[decision.trk] && lkp_busy[decision.trk] && !wait_pred[decision.trk]);
+        assert (!u_trk.st[decision.trk].bypass);
+        assert ($countones({decision.replay, decision.lkp_done, decision.hold}) == 1);
+        assert (!decision.handover && !decision.reinstall && !decision.snp_done);
+        assert (!decision.hold || u_trk.u_decide.v1_r.trk == decision.trk);
+        for (int s = 0; s < STAGES; s++) begin
+          if (s != STAGE_V1) assert (!(stage_valid[s] && stage_trk[s] == decision.trk));
+        end
+      end
+
       // Check that the bypass stays idle when it is left out
       if (!WRITE_PENDING) begin
         assert (!u_trk.u_snoop.bs_valid_r && u_trk.u_snoop.take_r == '0);
@@ -798,8 +833,10 @@ module zci_trk_formal
       assert (!i_alloc_valid || valid != '1);
 
       // Check that each queued request belongs to a live tracker that waits for it
+      // A snoop sent straight from the decision is queued in the cycle its entry applies it
       if (snp_valid) begin
-        assert (in_range(snp.trk) && valid[snp.trk] && snp_busy[snp.trk] && !owe_snp_r[snp.trk]);
+        assert (in_range(snp.trk) && valid[snp.trk] && !owe_snp_r[snp.trk]);
+        assert (snp_busy[snp.trk] || (decision_snoop && decision.trk == snp.trk));
       end
       if (mem_wr_valid) begin
         assert (in_range(mem_wr.trk) && valid[mem_wr.trk] && wr_busy[mem_wr.trk] &&
