@@ -2134,12 +2134,10 @@ are bounded checks.
        the same run, at this size.
 
 ``make prove`` runs all four tasks, two solver processes at a time, and all
-four pass. At a load average of 15 to 21 on eight threads it took 357 s of
-wall time. ``hazard`` finished after 173 s, ``hazard_unbounded`` after 253 s,
-``cover`` after 289 s and ``retire`` after 357 s. The run is set by the
-``retire`` engine, which starts last and takes about three minutes. At a load average of about
-20, ``hazard_unbounded`` took 148 s with Bitwuzla beside one other run, and
-184 s with Yices alone.
+four pass. At a load average of 12 to 14 on eight threads it took 380 s of
+wall time. ``hazard`` finished after 128 s, ``hazard_unbounded`` after 233 s,
+``cover`` after 311 s and ``retire`` after 379 s. The run is set by the
+``retire`` engine, which starts last and takes about three minutes.
 
 Depth 14 covers about ten cycles of traffic after the first allocation, which
 is enough for chains of up to four trackers, evictions, releases and a bypass,
@@ -2230,9 +2228,20 @@ harness holds as assertions, so the same run proves them. A run of the
      - Each lookup from the pick register to the second victim stage belongs to
        a different live tracker, which holds its line and has its lookup busy
        flag set, and carries that tracker's line, type, port and flags.
+   * - Decision
+     - The registered lookup decision is addressed to exactly one live
+       tracker, which holds its line, has its lookup busy flag set, neither
+       waits nor bypasses, and has no lookup in any other stage. The decision
+       is exactly one of a replay, a finished lookup and a hold for the victim
+       check, and never a hand-over, a reinstall or a snoop result. The first
+       victim stage is valid exactly when a hold is applied, and for the same
+       tracker.
    * - Requests
      - A queued snoop, memory write or filter update and every owed snoop
        answer or memory B belong to a live tracker that is busy with them. A
+       snoop sent straight from a decision is queued in the cycle in which
+       its tracker applies that decision, so it may instead belong to that
+       tracker, whose busy flag is set one cycle later. A
        tracker with a lookup, snoop, read, write or update open holds its line,
        and so does a tracker that waits for a write-pending write.
        A waiting tracker has no lock and no open snoop, read or update, and
@@ -2243,14 +2252,24 @@ harness holds as assertions, so the same run proves them. A run of the
      - A queued update names set 0, the tracker's own line or its second line,
        and an update of an eviction tracker is poisoned.
 
-Only the lookup group names pipeline stages (``pick_r``, ``lkp_r``, ``a1_r`` to
-``a3_r`` and the two victim stages). The registered locks, the lock notes and
-the registered victim compare have no invariant of their own. The depth of 8
-spans the lookup from the filter request to the victim take, so the induction
-sees them computed from states that meet the invariants. If a stage is added
-to the decision or to the lock mask, you must add it to the stage list and
-raise the depth by one for each added cycle. Every other invariant names
-tracker state only.
+Only the lookup and decision groups name pipeline stages (``pick_r``,
+``lkp_r``, ``a1_r`` to ``a3_r``, the two victim stages and the registered
+decision ``lkp_cmd_valid_r`` and ``lkp_cmd_r``). The registered locks, the
+lock notes and the registered victim compare have no invariant of their own.
+The depth of 8 spans the lookup from the filter request to the victim take, so
+the induction sees them computed from states that meet the invariants. If a
+stage is added to the decision or to the lock mask, you must give it
+invariants as for the registered decision, or raise the depth by one for each
+added cycle. Every other invariant names tracker state only.
+
+When the lookup decision was first registered, the induction step failed on
+the queued-snoop invariant, which then still required the snoop busy flag. A
+bounded run from reset at the size of the task, with every invariant, failed
+on the same assertion within 10 cycles, after a hit with another holder sent
+its snoop straight from the decision. The invariant was wrong and the tracker
+was not, because the snoop engine answers no earlier than the cycle after it
+takes the request, in which the busy flag is set. The invariant now allows that cycle, and the
+decision group was added, after which the task closes again at depth 8.
 
 The covers show that the task is not vacuous. Run at its size and with its
 invariants, outside ``make prove``, they reach an allocation with a
