@@ -1082,3 +1082,16 @@ four tasks was then run on its own at a load average of 15 to 21 and passed
 in 357 s: the hazard task to depth 14, the unbounded hazard task by
 k-induction at depth 8 with every harness invariant, the retirement task to
 depth 32, and the five covers. No other target was run for this change.
+
+After the lookup decision was registered, the unbounded hazard task failed its
+induction step on the invariant that a queued snoop belongs to a tracker with
+its snoop busy flag set, and a bounded run from reset with every invariant
+failed on the same assertion. A snoop sent straight from the registered
+decision is queued one cycle before its tracker sets the flag, so the
+invariant was corrected and invariants of the registered decision were added
+(Zander-CI microarchitecture, section "Unbounded proof"). ``make prove`` with
+its four tasks was then run on its own at a load average of 12 to 14 and
+passed in 380 s: the hazard task to depth 14, the unbounded hazard task by
+k-induction at depth 8 at 4 trackers with every harness invariant, the
+retirement task to depth 32, and the five covers. No other target was run for
+this change.

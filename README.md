@@ -107,7 +107,7 @@ the packages pinned in `dv/requirements.txt`, and rumur for the protocol models.
 | `make test` | every unit and top-level test under `dv/` with pytest on `TEST_JOBS` workers (default `nproc`), each model built once |
 | `make coverage` | every test of `make test` once more with Verilator line and branch coverage, then the coverage of each unit and the functional bins of the top-level tests (`dv/common/coverage_report.py`) |
 | `make model` | the rumur models in `dv/murphi/` |
-| `make prove` | the SymbiYosys checks of the tracker in `dv/formal/` (`PROVE_TASKS` picks the tasks, by default `hazard hazard_unbounded retire cover`), 5 to 6 minutes on a busy machine |
+| `make prove` | the SymbiYosys checks of the tracker in `dv/formal/` (`PROVE_TASKS` picks the tasks, by default `hazard hazard_unbounded retire cover`), 380 s at a load average of 12 to 14 (its own `prove: finished in` line) |
 | `make mutants` | the mutant table in `dv/mutants/`, each mutant against its unit test, `MUTANT_JOBS` at a time |
 | `make synth` | OpenROAD-flow synthesis and timing at the slow corner, outside CI |
 | `make synth-hier` | every unit synthesized alone, then `zci_top` around them, timed together, outside CI |
@@ -132,7 +132,7 @@ each row is the one that measured it.
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
 | Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 69 rows, at least three on every unit; on this release the 28 rows of `zci_ace_port`, `zci_regs`, `zci_lite_port` and `zci_trk`, whose RTL changed, were run: 27 killed and M07 proved equivalent with eqy, as the table says (`mutants MUTANT_ARGS="--units zci_ace_port zci_regs zci_lite_port zci_trk"`); M14 and M22, whose lines moved to `zci_port_wr_slots.sv` and `zci_port_wr_resp.sv` when the write channel was split, were run again at their new lines and killed (`dv/mutants/run.py --only`); the rows of the other units were not run again; the previous release gave 65 killed, 3 proved equivalent with eqy and 1 waived survivor (M19) | `mutants` |
-| Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way) | proved | proved unbounded by k-induction at 4 trackers and 2 lines, with the chain, lookup and filter-model invariants proved in the same run, but without write-pending answers and cancelled writes. Bounded to depth 14 at 8 trackers and 4 lines with every answer. See the known issues | `prove` |
+| Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way) | proved | proved unbounded by k-induction to depth 8 at 4 trackers and 2 lines, with the chain, lookup, registered-decision and filter-model invariants proved in the same run, but without write-pending answers and cancelled writes. Bounded to depth 14 at 8 trackers and 4 lines with every answer. See the known issues | `prove` |
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded | `prove` |
 | Line and branch coverage of every unit | 90% of each | 13 of 14 units: the others at 98.5% of lines and 97.5% of branches or more, and `zci_sf` at 90.9% of lines and 87.5% of branches, short by the constant ECC functions that Verilator counts but never runs; `zci_top`, `zci_lite_port` and `zci_trk_cam_line` hold no line or branch point. The run took the 188 tests of `make test` (186 passed, and `test_late_snoop` and `test_eviction_write_error_sets` were expected failures) in 85 minutes on three workers of a shared machine, and the six tests of `test_top_cov.py` were then run with `COVERAGE_TESTS`, which raised `zci_trk` from 98.5% to 98.9% of lines and from 97.5% to 97.7% of branches. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
 | Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 109 top-level runs of the 188 tests and again with the six added tests; no bin was left unhit. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
