@@ -2,6 +2,7 @@
 hazard
 hazard_unbounded
 retire
+retire_unbounded
 cover
 
 [options]
@@ -11,6 +12,8 @@ hazard_unbounded: mode prove
 hazard_unbounded: depth 8
 retire: mode bmc
 retire: depth 32
+retire_unbounded: mode prove
+retire_unbounded: depth 28
 cover: mode cover
 cover: depth 14
 
@@ -18,6 +21,7 @@ cover: depth 14
 hazard: abc bmc3
 hazard_unbounded: smtbmc bitwuzla
 retire: abc bmc3
+retire_unbounded: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -25,6 +29,7 @@ hazard: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --
 hazard_unbounded: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal -G TRACKERS=4 -G LINE_TAGS_W=1 -G CHECK_RELEASED_ALT=0 -G WRITE_PENDING=0
 cover: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal -G INVARIANTS=0
 retire: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal -G TRACKERS=3 -G LINE_TAGS_W=1 -G BOUNDED=1 -G ANSWER_LIMIT=1 -G ALLOC_CYCLES=4 -G RETIRE_LIMIT=26 -G INVARIANTS=0
+retire_unbounded: read_slang -D FORMAL zci_pkg.sv zci_trk_pkg.sv zci_trk_formal.sv -y . --libext .sv --top zci_trk_formal -G TRACKERS=3 -G LINE_TAGS_W=1 -G BOUNDED=1 -G ANSWER_LIMIT=1 -G ALLOC_CYCLES=4 -G RETIRE_LIMIT=26 -G CHECK_RELEASED_ALT=0 -G WRITE_PENDING=0
 prep -top zci_trk_formal
 
 [files]

@@ -968,6 +968,89 @@ module zci_trk_formal
     end
   end
 
+  // Retirement invariants
+  trk_vec_t wait_rdone;
+  trk_vec_t wait_bdone;
+  trk_vec_t wait_rack;
+  trk_vec_t wait_wack;
+  trk_vec_t wdata_open;
+  trk_vec_t done;
+  trk_vec_t cpl_open;
+  trk_vec_t cpl_queued;
+  trk_vec_t stage_of;
+
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_retire_state
+    assign wait_rdone[t] = u_trk.g_entry[t].u_entry.wait_rdone_r;
+    assign wait_bdone[t] = u_trk.g_entry[t].u_entry.wait_bdone_r;
+    assign wait_rack[t] = u_trk.g_entry[t].u_entry.wait_rack_r;
+    assign wait_wack[t] = u_trk.g_entry[t].u_entry.wait_wack_r;
+    assign wdata_open[t] = txn_has_wdata(u_trk.st[t].txn) && !u_trk.g_entry[t].u_entry.wdata_ok_r;
+    assign done[t] = u_trk.g_entry[t].u_entry.done_r;
+    assign cpl_open[t] = u_trk.g_entry[t].u_entry.cpl_pending_r ||
+        u_trk.g_entry[t].u_entry.cpl_on_data_r;
+  end
+
+  always_comb begin
+    cpl_queued = pick(cpl_valid, cpl.trk);
+    stage_of   = pick(decision_valid, decision.trk);
+    for (int s = 0; s < STAGES; s++) stage_of = stage_of | pick(stage_valid[s], stage_trk[s]);
+  end
+
+  always_comb begin
+    if (rst_n && BOUNDED && INVARIANTS) begin
+      for (int t = 0; t < TRACKERS; t++) begin
+        // Check that every answer owed is owed to a live tracker that waits for it
+        assert (!owe_rd_r[t] || (valid[t] && rd_busy[t]));
+        assert (!owe_rdone_r[t] || (valid[t] && wait_rdone[t] && cpl_seen_r[t]));
+        assert (!owe_bdone_r[t] || (valid[t] && wait_bdone[t] && cpl_seen_r[t]));
+        assert (!owe_wdata_r[t] || (valid[t] && wdata_open[t]));
+        assert (owe_rack_r[t] == (valid[t] && wait_rack[t]));
+        assert (owe_wack_r[t] == (valid[t] && wait_wack[t]));
+
+        // Check that a free tracker has no fault event waiting and no completion or read queued
+        assert (valid[t] || !u_trk.flt_busy[t]);
+        assert (valid[t] || !cpl_queued[t]);
+        assert (valid[t] || !(mem_rd_valid && int'(mem_rd.trk) == t));
+
+        // Check that every wait of a live tracker has its request queued or its answer owed
+        if (valid[t]) begin
+          assert (!lkp_busy[t] || stage_of[t]);
+          assert (!rd_busy[t] || owe_rd_r[t] || (mem_rd_valid && int'(mem_rd.trk) == t));
+          assert (!wr_busy[t] || owe_b_r[t] || (mem_wr_valid && int'(mem_wr.trk) == t));
+          assert (!snp_busy[t] || owe_snp_r[t] || (snp_valid && int'(snp.trk) == t) ||
+                  (u_trk.u_snoop.s1_valid_r && int'(u_trk.u_snoop.s1_r.trk) == t));
+          assert (!upd_busy[t] || (upd_valid && int'(upd_trk) == t));
+          assert (!wait_rdone[t] || owe_rdone_r[t] || cpl_queued[t]);
+          assert (!wait_bdone[t] || owe_bdone_r[t] || cpl_queued[t]);
+          assert (!wdata_open[t] || owe_wdata_r[t]);
+
+          // A tracker whose completion is over has had it taken, so its RACK or WACK can come
+          if ((wait_rack[t] || wait_wack[t]) && done[t] && !cpl_open[t] && !wait_rdone[t] &&
+              !wait_bdone[t]) begin
+            assert (cpl_seen_r[t]);
+          end
+        end
+
+        // Check that the age of a request counts from an allocation in the first cycles, and
+        // that of an eviction from a cycle after reset
+        if (ALLOC_CYCLES != 0 && valid[t] && !evict[t]) begin
+          assert (int'(age_r[t]) <= int'(cycle_r) &&
+                  int'(age_r[t]) + ALLOC_CYCLES - 1 >= int'(cycle_r));
+        end
+        if (valid[t] && evict[t]) assert (int'(age_r[t]) <= int'(cycle_r));
+        if (valid[t]) assert (age_r[t] != '0);
+
+        // Check that a request has passed its first decision before it starts any other step.
+        // The decision comes 4 cycles after the allocation at the earliest, and its entry
+        // shows it 2 cycles later.
+        if (valid[t] && !evict[t] && (done[t] || lock[t] || io_open[t] || cpl_open[t] ||
+                                      wait_rdone[t] || wait_bdone[t] || !holds[t])) begin
+          assert (int'(age_r[t]) >= 6);
+        end
+      end
+    end
+  end
+
   // Properties
   line_addr_t alloc_line;
   logic       victim_take;
