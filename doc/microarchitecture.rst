@@ -2132,6 +2132,13 @@ are bounded checks.
        every tracker that the arbiter allocates, but not of an eviction
        tracker allocated after cycle 4. The hazard properties are checked in
        the same run, at this size.
+   * - ``retire_unbounded``
+     - as ``retire``, with no write-pending answer (``WRITE_PENDING``
+       cleared) and ``CHECK_RELEASED_ALT`` cleared
+     - ``smtbmc`` with Yices, k-induction to depth 28
+     - Not proved. The base case passes to depth 28 with every invariant, and
+       the induction step fails on the retirement bound (see Unbounded
+       retirement). The task is not in the default ``PROVE_TASKS``.
 
 ``make prove`` runs all four tasks, two solver processes at a time, and all
 four pass. At a load average of 12 to 14 on eight threads it took 380 s of
@@ -2289,15 +2296,6 @@ properties are not proved unbounded for them.
   the victim compare does not look at it. The ``hazard`` task still checks the
   stricter form to depth 14.
 
-Retirement is not proved unbounded. K-induction at depth 10 on the
-retirement task with allocations in every cycle, at 3 trackers and with the
-hazard invariants, passes its base case and fails its induction step on the
-age bound. The failing state has a tracker of age 12 waiting behind a
-predecessor of age 0. The proof needs invariants that tie each age to the
-allocation order and bound it in each step of the flow, and these are not
-written. ``abc pdr`` on the hazard properties was still undecided after 15
-minutes at 4 trackers (frame 11), before the invariants were written.
-
 Each property was shown to fail on a broken copy of the RTL, outside the
 repository, with the ``hazard`` task. The copies were run with the free filter
 answers of an earlier harness and again with the entry model. The table gives
@@ -2361,3 +2359,64 @@ Dropping only the wait condition from the release did not fail within 14
 cycles, because the one tracker that can be done while it waits is a bypassing
 write, which needs more cycles. The retirement check fails at a limit of 25, as
 described above.
+
+Unbounded retirement
+~~~~~~~~~~~~~~~~~~~~
+
+Retirement is not proved unbounded. The ``retire_unbounded`` task runs the
+retirement check by k-induction at depth 28, so a tracker that passes the
+limit of 26 in the last step of an induction trace was allocated inside that
+trace. It keeps every hazard invariant and adds the ones below, which the
+harness asserts only when ``BOUNDED`` and ``INVARIANTS`` are both set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Group
+     - Invariant
+   * - Owed answers
+     - A memory read, done pulse, W data report, RACK or WACK that the
+       harness owes belongs to a live tracker that waits for it, and a done
+       pulse is owed only after its completion was taken. A free tracker has
+       no fault event waiting and no completion or memory read queued.
+   * - Open waits
+     - A live tracker with its lookup busy flag set has a lookup in a stage or
+       in the registered decision. A memory read, memory write, snoop or
+       filter update that it has open is queued, owed or, for a snoop, in the
+       snoop result register. A done pulse that it waits for is owed or its
+       completion is queued, and its W data is owed until reported. A tracker
+       that waits for RACK or WACK after its completion is over has had that
+       completion taken.
+   * - Ages
+     - A live tracker has an age of at least 1. A request's age is at most the
+       cycle count since reset and at least that count less 3 (one less than
+       ``ALLOC_CYCLES``), and an eviction tracker's age is at most the cycle
+       count. A request that has left its first lookup, by any decided step,
+       an open lock, access, update or completion, or a released line, has an
+       age of at least 6.
+
+The task was run three times, and each run passed its base case to depth 28
+with the invariants it had and failed its induction step on the bound. The
+first failing trace began with live trackers of age 0, which the least age
+now excludes. The second began with a tracker of age 1 that already had a
+memory read open and a fault event waiting, which no run from reset reaches.
+Its lookup was then decided at age 8 instead of 4, and a memory-update write
+of the same line, allocated one cycle after it, waited behind it for 23
+cycles and passed the limit. The lower bound of 6 removes that start. The
+third run, with every invariant above, began with two young trackers that had
+fault events waiting, which again no run from reset reaches, and a
+predecessor of age 1 whose lookup was decided three times before it went on,
+so that a tracker allocated behind it waited for 23 cycles. Closing the proof needs invariants that bound the time left to every tracker
+by its age in each step of its flow, the replay after a victim clash and the
+eviction it starts included, so that no predecessor starts an induction trace
+later in its flow than a run from reset allows. These are not written. Each
+run took 25 to 35 minutes at 3 trackers with Yices on the shared machine,
+against about 4 minutes for the bounded ``retire`` task, so the task would
+stay out of ``make prove`` even if it closed at this depth.
+
+An earlier attempt at depth 10 with allocations in every cycle, at 3 trackers
+and with the hazard invariants alone, also failed its induction step on the
+age bound, with a tracker of age 12 waiting behind a predecessor of age 0.
+``abc pdr`` on the hazard properties was still undecided after 15 minutes at
+4 trackers (frame 11), before the invariants were written.

@@ -86,8 +86,11 @@ Targets and properties
      - partly covered. ``make prove PROVE_TASKS=retire`` passes a bounded
        check to 32 cycles at 3 trackers, in which every tracker allocated in
        the first 4 cycles retires within 26 cycles while every outside answer
-       comes in the cycle it is owed, and is not proved unbounded. The line
-       chain and victim rules are proved unbounded at 4 trackers without
+       comes in the cycle it is owed. It is not proved unbounded: the
+       ``retire_unbounded`` task, k-induction to depth 28 outside the default
+       ``make prove`` list, passes its base case and fails its induction
+       step. The line chain and victim rules are proved unbounded at 4
+       trackers without
        write-pending answers (``hazard_unbounded``) and pass a bounded check
        to 14 cycles at 8 trackers with them.
    * - P-5
@@ -1095,3 +1098,11 @@ passed in 380 s: the hazard task to depth 14, the unbounded hazard task by
 k-induction at depth 8 at 4 trackers with every harness invariant, the
 retirement task to depth 32, and the five covers. No other target was run for
 this change.
+
+The ``retire_unbounded`` task was then added to ``dv/formal/zci_trk.sby`` and
+run on its own with ``sby -j 2`` while a whole-design synthesis shared the
+machine, three times as its invariants were added. Each run took 25 to 35
+minutes, passed its base case to depth 28 with the invariants it had and
+failed its induction step on the retirement bound, so the task is left out of
+the default ``PROVE_TASKS``
+(Zander-CI microarchitecture, section "Unbounded retirement").
