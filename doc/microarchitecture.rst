@@ -2141,9 +2141,9 @@ are bounded checks.
        retirement). The task is not in the default ``PROVE_TASKS``.
 
 ``make prove`` runs all four tasks, two solver processes at a time, and all
-four pass. At a load average of 12 to 14 on eight threads it took 380 s of
-wall time. ``hazard`` finished after 128 s, ``hazard_unbounded`` after 233 s,
-``cover`` after 311 s and ``retire`` after 379 s. The run is set by the
+four pass. At a load average of 19 to 21 on eight threads it took 345 s of
+wall time. ``hazard`` finished after 126 s, ``hazard_unbounded`` after 187 s,
+``cover`` after 238 s and ``retire`` after 344 s. The run is set by the
 ``retire`` engine, which starts last and takes about three minutes.
 
 Depth 14 covers about ten cycles of traffic after the first allocation, which

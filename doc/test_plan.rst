@@ -1105,4 +1105,7 @@ machine, three times as its invariants were added. Each run took 25 to 35
 minutes, passed its base case to depth 28 with the invariants it had and
 failed its induction step on the retirement bound, so the task is left out of
 the default ``PROVE_TASKS``
-(Zander-CI microarchitecture, section "Unbounded retirement").
+(Zander-CI microarchitecture, section "Unbounded retirement"). After the
+retirement invariants were added to the harness, ``make prove`` with its four
+default tasks was run once more at a load average of 19 to 21 and passed in
+345 s.
