@@ -86,8 +86,11 @@ Targets and properties
      - partly covered. ``make prove PROVE_TASKS=retire`` passes a bounded
        check to 32 cycles at 3 trackers, in which every tracker allocated in
        the first 4 cycles retires within 26 cycles while every outside answer
-       comes in the cycle it is owed, and is not proved unbounded. The line
-       chain and victim rules are proved unbounded at 4 trackers without
+       comes in the cycle it is owed. It is not proved unbounded: the
+       ``retire_unbounded`` task, k-induction to depth 28 outside the default
+       ``make prove`` list, passes its base case and fails its induction
+       step. The line chain and victim rules are proved unbounded at 4
+       trackers without
        write-pending answers (``hazard_unbounded``) and pass a bounded check
        to 14 cycles at 8 trackers with them.
    * - P-5
@@ -1191,3 +1194,27 @@ four tasks was then run on its own at a load average of 15 to 21 and passed
 in 357 s: the hazard task to depth 14, the unbounded hazard task by
 k-induction at depth 8 with every harness invariant, the retirement task to
 depth 32, and the five covers. No other target was run for this change.
+
+After the lookup decision was registered, the unbounded hazard task failed its
+induction step on the invariant that a queued snoop belongs to a tracker with
+its snoop busy flag set, and a bounded run from reset with every invariant
+failed on the same assertion. A snoop sent straight from the registered
+decision is queued one cycle before its tracker sets the flag, so the
+invariant was corrected and invariants of the registered decision were added
+(Zander-CI microarchitecture, section "Unbounded proof"). ``make prove`` with
+its four tasks was then run on its own at a load average of 12 to 14 and
+passed in 380 s: the hazard task to depth 14, the unbounded hazard task by
+k-induction at depth 8 at 4 trackers with every harness invariant, the
+retirement task to depth 32, and the five covers. No other target was run for
+this change.
+
+The ``retire_unbounded`` task was then added to ``dv/formal/zci_trk.sby`` and
+run on its own with ``sby -j 2`` while a whole-design synthesis shared the
+machine, three times as its invariants were added. Each run took 25 to 35
+minutes, passed its base case to depth 28 with the invariants it had and
+failed its induction step on the retirement bound, so the task is left out of
+the default ``PROVE_TASKS``
+(Zander-CI microarchitecture, section "Unbounded retirement"). After the
+retirement invariants were added to the harness, ``make prove`` with its four
+default tasks was run once more at a load average of 19 to 21 and passed in
+345 s.

@@ -107,7 +107,7 @@ the packages pinned in `dv/requirements.txt`, and rumur for the protocol models.
 | `make test` | every unit and top-level test under `dv/` with pytest on `TEST_JOBS` workers (default `nproc`), each model built once |
 | `make coverage` | every test of `make test` once more with Verilator line and branch coverage, then the coverage of each unit and the functional bins of the top-level tests (`dv/common/coverage_report.py`) |
 | `make model` | the rumur models in `dv/murphi/` |
-| `make prove` | the SymbiYosys checks of the tracker in `dv/formal/` (`PROVE_TASKS` picks the tasks, by default `hazard hazard_unbounded retire cover`), 5 to 6 minutes on a busy machine |
+| `make prove` | the SymbiYosys checks of the tracker in `dv/formal/` (`PROVE_TASKS` picks the tasks, by default `hazard hazard_unbounded retire cover`, with `retire_unbounded` left out), 345 s at a load average of 19 to 21 (its own `prove: finished in` line) |
 | `make mutants` | the mutant table in `dv/mutants/`, each mutant against its unit test, `MUTANT_JOBS` at a time |
 | `make synth` | OpenROAD-flow synthesis and timing at the slow corner, outside CI |
 | `make synth-hier` | every unit synthesized alone, then `zci_top` around them, timed together, outside CI |
@@ -132,8 +132,8 @@ each row is the one that measured it.
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
 | Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 69 rows, at least three on every unit; on this release the 28 rows of `zci_ace_port`, `zci_regs`, `zci_lite_port` and `zci_trk`, whose RTL changed, were run: 27 killed and M07 proved equivalent with eqy, as the table says (`mutants MUTANT_ARGS="--units zci_ace_port zci_regs zci_lite_port zci_trk"`); M14 and M22, whose lines moved to `zci_port_wr_slots.sv` and `zci_port_wr_resp.sv` when the write channel was split, were run again at their new lines and killed (`dv/mutants/run.py --only`); the 13 rows of `zci_snp` and `zci_regs`, whose lines moved when those files were split, were run again at their new lines, and 12 were killed and M19 survived as its waiver says (`dv/mutants/run.py --only`); the rows of the other units were not run again; the previous release gave 65 killed, 3 proved equivalent with eqy and 1 waived survivor (M19) | `mutants` |
-| Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way) | proved | proved unbounded by k-induction at 4 trackers and 2 lines, with the chain, lookup and filter-model invariants proved in the same run, but without write-pending answers and cancelled writes. Bounded to depth 14 at 8 trackers and 4 lines with every answer. See the known issues | `prove` |
-| Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded | `prove` |
+| Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way) | proved | proved unbounded by k-induction to depth 8 at 4 trackers and 2 lines, with the chain, lookup, registered-decision and filter-model invariants proved in the same run, but without write-pending answers and cancelled writes. Bounded to depth 14 at 8 trackers and 4 lines with every answer. See the known issues | `prove` |
+| Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded, because the k-induction task `retire_unbounded` (depth 28) passes its base case and fails its induction step, so it is not in the default task list. See the known issues | `prove` |
 | Line and branch coverage of every unit | 90% of each | 13 of 14 units: the others at 98.5% of lines and 97.5% of branches or more, and `zci_sf` at 90.9% of lines and 87.5% of branches, short by the constant ECC functions that Verilator counts but never runs; `zci_top`, `zci_lite_port` and `zci_trk_cam_line` hold no line or branch point. The run took the 188 tests of `make test` (186 passed, and `test_late_snoop` and `test_eviction_write_error_sets` were expected failures) in 85 minutes on three workers of a shared machine, and the six tests of `test_top_cov.py` were then run with `COVERAGE_TESTS`, which raised `zci_trk` from 98.5% to 98.9% of lines and from 97.5% to 97.7% of branches. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
 | Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 109 top-level runs of the 188 tests and again with the six added tests; no bin was left unhit. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage). These figures were taken before the request bins followed quarantine and PORT_ENABLE, and `make coverage` was not run again since | `coverage` |
 | Functional bins of the top-level tests, with the request bins following quarantine and PORT_ENABLE | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, merged by `dv/common/coverage_report.py` from the 116 runs that wrote bins when the 117 top-level tests were run alone on two workers (115 passed, and `test_late_snoop`, which writes no bins, and `test_degraded_miss_requester` were expected failures). 198 requests were left out as possibly answered in quarantine or never decided, 128 of them the error answers at the end of `test_cr_error_eviction` and `test_eviction_write_error_sets`, whose syndrome logs fill up. The stale WriteBack of `test_snoop_timeout_dirty_line` still falls outside the bins | `test` |
@@ -275,8 +275,8 @@ A test named here is run by `make test` and reported as an expected failure.
 | Whole-design timing | `make synth-hier` misses 450 MHz before placement by -81.9 ps after two attempts at the timing. The failing groups are an entry's `valid_r` through the allocation CAM into every entry's way-avoid mask (-81.9 ps, 1,024 endpoints) and lookup-pending flag (-59.4 ps, 64), the ACE-Lite `ARLEN` input into the read engine's beat counts (-32.6 ps, 1,152) and sent flags (-20.1 ps, 128), and the snoop decision into every entry's way lock (-0.3 ps, 64). The changes tried were the registered monitor-clear and bypass-end picks, the log-depth pickers and the allocation flags decided before the select in the first attempt, then the lookup decision registered per group of 16 entries and the allocation flags kept per kind in flight in the second, which removed the -856.9 ps decision broadcast and the -260.5 ps allocation request groups (`synth-hier`) |
 | Beat-read pass-through | the port's registered beat request passes through the reader pick of `zci_resp` to the line buffer read address in one cycle; the unit SDC now budgets that path 35/30/35 across the three units, and `zci_resp` has not been laid out again with it (+1,230.9 ps at the top level before placement, `synth-hier`) |
 | Layout | no unit finished layout: `zci_sf` met setup (+3.32 ps at WC) and hold (+20.19 ps at BC) after global route and was stopped in detailed routing with 3,640 violations left after the first pass, because the machine was needed for whole-design synthesis and CI; the other units were not laid out (`pnr SYN_DESIGN=zci_sf`) |
-| Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded, because the invariants that bound the age of a tracker in each step of its flow are not written. The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
-| Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks passed the `hazard` task to 17 cycles and the `retire` task, and `hazard_unbounded` proves it safe at 4 trackers without write-pending answers. The decision already checks every lock taken before its own cycle, and a lock taken in that cycle by another victim take has put an eviction tracker or the hand-over tracker on the same line, which the line compare catches. No filter answer exposes the copy, so no proof needs the lock term, and the lock rule rests on the concurrent assertion `a_victim_way_unlocked` in simulation. A registered decision broadcast or lock mask can change this |
+| Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded. The `retire_unbounded` task (k-induction to depth 28 with the hazard invariants and invariants on owed answers, open waits and ages) fails its induction step from start states that no run from reset reaches, such as a predecessor that starts later in its flow than its age allows, and it takes 25 to 35 minutes a run. Invariants that bound the time left to a tracker by its age in each step of its flow, replays and evictions included, are not written. The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
+| Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks passed the `hazard` task to 17 cycles and the `retire` task, and `hazard_unbounded` proves it safe at 4 trackers without write-pending answers. The decision already checks every lock taken before its own cycle, and a lock taken in that cycle by another victim take has put an eviction tracker or the hand-over tracker on the same line, which the line compare catches. No filter answer exposes the copy, so no proof needs the lock term, and the lock rule rests on the concurrent assertion `a_victim_way_unlocked` in simulation. The lookup decision now reaches the entries through a register, which can change this argument, and the copy has not been run again on that RTL |
 | Same-cycle victim way | a lookup decision counts the way that the victim check weighs in the same cycle as locked, because a quarantine that starts after the victim's answer can show that way free to a later lookup of its set. The `hazard` proof found that case and checks the rule to depth 14, and `a_one_lock_per_way` checks it in simulation, but no unit or top-level test starts a quarantine in that window, so no test reaches it |
 | Barrier cost | a memory barrier waits for the completion of every earlier transaction, as a synchronization barrier does, which is later than the point at which they become observable; while a barrier AW half is pending an ACE-Lite port takes AWs every other cycle, and on both port kinds a second barrier AW waits until the first completes, on an ACE port at the head of its AW register with the AWs behind it |
 | Barrier pairing queue | a lone barrier half from a faulty master holds a pairing queue entry for ACK_TIMEOUT cycles; with ACK_TIMEOUT = 0 four such halves stop that channel of the port until quarantine (found by reasoning, not tested) |
@@ -287,7 +287,6 @@ A test named here is run by `make test` and reported as an expected failure.
 | Late snoop answer with the timeout logged | with SNOOP_TIMEOUT cleared in POLICY the port is not quarantined, so its timed-out snoop stays open and takes the late CR and CD as its own, which the snoop engine ignores, and no LATE_SNOOP is logged (found by reasoning, not tested) |
 | Release with SNOOP_TIMEOUT 0 | owed snoop answers lapse only after SNOOP_TIMEOUT cycles of silence, so with SNOOP_TIMEOUT at 0 the release of a port whose master was reset with an answer owed waits until SNOOP_TIMEOUT is set again (tested in the port unit test) |
 | Eviction fault fields | a tracker's fault event takes its address and port from the tracker when its fault picker logs it, not when it is raised. An eviction tracker whose victim write fails now holds its next lookup, and with it the hand-over to the next victim, until its event is logged, and `a_event_line_kept` checks in every simulation that a tracker's line does not change while it has an event waiting; no test makes a MEM_WRITE_ERROR wait in the picker long enough for the old fault to show, so the fix rests on that assertion |
-| Unbounded hazard proof | On the current RTL the `hazard_unbounded` task of `make prove` passes its base case to depth 8 but fails its induction step, at the harness check that a queued snoop request belongs to a live tracker that waits for it, so the hazard properties are not proved unbounded at present. The `hazard`, `retire` and `cover` tasks pass. No strengthening invariant for it has been written yet (`prove`) |
 | Read-error event check | the concurrent assertion `a_event_line_kept` of `zci_trk` fails about 280 ns into `tb_trk.fault_burst` and into `tb_trk_mut.read_error_queued_completion`, both of which send ReadNoSnoop requests from ACE-Lite ports that meet memory read errors, and the simulation stops there, so `test_trk` and `test_trk_mut` fail without running their later tests. The cause has not been found. Run by name without those two, the other 26 tests of `tb_trk` and the other 2 of `tb_trk_mut` pass |
 | Degraded CleanShared requester | a CleanShared from an ACE port that misses in a degraded set names its requester, owner-unique when no snooped port kept a copy, whether or not the master holds the line, because the snoop answers cannot tell. Later requests to the line snoop that port, and a timeout of that snoop poisons the line, so a slow or faulty master can delay or poison a line it never held (the naming is checked by `DegradedMissRequesterTest`, the later timeout was found by reasoning and not tested) |
 | ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
