@@ -241,7 +241,7 @@ the driving unit, 30% through `zci_resp` and 35% in the receiving unit.
 
 | Unit | Cells | Macros | Die area (um2) | WC setup WNS | BC hold WNS | DRC |
 |---|---|---|---|---|---|---|
-| `zci_sf` | 11,927 after synthesis | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 131,465 | +3.32 ps after global route | +20.19 ps after global route | routing not finished: 3,640 violations after the first detailed routing pass, stopped in its first repair pass |
+| `zci_sf` | 11,927 after synthesis | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 131,465 | +3.32 ps after global route | +20.19 ps after global route | routing not finished in two attempts: 3,640 violations after the first detailed routing pass of the first, and 2,029 at 80% of that pass in the second, stopped after 66 minutes on four threads of a loaded machine |
 
 The other units were not laid out: the machine time of this release went to
 whole-design synthesis, `zci_resp` has not been laid out again with the beat
@@ -274,7 +274,7 @@ A test named here is run by `make test` and reported as an expected failure.
 |---|---|
 | Whole-design timing | `make synth-hier` misses 450 MHz before placement by -81.9 ps after two attempts at the timing. The failing groups are an entry's `valid_r` through the allocation CAM into every entry's way-avoid mask (-81.9 ps, 1,024 endpoints) and lookup-pending flag (-59.4 ps, 64), the ACE-Lite `ARLEN` input into the read engine's beat counts (-32.6 ps, 1,152) and sent flags (-20.1 ps, 128), and the snoop decision into every entry's way lock (-0.3 ps, 64). The changes tried were the registered monitor-clear and bypass-end picks, the log-depth pickers and the allocation flags decided before the select in the first attempt, then the lookup decision registered per group of 16 entries and the allocation flags kept per kind in flight in the second, which removed the -856.9 ps decision broadcast and the -260.5 ps allocation request groups (`synth-hier`) |
 | Beat-read pass-through | the port's registered beat request passes through the reader pick of `zci_resp` to the line buffer read address in one cycle; the unit SDC now budgets that path 35/30/35 across the three units, and `zci_resp` has not been laid out again with it (+1,230.9 ps at the top level before placement, `synth-hier`) |
-| Layout | no unit finished layout: `zci_sf` met setup (+3.32 ps at WC) and hold (+20.19 ps at BC) after global route and was stopped in detailed routing with 3,640 violations left after the first pass, because the machine was needed for whole-design synthesis and CI; the other units were not laid out (`pnr SYN_DESIGN=zci_sf`) |
+| Layout | no unit finished layout. `zci_sf` was laid out twice and both times met setup (+3.32 ps at WC) and hold (+20.19 ps at BC) after global route, then was stopped in the first detailed routing pass, with 3,640 violations after that pass in the first attempt and 2,029 at 80% of it after 66 minutes in the second, because the machine time went to whole-design synthesis, tests and CI. Detailed routing of this die takes about 14 GB and over an hour per pass on four threads. The other units were not laid out (`pnr SYN_DESIGN=zci_sf`) |
 | Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded. The `retire_unbounded` task (k-induction to depth 28 with the hazard invariants and invariants on owed answers, open waits and ages) fails its induction step from start states that no run from reset reaches, such as a predecessor that starts later in its flow than its age allows, and it takes 25 to 35 minutes a run. Invariants that bound the time left to a tracker by its age in each step of its flow, replays and evictions included, are not written. The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
 | Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks passed the `hazard` task to 17 cycles and the `retire` task, and `hazard_unbounded` proves it safe at 4 trackers without write-pending answers. The decision already checks every lock taken before its own cycle, and a lock taken in that cycle by another victim take has put an eviction tracker or the hand-over tracker on the same line, which the line compare catches. No filter answer exposes the copy, so no proof needs the lock term, and the lock rule rests on the concurrent assertion `a_victim_way_unlocked` in simulation. The lookup decision now reaches the entries through a register, which can change this argument, and the copy has not been run again on that RTL |
 | Same-cycle victim way | a lookup decision counts the way that the victim check weighs in the same cycle as locked, because a quarantine that starts after the victim's answer can show that way free to a later lookup of its set. The `hazard` proof found that case and checks the rule to depth 14, and `a_one_lock_per_way` checks it in simulation, but no unit or top-level test starts a quarantine in that window, so no test reaches it |
