@@ -1143,15 +1143,6 @@ module zci_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !(cmd_valid[CMD_SNOOP] && lkp_apply[cmd[CMD_SNOOP].trk]) &&
                    !(cmd_valid[CMD_VICTIM] && lkp_apply[cmd[CMD_VICTIM].trk]));
-  for (genvar t = 0; t < TRACKERS; t++) begin : g_event_checks
-    line_addr_t event_line;
-
-    assign event_line = st[t].line;
-
-    a_event_line_kept :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     flt_busy[t] |=> !flt_busy[t] || event_line == $past(event_line));
-  end
   a_record_after_completion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    done_set |-> o_cpl.port < PORT_W'(NUM_ACE) && o_cpl.slot < SLOT_W'(ACE_WR_SLOTS));

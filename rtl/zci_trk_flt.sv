@@ -204,7 +204,68 @@ module zci_trk_flt
   assign o_flt       = flt_r;
 
 `ifndef SYNTHESIS
+  // Fields of the waiting events as they stood when each was raised. They are kept in
+  // registers, because Verilator 5.052 gives $past of a signal declared inside a generate
+  // loop the value of the first loop's copy.
+  trk_vec_t                  raise;
+  trk_vec_t                  named_raise;
+  trk_vec_t                  named_pend;
+  port_t      [TRACKERS-1:0] named_port;
+  id_t        [TRACKERS-1:0] named_id;
+  line_addr_t [TRACKERS-1:0] raise_line_r;
+  port_t      [TRACKERS-1:0] raise_port_r;
+  id_t        [TRACKERS-1:0] raise_id_r;
+  logic                      logged_r;
+  logic                      logged_named_r;
+  line_addr_t                logged_line_r;
+  port_t                     logged_port_r;
+  id_t                       logged_id_r;
+
+  // Split the events named after the tracker from the snooped and cancelled ones
+  always_comb begin
+    for (int t = 0; t < TRACKERS; t++) begin
+      named_raise[t] = (i_lkp.valid && i_lkp.trk == trk_t'(t))
+          || (i_mem_rbeat_valid && i_mem_rbeat.err && i_mem_rbeat.trk == trk_t'(t))
+          || (i_mem_b_valid && i_mem_b.err && i_mem_b.trk == trk_t'(t));
+      raise[t] = named_raise[t] || (i_snp.valid && i_snp.trk == trk_t'(t))
+          || i_state[t].cancel_hit != '0;
+      named_pend[t] = lkp_pend_r[t] || rd_cnt_r[t] != '0 || wr_pend_r[t];
+      named_port[t] = i_state[t].is_evict ? data_port_r[t] : i_state[t].port;
+      named_id[t] = i_state[t].is_evict ? id_t'({1'(SLICE), trk_t'(t)}) : i_state[t].id;
+    end
+  end
+
+  // Capture the fields of the first event of each group and of each logged event
+  always_ff @(posedge i_clk) begin
+    trk_t index;
+    index = trk_index(pick);
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (raise[t] && !pend_any[t]) raise_line_r[t] <= i_state[t].line;
+      if (named_raise[t] && !named_pend[t]) begin
+        raise_port_r[t] <= i_state[t].is_evict ? data_port_nxt[t] : i_state[t].port;
+        raise_id_r[t]   <= named_id[t];
+      end
+    end
+    logged_r       <= i_rst_n && pick != '0;
+    logged_named_r <= lkp_pend_r[index] || (!snp_pend_r[index] && !cancel_pend_r[index]);
+    logged_line_r  <= raise_line_r[index];
+    logged_port_r  <= raise_port_r[index];
+    logged_id_r    <= raise_id_r[index];
+  end
+
+  a_event_logged_fields :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   logged_r |-> flt_r.addr == {logged_line_r, LINE_OFS_W'(0)} &&
+                   (!logged_named_r || (flt_r.port == logged_port_r && flt_r.id == logged_id_r)));
+
   for (genvar t = 0; t < TRACKERS; t++) begin : g_checks
+    a_event_line_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     pend_any[t] |-> i_state[t].line == raise_line_r[t]);
+    a_event_port_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     named_pend[t] |-> named_port[t] == raise_port_r[t] &&
+                     named_id[t] == raise_id_r[t]);
     a_pend_on_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_any[t] |-> i_state[t].valid);
     a_rd_cnt_bound :
