@@ -31,6 +31,8 @@ module zci_trk_flt
 
   localparam int RD_CNT_W = BEAT_W + 1;
 
+  typedef logic [$clog2(NUM_ACE)-1:0] ace_idx_t;
+
   // Pending events, kept per tracker until they are logged
   trk_vec_t                              lkp_pend_r;
   trk_vec_t                              lkp_pend_nxt;
@@ -48,10 +50,8 @@ module zci_trk_flt
   trk_vec_t                              wr_pend_nxt;
   port_t    [TRACKERS-1:0]               data_port_r;
   port_t    [TRACKERS-1:0]               data_port_nxt;
-  trk_vec_t                              cancel_pend_r;
-  trk_vec_t                              cancel_pend_nxt;
-  port_t    [TRACKERS-1:0]               cancel_port_r;
-  port_t    [TRACKERS-1:0]               cancel_port_nxt;
+  ace_mask_t [TRACKERS-1:0]              cancel_pend_r;
+  ace_mask_t [TRACKERS-1:0]              cancel_pend_nxt;
 
   trk_vec_t                              pend_any;
   trk_vec_t                              pick;
@@ -62,7 +62,7 @@ module zci_trk_flt
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_pend
     assign pend_any[t] = lkp_pend_r[t] || snp_pend_r[t] || rd_cnt_r[t] != '0 || wr_pend_r[t]
-        || cancel_pend_r[t];
+        || cancel_pend_r[t] != '0;
   end
 
   zci_rr_pick #(
@@ -81,6 +81,7 @@ module zci_trk_flt
     trk_t       index;
     trk_state_t entry;
     ace_mask_t  source;
+    ace_idx_t   writer;
 
     lkp_pend_nxt    = lkp_pend_r;
     lkp_code_nxt    = lkp_code_r;
@@ -91,11 +92,14 @@ module zci_trk_flt
     wr_pend_nxt     = wr_pend_r;
     data_port_nxt   = data_port_r;
     cancel_pend_nxt = cancel_pend_r;
-    cancel_port_nxt = cancel_port_r;
 
-    // Log one event of the picked tracker
+    // Log one event of the picked tracker, a cancel for its lowest writer first
     index           = trk_index(pick);
     entry           = i_state[index];
+    writer          = '0;
+    for (int p = NUM_ACE - 1; p >= 0; p--) begin
+      if (cancel_pend_r[index][p]) writer = ace_idx_t'(p);
+    end
     flt_valid_nxt   = pick != '0;
     flt_nxt         = flt_r;
     flt_nxt.addr    = {entry.line, LINE_OFS_W'(0)};
@@ -118,12 +122,12 @@ module zci_trk_flt
       flt_nxt.port = snp_port_r[index];
       flt_nxt.id = id_t'({1'(SLICE), index});
       snp_pend_nxt[index] = 1'b0;
-    end else if (cancel_pend_r[index]) begin
+    end else if (cancel_pend_r[index] != '0) begin
       flt_nxt.code = SYN_MEM_WRITE_ERROR;
       flt_nxt.chan = CHAN_W;
-      flt_nxt.port = cancel_port_r[index];
+      flt_nxt.port = port_t'(writer);
       flt_nxt.id = id_t'({1'(SLICE), index});
-      cancel_pend_nxt[index] = 1'b0;
+      cancel_pend_nxt[index][writer] = 1'b0;
     end else if (rd_cnt_r[index] != '0) begin
       flt_nxt.code = SYN_MEM_READ_ERROR;
       flt_nxt.chan = CHAN_AR;
@@ -150,14 +154,10 @@ module zci_trk_flt
     end
     if (i_mem_b_valid && i_mem_b.err) wr_pend_nxt[i_mem_b.trk] = 1'b1;
 
-    // Note a waiting tracker whose write-pending write was cancelled, naming the writer
+    // Keep one event per cancelled writer, because a tracker can wait on the pending writes
+    // of several ports and each cancel must name its own writer
     for (int t = 0; t < TRACKERS; t++) begin
-      if (i_state[t].cancel_hit != '0) begin
-        cancel_pend_nxt[t] = 1'b1;
-        for (int p = NUM_ACE - 1; p >= 0; p--) begin
-          if (i_state[t].cancel_hit[p]) cancel_port_nxt[t] = port_t'(p);
-        end
-      end
+      cancel_pend_nxt[t] = cancel_pend_nxt[t] | i_state[t].cancel_hit;
     end
 
     // Note the port whose data a snoop returned, lowest first, else the lowest target
@@ -191,12 +191,11 @@ module zci_trk_flt
   end
 
   always_ff @(posedge i_clk) begin
-    lkp_code_r    <= lkp_code_nxt;
-    lkp_chan_r    <= lkp_chan_nxt;
-    snp_port_r    <= snp_port_nxt;
-    data_port_r   <= data_port_nxt;
-    cancel_port_r <= cancel_port_nxt;
-    flt_r         <= flt_nxt;
+    lkp_code_r  <= lkp_code_nxt;
+    lkp_chan_r  <= lkp_chan_nxt;
+    snp_port_r  <= snp_port_nxt;
+    data_port_r <= data_port_nxt;
+    flt_r       <= flt_nxt;
   end
 
   assign o_busy      = pend_any;
@@ -247,7 +246,7 @@ module zci_trk_flt
       end
     end
     logged_r       <= i_rst_n && pick != '0;
-    logged_named_r <= lkp_pend_r[index] || (!snp_pend_r[index] && !cancel_pend_r[index]);
+    logged_named_r <= lkp_pend_r[index] || (!snp_pend_r[index] && cancel_pend_r[index] == '0);
     logged_line_r  <= raise_line_r[index];
     logged_port_r  <= raise_port_r[index];
     logged_id_r    <= raise_id_r[index];
@@ -266,6 +265,9 @@ module zci_trk_flt
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      named_pend[t] |-> named_port[t] == raise_port_r[t] &&
                      named_id[t] == raise_id_r[t]);
+    a_cancel_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (i_state[t].cancel_hit & cancel_pend_r[t]) == '0);
     a_pend_on_live :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_any[t] |-> i_state[t].valid);
     a_rd_cnt_bound :
