@@ -387,6 +387,55 @@ async def failed_eviction_write_error(dut):
 
 
 @cocotb.test()
+async def failed_eviction_write_error_queued(dut):
+    """A failed eviction's write error that waits behind other events names the victim line."""
+    h = await start(dut, mem_latency=(60, 60))
+    lines = fill_set(h, 5)
+    victim = lines[0]
+    h.write_error_lines.add(victim)
+    dut._log.info("Dirty victim write fails behind 28 failing reads and 24 failing writes")
+
+    # Queue the victim's memory B behind the others, so that its event waits in the picker
+    txs = []
+    for index in range(28):
+        read_line = line_of(40 + index, 0x900)
+        h.read_error_lines.add(read_line)
+        txs.append(h.issue(4 + index % 4, READ_NO_SNOOP, read_line))
+        if index < 24:
+            write_line = line_of(80 + index, 0xA00)
+            h.write_error_lines.add(write_line)
+            txs.append(h.issue(4 + (index + 1) % 4, WRITE_NO_SNOOP, write_line))
+    txs.append(h.issue(0, READ_SHARED, line_of(5, 0x777)))
+
+    # Time the victim's event from its memory B to the fault output
+    failed = None
+    logged = []
+    while not logged and h.cycle < 4000:
+        await h.cycles(1)
+        if failed is None:
+            failed = next(((cycle, trk) for cycle, trk, line in h.mem_b_log if line == victim), None)
+        logged = [f for f in h.faults if f["code"] == SYN_MEM_WRITE_ERROR and f["addr"] >> 6 == victim]
+    expect(h, failed is not None and len(logged) == 1, f"victim write B {failed}, events {logged}")
+    if failed is not None and logged:
+        cycle, trk = failed
+        wait = h.cycle - cycle
+        dut._log.info(f"  tracker {trk}: write error at cycle {cycle}, logged {wait} cycles later")
+        event = logged[0]
+        expect(h, event["port"] == 1 and event["chan"] == CHAN_AW and event["id"] == trk,
+               f"event of the failed eviction {event}")
+
+    await h.wait_for(txs, limit=6000)
+    entry = entry_of(h, victim)
+    expect(h, entry is not None and entry["poison"] == 1 and entry["presence"] == 0,
+           f"victim entry {entry}")
+    evicted = [line for line in lines[1:] if entry_of(h, line) is None]
+    expect(h, len(evicted) == 1, f"lines evicted by the hand-over: {evicted}")
+    for line in evicted:
+        h.cache[1].pop(line, None)
+    h.finish()
+
+
+@cocotb.test()
 async def update_write_error_lock(dut):
     """A hand-over's write error in the cycle its filter update lands poisons the right lines."""
     h = await start(dut, mem_latency=(20, 20))
