@@ -1744,6 +1744,28 @@ data also retires only after its data move into the line buffer has finished,
 so that a write whose data is dropped (WriteEvict) never lands in a reused
 line.
 
+A pending event in ``zci_trk_flt`` holds only its code and channel, and the
+snooped port for SNOOP_PROTOCOL. The fault picker takes the line, the port and
+the ID from the tracker's state in the cycle it logs the event, so a tracker
+must keep them from the raise of an event until it is logged. A live tracker
+changes its line only at a hand-over, which the victim check of the eviction
+tracker's own lookup makes, so an eviction tracker with an event waiting does
+not request a lookup. The lookup that a failed write, a cancel or a lost snoop
+answer starts is requested from the next cycle, in which any event raised with
+it already waits, and no other lookup or victim check of that tracker is in
+flight then. Because a tracker with an event waiting does not retire, neither
+an allocation nor the eviction candidate's payload load reaches it. An eviction
+tracker's event names the port that passed the dirty data, which no longer
+changes once its snoops have finished. Keeping the line, port and ID in each
+pending event instead would take 45 flops per tracker, 2,880 in a slice.
+
+A tracker can wait on the pending writes of several ports, so it keeps one
+cancel event per writer, and the picker logs them from the lowest port up, each
+naming its own writer. The assertions ``a_event_line_kept``,
+``a_event_port_kept`` and ``a_event_logged_fields`` of ``zci_trk_flt`` compare
+every waiting and logged event in simulation with the fields captured when it
+was raised.
+
 Deadlock rules
 --------------
 

@@ -149,6 +149,8 @@ Flows and interface rules
        error is left to the beat's line buffer flag), ``tb_trk_flows.memory_write_error_outcomes``
        (syndrome port, ID and channel of a failed victim, bypassing WriteBack,
        WriteNoSnoop and WriteUnique, and which of them poison),
+       ``tb_trk_flows.failed_eviction_write_error_queued`` (syndrome fields of
+       a failed victim whose event waits behind those of 52 other trackers),
        ``MemoryWriteErrorTest``, ``EvictionWriteErrorSetsTest``,
        ``PoisonedPieceTest``, ``MemoryWriteErrorChannelTest``
      - covered, with memory read errors at unit level only

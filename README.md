@@ -282,9 +282,9 @@ A test named here is run by `make test` and reported as an expected failure.
 | `test_late_snoop` | its third case has the reset master send the CR of a snoop it took before its reset after RELEASE is written, which the rules for ACE masters exclude; when that CR comes after the owed answers have lapsed, the port takes it as the answer to its next snoop, so the next reader of a line the master held dirty gets the memory value, and the master's own CR for that snoop is never taken (seen again on this release in the third case, after the first two cases logged their LATE_SNOOP events) |
 | Late snoop answer with the timeout logged | with SNOOP_TIMEOUT cleared in POLICY the port is not quarantined, so its timed-out snoop stays open and takes the late CR and CD as its own, which the snoop engine ignores, and no LATE_SNOOP is logged (found by reasoning, not tested) |
 | Release with SNOOP_TIMEOUT 0 | owed snoop answers lapse only after SNOOP_TIMEOUT cycles of silence, so with SNOOP_TIMEOUT at 0 the release of a port whose master was reset with an answer owed waits until SNOOP_TIMEOUT is set again (tested in the port unit test) |
-| Eviction fault fields | a tracker's fault event takes its address and port from the tracker when its fault picker logs it, not when it is raised. An eviction tracker whose victim write fails now holds its next lookup, and with it the hand-over to the next victim, until its event is logged, and `a_event_line_kept` checks in every simulation that a tracker's line does not change while it has an event waiting; no test makes a MEM_WRITE_ERROR wait in the picker long enough for the old fault to show, so the fix rests on that assertion |
+| Eviction fault fields | a tracker's fault event takes its line, port and ID from the tracker when the fault picker logs it, not when it is raised. An eviction tracker with an event waiting therefore holds its next lookup, and with it the hand-over to the next victim, until the event is logged. The assertions `a_event_line_kept`, `a_event_port_kept` and `a_event_logged_fields` of `zci_trk_flt` check in every simulation that each waiting and logged event keeps the fields it was raised with. In `tb_trk_flows.failed_eviction_write_error_queued` the eviction's MEM_WRITE_ERROR waits 7 cycles behind the events of 52 other trackers, which is not long enough for a lookup to reach its hand-over: a copy of the tracker without the hold passed that test and the other failed-eviction tests of `tb_trk_flows` (the top-level tests were not run on it), so the hold rests on reasoning and on those assertions |
+| Sampled values in generate loops | Verilator 5.052 gives `$past` and `$stable` of a signal declared inside a generate loop the value of the loop's first copy, as a small probe module shows, which made the earlier form of `a_event_line_kept` fail on the first event of every tracker but tracker 0 although no line changed. No assertion uses that form now, and a check of this kind keeps its previous values in registers of its own |
 | Unbounded hazard proof | On the current RTL the `hazard_unbounded` task of `make prove` passes its base case to depth 8 but fails its induction step, at the harness check that a queued snoop request belongs to a live tracker that waits for it, so the hazard properties are not proved unbounded at present. The `hazard`, `retire` and `cover` tasks pass. No strengthening invariant for it has been written yet (`prove`) |
-| Read-error event check | the concurrent assertion `a_event_line_kept` of `zci_trk` fails about 280 ns into `tb_trk.fault_burst` and into `tb_trk_mut.read_error_queued_completion`, both of which send ReadNoSnoop requests from ACE-Lite ports that meet memory read errors, and the simulation stops there, so `test_trk` and `test_trk_mut` fail without running their later tests. The cause has not been found. Run by name without those two, the other 26 tests of `tb_trk` and the other 2 of `tb_trk_mut` pass |
 | Degraded CleanShared requester | a CleanShared from an ACE port that misses in a degraded set names its requester, owner-unique when no snooped port kept a copy, whether or not the master holds the line, because the snoop answers cannot tell. Later requests to the line snoop that port, and a timeout of that snoop poisons the line, so a slow or faulty master can delay or poison a line it never held (the naming is checked by `DegradedMissRequesterTest`, the later timeout was found by reasoning and not tested) |
 | ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
 | Degraded clear window | a way that breaks after the cache flush but before DEGRADED_CLEAR is written, and is allocated again before the clear walk reaches its set, still lets the flag clear while its lost line may be cached (found by reasoning, not tested) |
