@@ -113,58 +113,145 @@ module zci_lite_port
   // wait. The late acknowledge sources stay idle, because ACE-Lite has no RACK
   // or WACK.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [8:0]             flt_room;
-  logic     [3:0]             rd_flt_valid;
-  flt_t     [3:0]             rd_flt;
-  logic     [4:0]             wr_flt_valid;
-  flt_t     [4:0]             wr_flt;
+  logic     [          8:0]             flt_room;
+  logic     [          3:0]             rd_flt_valid;
+  flt_t     [          3:0]             rd_flt;
+  logic     [          4:0]             wr_flt_valid;
+  flt_t     [          4:0]             wr_flt;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       wr_drained;
-  logic                       rd_drained;
+  logic                                 wr_drained;
+  logic                                 rd_drained;
   // Nothing snoops an ACE-Lite port, so the write-pending compare is unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                       wpend;
+  logic                                 wpend;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       rack_valid_unused;
-  trk_ref_t                   rack_unused;
-  logic                       wack_valid_unused;
-  trk_ref_t                   wack_unused;
-  logic                       wcancel_valid_unused;
+  logic                                 rack_valid_unused;
+  trk_ref_t                             rack_unused;
+  logic                                 wack_valid_unused;
+  trk_ref_t                             wack_unused;
+  logic                                 wcancel_valid_unused;
   // Only memory-update writes are reported cancelled, and an ACE-Lite port has none
   /* verilator lint_off UNUSEDSIGNAL */
-  wcancel_t                   wcancel_unused;
+  wcancel_t                             wcancel_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       mu_bdone_valid_unused;
+  logic                                 mu_bdone_valid_unused;
   // An ACE-Lite port has no memory-update writes
   /* verilator lint_off UNUSEDSIGNAL */
-  wcancel_t                   mu_bdone_unused;
+  wcancel_t                             mu_bdone_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                       dvm_valid_unused;
-  logic                       dvm_cpl_unused;
-  logic                       snp_hold_unused;
+  logic                                 dvm_valid_unused;
+  logic                                 dvm_cpl_unused;
+  logic                                 snp_hold_unused;
   // DVM is ACE only, so these stay low
   /* verilator lint_off UNUSEDSIGNAL */
-  dvm_req_t                   dvm_unused;
+  dvm_req_t                             dvm_unused;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Barrier pairing
-  logic     [1:0]             bar_take;
-  logic     [1:0]             bar_room;
-  logic     [1:0]             bar_side_ready;
-  logic     [1:0]             bar_side_done;
-  logic     [1:0][RESP_W-1:0] bar_side_resp;
-  logic     [1:0]             bar_flt_valid;
-  flt_t     [1:0]             bar_flt;
-  logic                       ar_local;
-  logic                       aw_local;
-  logic                       aw_bar_take;
-  logic                       aw_bar_sync;
+  logic     [          1:0]             bar_take;
+  logic     [          1:0]             bar_room;
+  logic     [          1:0]             bar_side_ready;
+  logic     [          1:0]             bar_side_done;
+  logic     [          1:0][RESP_W-1:0] bar_side_resp;
+  logic     [          1:0]             bar_flt_valid;
+  flt_t     [          1:0]             bar_flt;
+  logic                                 ar_local;
+  logic                                 aw_local;
+  logic                                 aw_bar_take;
+  logic                                 aw_bar_sync;
+  logic     [LITE_ID_W-1:0]             aw_bar_id;
 
-  // Take a half on its handshake; a quarantined port answers it alone
-  assign bar_take[0] = i_arvalid && o_arready && i_arbar[0] && !i_quar;
+  // AR and AW input registers
+  // The channels see a request one cycle after its handshake, so no path runs
+  // from the AR or AW inputs through the checkers, the read split or the
+  // write buffer room.
+  lite_ax_t                             ar_in;
+  lite_ax_t                             ar;
+  logic                                 ar_valid;
+  logic                                 ar_take;
+  logic                                 rd_arready;
+  lite_ax_t                             aw_in;
+  // An AW has no AxSNOOP[3]
+  /* verilator lint_off UNUSEDSIGNAL */
+  lite_ax_t                             aw;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                 aw_valid;
+  logic                                 aw_take;
+  logic                                 wr_awready;
+  // The channels never look past the request at the head
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                 ar_skid_valid;
+  lite_ax_t                             ar_skid;
+  logic                                 aw_skid_valid;
+  lite_ax_t                             aw_skid;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign ar_in = '{
+          id: i_arid,
+          addr: i_araddr,
+          len: i_arlen,
+          size: i_arsize,
+          burst: i_arburst,
+          lock: i_arlock,
+          prot: i_arprot,
+          qos: i_arqos,
+          snoop: i_arsnoop,
+          domain: i_ardomain,
+          bar: i_arbar
+      };
+
+  assign aw_in = '{
+          id: i_awid,
+          addr: i_awaddr,
+          len: i_awlen,
+          size: i_awsize,
+          burst: i_awburst,
+          lock: i_awlock,
+          prot: i_awprot,
+          qos: i_awqos,
+          snoop: {1'b0, i_awsnoop},
+          domain: i_awdomain,
+          bar: i_awbar
+      };
+
+  zci_port_slice #(
+      .WIDTH($bits(lite_ax_t))
+  ) u_ar_slice (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_open      (i_init_done),
+      .i_valid     (i_arvalid),
+      .o_ready     (o_arready),
+      .i_data      (ar_in),
+      .o_valid     (ar_valid),
+      .i_take      (ar_take),
+      .o_data      (ar),
+      .o_skid_valid(ar_skid_valid),
+      .o_skid_data (ar_skid)
+  );
+
+  zci_port_slice #(
+      .WIDTH($bits(lite_ax_t))
+  ) u_aw_slice (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_open      (i_init_done),
+      .i_valid     (i_awvalid),
+      .o_ready     (o_awready),
+      .i_data      (aw_in),
+      .o_valid     (aw_valid),
+      .i_take      (aw_take),
+      .o_data      (aw),
+      .o_skid_valid(aw_skid_valid),
+      .o_skid_data (aw_skid)
+  );
+
+  assign ar_take = ar_valid && rd_arready;
+  assign aw_take = aw_valid && wr_awready;
+
+  // Take a half when its channel takes it; a quarantined port answers it alone
+  assign bar_take[0] = ar_take && ar.bar[0] && !i_quar;
   assign bar_take[1] = aw_bar_take;
-
-  logic [LITE_ID_W-1:0] aw_bar_id;
 
   zci_port_bar #(
       .PORT   (PORT),
@@ -175,8 +262,8 @@ module zci_lite_port
       .i_quar      (i_quar),
       .i_timeout   (i_ack_timeout),
       .i_take      (bar_take),
-      .i_take_id   ({aw_bar_id, i_arid}),
-      .i_take_sync ({aw_bar_sync, i_arbar[1]}),
+      .i_take_id   ({aw_bar_id, ar.id}),
+      .i_take_sync ({aw_bar_sync, ar.bar[1]}),
       .i_take_fail ({aw_local, ar_local}),
       .o_room      (bar_room),
       .i_side_ready(bar_side_ready),
@@ -206,19 +293,19 @@ module zci_lite_port
       .i_flt_room         (flt_room[0] && bar_room[0]),
       .i_late_flt_room    (1'b0),
       .i_ack_flt_room     (1'b0),
-      .i_arvalid          (i_arvalid),
-      .o_arready          (o_arready),
-      .i_arid             (i_arid),
-      .i_araddr           (i_araddr),
-      .i_arlen            (i_arlen),
-      .i_arsize           (i_arsize),
-      .i_arburst          (i_arburst),
-      .i_arlock           (i_arlock),
-      .i_arprot           (i_arprot),
-      .i_arqos            (i_arqos),
-      .i_arsnoop          (i_arsnoop),
-      .i_ardomain         (i_ardomain),
-      .i_arbar            (i_arbar),
+      .i_arvalid          (ar_valid),
+      .o_arready          (rd_arready),
+      .i_arid             (ar.id),
+      .i_araddr           (ar.addr),
+      .i_arlen            (ar.len),
+      .i_arsize           (ar.size),
+      .i_arburst          (ar.burst),
+      .i_arlock           (ar.lock),
+      .i_arprot           (ar.prot),
+      .i_arqos            (ar.qos),
+      .i_arsnoop          (ar.snoop),
+      .i_ardomain         (ar.domain),
+      .i_arbar            (ar.bar),
       .o_rvalid           (o_rvalid),
       .i_rready           (i_rready),
       .o_rid              (o_rid),
@@ -283,19 +370,19 @@ module zci_lite_port
       .i_wdata_flt_room (flt_room[6]),
       .i_late_flt_room  (1'b0),
       .i_ack_flt_room   (1'b0),
-      .i_awvalid        (i_awvalid),
-      .o_awready        (o_awready),
-      .i_awid           (i_awid),
-      .i_awaddr         (i_awaddr),
-      .i_awlen          (i_awlen),
-      .i_awsize         (i_awsize),
-      .i_awburst        (i_awburst),
-      .i_awlock         (i_awlock),
-      .i_awprot         (i_awprot),
-      .i_awqos          (i_awqos),
-      .i_awsnoop        (i_awsnoop),
-      .i_awdomain       (i_awdomain),
-      .i_awbar          (i_awbar),
+      .i_awvalid        (aw_valid),
+      .o_awready        (wr_awready),
+      .i_awid           (aw.id),
+      .i_awaddr         (aw.addr),
+      .i_awlen          (aw.len),
+      .i_awsize         (aw.size),
+      .i_awburst        (aw.burst),
+      .i_awlock         (aw.lock),
+      .i_awprot         (aw.prot),
+      .i_awqos          (aw.qos),
+      .i_awsnoop        (aw.snoop[AWSNOOP_W-1:0]),
+      .i_awdomain       (aw.domain),
+      .i_awbar          (aw.bar),
       .i_wvalid         (i_wvalid),
       .o_wready         (o_wready),
       .i_wdata          (i_wdata),
@@ -341,7 +428,10 @@ module zci_lite_port
   );
 
   // Report the port drained
-  assign o_drained = rd_drained && wr_drained;
+  // A request in either input register keeps the port from counting as
+  // drained, so a request taken in quarantine never enters the fabric after
+  // the release.
+  assign o_drained = rd_drained && wr_drained && !ar_valid && !aw_valid;
 
   // Fault events
   zci_port_flt #(
@@ -374,6 +464,24 @@ module zci_lite_port
   a_flt_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_flt_valid |-> o_flt.port == port_t'(PORT));
+  a_ar_ready_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_arready |-> !ar_skid_valid);
+  a_aw_ready_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_awready |-> !aw_skid_valid);
+  a_ar_head_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   ar_valid && !rd_arready |=> ar_valid && $stable(
+      ar
+  ));
+  a_aw_head_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   aw_valid && !wr_awready |=> aw_valid && $stable(
+      aw
+  ));
+  a_ar_bar_from_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bar_take[0] |-> ar_take && ar.bar[0]);
+  a_aw_bar_from_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_bar_take |-> aw_take && aw.bar[0]);
 `endif
 
 endmodule

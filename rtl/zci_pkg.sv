@@ -319,6 +319,21 @@ package zci_pkg;
     logic [BAR_W-1:0]     bar;
   } ace_ax_t;
 
+  // AR or AW fields held in an ACE-Lite port's input register
+  typedef struct packed {
+    logic [LITE_ID_W-1:0] id;
+    addr_t                addr;
+    logic [LEN_W-1:0]     len;
+    logic [SIZE_W-1:0]    size;
+    logic [BURST_W-1:0]   burst;
+    logic                 lock;
+    logic [PROT_W-1:0]    prot;
+    logic [QOS_W-1:0]     qos;
+    logic [ARSNOOP_W-1:0] snoop;
+    logic [DOMAIN_W-1:0]  domain;
+    logic [BAR_W-1:0]     bar;
+  } lite_ax_t;
+
   // Request from a port into a slice
   typedef struct packed {
     txn_e                 txn;
