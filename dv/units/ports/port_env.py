@@ -592,6 +592,8 @@ class PortEnv:
         self.check_events()
         if self.has_dvm:
             self.read_channel_take()
+        if self.has_bar:
+            self.write_side_bar_take()
         self.master_ar()
         self.master_aw()
         # Snoop answers see the AW driven in this cycle and the B not yet taken
@@ -761,9 +763,6 @@ class PortEnv:
                 rec.w_done = True
             rec.after_bar = self.bar_aw_open[-1] if self.bar_aw_open else None
             if rec.carried and rec.txn == WBAR:
-                # An ACE port parks a second barrier AW in its AW register instead
-                if self.bar_aw_open and not self.ace:
-                    self.error(f"barrier AW ID {rec.id} taken while another is pending")
                 rec.earlier = [w for q in self.wr_by_id.values() for w in q]
                 rec.bar_released = False
                 self.bar_aw_open.append(rec)
@@ -1347,6 +1346,21 @@ class PortEnv:
         rec = self.ar_reg.popleft()
         if getattr(rec, "dvm_cpl_owed", False) and not int(dut.i_quar.value):
             self.dvm_cpl_expect.append(self.cycle + 1)
+
+    def write_side_bar_take(self):
+        """The write side takes a barrier AW from the AW register only while no other is pending,
+        so a second one waits in the register."""
+        dut = self.dut
+        if not int(dut.aw_bar_take.value) or int(dut.aw_local.value):
+            return
+        waiting = [rec for rec in self.bar_aw_open if not getattr(rec, "side_taken", False)]
+        if not waiting:
+            self.error("write side took a barrier AW the master never sent")
+            return
+        rec = waiting[0]
+        if rec is not self.bar_aw_open[0]:
+            self.error(f"barrier AW ID {rec.id} taken by the write side while another is pending")
+        rec.side_taken = True
 
     def check_port_answer(self, rec):
         """A barrier or DVM message answers only after its pair or its message completed."""

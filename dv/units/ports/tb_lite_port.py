@@ -330,6 +330,50 @@ async def test_quarantine(dut):
 
 
 @cocotb.test()
+async def test_quarantine_input_registers(dut):
+    """An AR and an AW that a quarantine catches in the input registers are answered locally."""
+    env = await make_env(dut, seed=38)
+    env.p_ar_gap = 0.0
+    env.p_w_gap = 0.0
+    rd = env.read(RNS, addr=addr_in(0, 320), rid=0x70, length=3)
+    wr = env.write(WNS, addr=addr_in(1, 321), wid=0x71, length=3)
+    for _ in range(20):
+        await env.step()
+        taken = (getattr(rd, "accept_cycle", None), getattr(wr, "accept_cycle", None))
+        if taken != (None, None):
+            break
+    if None in taken or taken[0] != taken[1]:
+        env.error(f"AR and AW not taken in one cycle {taken}")
+        env.finish()
+
+    # Quarantine in the cycle the channels look at the requests. Both are then new to
+    # their channels, so they are answered locally with SLVERR and never presented.
+    env.quar = 1
+    env.resp_drop = True
+    for rec in (rd, wr):
+        rec.carried, rec.resp, rec.syn, rec.quar_local = False, SLVERR, 0, True
+    env.rd_unpresented.remove(rd)
+    env.wr_unpresented.remove(wr)
+    await env.step()
+    await env.run(100, until_idle=False)
+    for rec in (rd, wr):
+        if not rec.delivered or rec.presented:
+            env.error(f"ID {rec.id:#x} caught in its input register was not answered locally")
+    drained = int(dut.o_drained.value)
+    env.quar = 0
+    env.resp_drop = False
+    await env.step()
+    after = env.read(RNS, addr=addr_in(0, 322), rid=0x70, length=1)
+    await env.run()
+    if not drained or not after.presented:
+        env.error(f"port drained {drained} in quarantine, read after the release presented "
+                  f"{after.presented}")
+    dut._log.info("quarantine input registers: AR and AW taken in cycle %d, answered locally",
+                  rd.accept_cycle)
+    env.finish()
+
+
+@cocotb.test()
 async def test_quarantine_held_r_and_b(dut):
     """An R beat and a B offered at the quarantine stay until taken, and nothing dropped follows them."""
     env = await make_env(dut, seed=34)
@@ -445,4 +489,35 @@ async def barrier_case(dut, seed, sync):
         env.error(f"fault events {env.seen_flt} for a well-formed {kind} barrier")
     dut._log.info("ACE-Lite %s barrier: released at %s after the split write completed at %d", kind,
                   env.bar_log, split.cpl_cycle)
+    env.finish()
+
+
+@cocotb.test()
+async def test_barrier_aw_register(dut):
+    """A second barrier AW is taken into the AW register and waits there while the first is pending."""
+    env = await make_env(dut, seed=39)
+    env.p_w_gap = 0.0
+    env.bar_hold = True
+    first = [read_barrier(env, rid=8), write_barrier(env, wid=8)]
+    second = [read_barrier(env, rid=9), write_barrier(env, wid=9)]
+    behind = env.write(WNS, addr=addr_in(0, 330), wid=10)
+    last = env.write(WNS, addr=addr_in(1, 331), wid=11)
+    await env.run(80, until_idle=False)
+    if not getattr(first[1], "aw_done", False) or not getattr(second[1], "aw_done", False):
+        env.error("a barrier AW was not taken at the port")
+    if not getattr(behind, "aw_done", False) or getattr(last, "aw_done", False):
+        env.error("the AW register did not take exactly one write behind the second barrier AW")
+    if int(dut.o_awready.value):
+        env.error("AWREADY high with both entries of the AW register in use")
+    if behind.wbeats_sent:
+        env.error("a write in the AW register had W beats taken")
+    env.bar_hold = False
+    await env.run()
+    released = [getattr(pair[1], "release_cycle", None) for pair in (first, second)]
+    if None in released or len(env.bar_log) != 2 or released[1] <= released[0]:
+        env.error(f"barrier pairs released in cycles {released}, expected the first and then the second")
+    if getattr(behind, "present_cycle", -1) <= max(env.bar_log, default=0) or not last.delivered:
+        env.error("a write behind the second barrier entered the fabric before it completed")
+    dut._log.info("barrier AW register: pairs released at %s, write behind presented at %s",
+                  env.bar_log, getattr(behind, "present_cycle", None))
     env.finish()
