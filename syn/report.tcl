@@ -196,6 +196,24 @@ if {$::env(DESIGN_NAME) eq "zci_top"} {
     -to [get_pins -hierarchical */raddr_in*]
 }
 
+# Time the master's inputs of a port, each channel on its own
+if {$::env(DESIGN_NAME) in {zci_ace_port zci_lite_port}} {
+  foreach {channel pattern} {
+    AR {i_ar*} AW {i_aw*} W {i_w*} "R and B ready" {i_rready i_bready}
+    "RACK and WACK" {i_rack i_wack} "AC ready, CR and CD" {i_acready i_cr* i_cd*}
+  } {
+    set inputs {}
+    foreach port [get_ports -quiet $pattern] {
+      if {![regexp {_req_ready|_timeout|^i_wbuf|^i_cd_} [get_full_name $port]]} {
+        lappend inputs $port
+      }
+    }
+    if {[llength $inputs] > 0} {
+      report_crossing "from the $channel inputs of the master" -from $inputs
+    }
+  }
+}
+
 # Show the worst path in full
 puts "report: worst path"
 report_checks -path_delay max -format full -fields {fanout cap slew} -digits 1
