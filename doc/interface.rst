@@ -597,14 +597,14 @@ Acceptance
 A port can take one AR and one AW per cycle. Every port has a write buffer of
 16 lines of four beats.
 
-An ACE port takes each AR and AW into an input register of two entries, and
-ARREADY and AWREADY are high while that register has an entry free. The port
-decides on a request only once it is at the head of the register, which is at
-the earliest in the cycle after its handshake, so none of its decisions depends
-on the AR or AW inputs of the same cycle. A request that cannot be taken yet
-waits in the register, and the request behind it waits too. The register adds
-one cycle to every ACE request. On an idle port an AR reaches the fabric two
-cycles after its handshake.
+Every port, ACE and ACE-Lite, takes each AR and AW into an input register of
+two entries, and ARREADY and AWREADY are high while that register has an entry
+free. The port decides on a request only once it is at the head of the
+register, which is at the earliest in the cycle after its handshake, so none of
+its decisions depends on the AR or AW inputs of the same cycle. A request that
+cannot be taken yet waits in the register, and the request behind it waits too.
+The register adds one cycle to every request. On an idle port an AR reaches the
+fabric two cycles after its handshake.
 
 The read side of an ACE port takes an AR from its register when a read slot is
 free and its checker event has room. A DVM Complete may take any of the 19
@@ -620,18 +620,21 @@ taken while normal writes wait for trackers. An Evict and a locally answered
 write need no line. A barrier AW waits in the register while another barrier AW
 half is pending, and every other AW is taken at once.
 
-On an ACE-Lite port, ARREADY is registered and is high when a read slot will be
-free. AWREADY is registered too and is high only when a slot and write buffer
-room are certain for the AW being offered. In the cycle after an AW handshake
-the next AW is not known yet, so AWREADY stays high only while the buffer has
-room for two lines, the most an ACE-Lite AW needs at once. Otherwise AWREADY
-rises one cycle later for the AW being offered. While a barrier AW half is
-pending, the port takes an AW at most every other cycle, because AWREADY must
-then also know whether the AW being offered passes the barrier. An ACE-Lite port
-takes an AW when one buffer line is free, or two for a WRAP burst that starts
-inside a line and crosses one, because that burst comes back to its first line
-last. It takes each further line as the burst's W data reaches it, so a long
-burst runs through the buffer line by line.
+On an ACE-Lite port the read and write sides have registered readies, so each
+decides one cycle ahead whether it can take the request at the head of its
+register. The read side takes an AR when a read slot will be free and its
+checker event has room. The write side takes an AW from its register only when
+a slot and write buffer room are certain for that AW. In the cycle after it has
+taken an AW the next one is not known yet, so it takes the next AW at once only
+while the buffer has room for two lines, the most an ACE-Lite AW needs at once.
+Otherwise it takes the AW at the head one cycle later. While a barrier AW half
+is pending, the write side takes an AW at most every other cycle, because it
+must then also know whether the AW at the head passes the barrier, and a second
+barrier AW waits at the head until the first completes. An ACE-Lite port takes
+an AW when one buffer line is free, or two for a WRAP burst that starts inside a
+line and crosses one, because that burst comes back to its first line last. It
+takes each further line as the burst's W data reaches it, so a long burst runs
+through the buffer line by line.
 
 Once an AW has been taken, its W beats never wait for the fabric, except that a
 beat of an ACE-Lite burst that needs a new line waits until a piece already
@@ -644,20 +647,20 @@ therefore never invalidates other copies for data that may never come.
 
 When the last W beat of an AW has not been taken WDATA_TIMEOUT cycles after the
 write side took the AW, the port logs ``WDATA_TIMEOUT`` on channel W and cancels
-the write. A last beat taken in exactly that cycle is on time. On an ACE-Lite
-port the write side takes the AW at its handshake, and on an ACE port from the
-input register, one cycle after the handshake when there is room, so the count
-never includes cycles in which the port could not take the W beats. The beats
-already taken are dropped, the pieces of an ACE-Lite burst that have already
-entered the fabric complete, and the write gets SLVERR (or the worse response of
-such a piece) in its same-ID B order without waiting for the missing beats. A
+the write. A last beat taken in exactly that cycle is on time. The write side
+takes the AW from the input register, one cycle after the handshake when there
+is room, so the count never includes cycles in which the port could not take
+the W beats. The beats already taken are dropped, the pieces of an ACE-Lite
+burst that have already entered the fabric complete, and the write gets SLVERR
+(or the worse response of such a piece) in its same-ID B order without waiting
+for the missing beats. A
 cancelled WriteBack, WriteClean or WriteEvict is reported with its line to the
 trackers, and a tracker that waits for it in the write-pending bypass answers
 SLVERR and poisons the line. The write no longer counts as pending for snoops. A
 quarantine cancels every write whose W data is incomplete in the same way,
 without a syndrome, while writes whose data is complete still enter the fabric.
-A request still in the input register of an ACE port when the quarantine starts
-is new to its channel and is answered like a request that arrives in quarantine,
+A request still in the input register of a port when the quarantine starts is
+new to its channel and is answered like a request that arrives in quarantine,
 and a WriteBack, WriteClean or WriteEvict among them that counted as pending is
 reported as cancelled.
 

@@ -92,18 +92,21 @@ The read channel of both port kinds is ``zci_port_rd``, which joins
 slot release) and ``zci_port_rd_engine`` (present beats, beat pick, issue and R
 queues, R acceptance timeout), and keeps the barrier and DVM logic itself.
 
-An ACE port takes AR and AW into a ``zci_port_slice`` each, a register of two
+Every port takes AR and AW into a ``zci_port_slice`` each, a register of two
 entries whose ready is a flop that is high while the second entry is empty. The
-read and write channels see only the head entry, so the checker, the slot
-choice, the buffer room and ``o_dvm_cpl`` start from flops and not from the port
-inputs, which arrive late in the cycle. The AR register feeds ``zci_port_rd``
-through an ordinary valid and ready pair, and the read side's registered ready
-looks at the AR at the head just as the ACE-Lite read side looks at the AR on
-its inputs. The AW register sits in ``zci_port_wr_aw`` inside ``zci_port_wr``,
-which takes the head entry in the cycle its decision is made (``alloc``). A
-request in either register keeps the port from counting as drained, so a request
-taken in quarantine is never carried into the fabric after a release. The
-ACE-Lite port has no such registers.
+read and write channels see only the head entry, so the checker, the read
+split, the slot choice, the buffer room and ``o_dvm_cpl`` start from flops and
+not from the port inputs, which arrive late in the cycle. The AR register feeds
+``zci_port_rd`` through an ordinary valid and ready pair, and the read side's
+registered ready looks at the AR at the head. On an ACE port the AW register
+sits in ``zci_port_wr_aw`` inside ``zci_port_wr``, which takes the head entry
+in the cycle its decision is made (``alloc``), because the raw AW is decoded
+there for write-pending snoops. On an ACE-Lite port both registers sit in
+``zci_lite_port``, and the AW register feeds ``zci_port_wr`` through a valid
+and ready pair, with the write side's registered AWREADY looking at the AW at
+the head. A request in either register keeps the port from counting as
+drained, so a request taken in quarantine is never carried into the fabric
+after a release.
 
 Conventions between units
 -------------------------
@@ -317,8 +320,8 @@ by the lines of that cycle's AW and registered. The next AW's line count from
 the checker then only selects one registered bit. Normal writes may fill 15
 lines and memory-update writes all 16. Every line that an ACE write touches is
 promised when its AW is taken, so an ACE W beat never waits for a line. The
-ACE-Lite port keeps its registered AWREADY, which needs room for its largest
-AW after a handshake.
+ACE-Lite write side keeps its registered ready, which needs room for its largest
+AW in the cycle after it has taken one.
 
 An AW counts as write-pending for snoops while it is offered on the inputs,
 while it waits in either entry of the AW register, and while its slot is open.
@@ -326,19 +329,19 @@ For the inputs, a second checker decodes the raw AW, and its answer is kept
 with the entry in the register.
 
 A barrier AW half takes a write slot in its same-ID chain and no buffer line,
-and it never enters the fabric. The port keeps at most one pending. On an ACE
-port the next barrier AW waits at the head of the AW register until the pending
-one completes, and an ACE-Lite port holds AWREADY low for it. A normal write
-taken after it waits at the head of the normal write queue, except an Evict,
-while WriteBack, WriteClean and WriteEvict go on through their own queue. When
-the half is taken, ``zci_port_wr_bar`` notes every slot open at that moment and
-forgets each one as it frees. Its ready is registered and rises once every noted
-slot has all its completions, was answered by the port, or was cancelled. A slot
-still collecting W data, or with line pieces not yet sent, is not complete, so a
-barrier never passes a write that has not entered the fabric. On the done pulse
-the barrier slot completes and its B goes out in same-ID order, with the
-response the pairing gives (OKAY, or DECERR for a failed pair). A quarantine
-completes the pending half at once.
+and it never enters the fabric. The port keeps at most one pending. On both port
+kinds the next barrier AW waits at the head of the AW register until the pending
+one completes, on an ACE-Lite port because its write side holds its ready low
+for it. A normal write taken after it waits at the head of the normal write
+queue, except an Evict, while WriteBack, WriteClean and WriteEvict go on through
+their own queue. When the half is taken, ``zci_port_wr_bar`` notes every slot
+open at that moment and forgets each one as it frees. Its ready is registered
+and rises once every noted slot has all its completions, was answered by the
+port, or was cancelled. A slot still collecting W data, or with line pieces not
+yet sent, is not complete, so a barrier never passes a write that has not
+entered the fabric. On the done pulse the barrier slot completes and its B goes
+out in same-ID order, with the response the pairing gives (OKAY, or DECERR for a
+failed pair). A quarantine completes the pending half at once.
 
 A barrier AR half takes a normal read slot in its same-ID chain and a place in
 the presentation order, but it never reaches the output register. Barrier
@@ -384,14 +387,14 @@ port. The ACE read slot table has ``ACE_RD_SLOTS + DVM_CPL_SLOTS`` slots. A
 normal AR, or the next piece of a read split, takes a slot only while fewer than
 ``ACE_RD_SLOTS`` normal slots are open. A DVM Complete may take any free slot,
 even while a split of another ID is running, in which case the split waits for
-one cycle. The read side's ready is registered and looks at the AR being
-offered, which on an ACE port is the head of the AR register, so in the cycle
-after it takes an AR it admits only a normal AR. From the cycle ``i_quar`` is
-high, the pending barrier half and every DVM message of the port complete at
-once, ``o_dvm_valid`` and ``o_bar_ready`` fall in the next cycle, and the
-responses are dropped with the other open responses. Both are flops or come from
-flops only, so no path runs from ``i_quar`` to an output of the port, and a done
-pulse that answers a ready seen in the first quarantine cycle is ignored.
+one cycle. The read side's ready is registered and looks at the AR at the head
+of the AR register, so in the cycle after it takes an AR it admits only a normal
+AR. From the cycle ``i_quar`` is high, the pending barrier half and every DVM
+message of the port complete at once, ``o_dvm_valid`` and ``o_bar_ready`` fall
+in the next cycle, and the responses are dropped with the other open responses.
+Both are flops or come from flops only, so no path runs from ``i_quar`` to an
+output of the port, and a done pulse that answers a ready seen in the first
+quarantine cycle is ignored.
 
 From the cycle ``i_quar`` is high, the read side of a port answers every new AR
 with SLVERR and its beat count and logs no event. Beats of reads accepted before
@@ -891,12 +894,11 @@ Request path
 ~~~~~~~~~~~~
 
 An AR or AW is checked and decoded in the port, takes a slot and is presented to
-the arbiter one cycle later. On an ACE port this starts in the cycle after the
-handshake, from the head of the input register, and on an ACE-Lite port in the
-cycle of the handshake. Requests answered locally never leave the port. The
-arbiter registers the grant, and the tracker allocates in the cycle the
-allocation register is valid. Tracker allocation does not wait for the CAM, so
-write data always has a line buffer line to move into.
+the arbiter one cycle later. On every port this starts in the cycle after the
+handshake, from the head of the input register. Requests answered locally never
+leave the port. The arbiter registers the grant, and the tracker allocates in
+the cycle the allocation register is valid. Tracker allocation does not wait for
+the CAM, so write data always has a line buffer line to move into.
 
 Lookup pipeline
 ~~~~~~~~~~~~~~~

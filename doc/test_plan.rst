@@ -220,11 +220,16 @@ Flows and interface rules
    * - F-19
      - AW and AR taken every cycle while the port has room, as the interface
        specification gives it under Acceptance, each ACE write reserving only
-       its own lines, and WriteBacks of distinct lines keeping the W channel
-       busy at least 90% of cycles when the fabric takes them at once
+       its own lines, WriteBacks of distinct lines keeping the W channel
+       busy at least 90% of cycles when the fabric takes them at once, a second
+       barrier AW and the write behind it held in the AW register of an
+       ACE-Lite port with AWREADY low, and an AR and an AW caught in the input
+       registers of an ACE-Lite port by a quarantine answered locally
      - ``tb_ace_port.test_aw_every_cycle``, ``tb_lite_port.test_aw_every_cycle``,
        ``tb_ace_port.test_write_buffer_own_length``,
-       ``tb_ace_port.test_write_stream``
+       ``tb_ace_port.test_write_stream``,
+       ``tb_lite_port.test_barrier_aw_register``,
+       ``tb_lite_port.test_quarantine_input_registers``
      - covered
    * - F-20
      - Filter stale window, SECDED correct and scrub, degraded flag written

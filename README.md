@@ -47,9 +47,11 @@ Software sees the registers through `sw/zci_regs.h`.
   snoops, ECC counters and interrupt, and DEGRADED_CLEAR.
 - Port checkers that answer illegal encodings, types not allowed on the port and
   malformed bursts locally with DECERR or SLVERR and the right beat count.
-- Write buffers of 16 lines in register files. An ACE port takes AR and AW into
-  input registers and reserves buffer lines by each write's own length, keeping
-  one line for memory-update writes, so WriteBacks stream back to back.
+- Input registers for AR and AW on every port, ACE and ACE-Lite, so no port
+  decision starts from the AR or AW inputs.
+- Write buffers of 16 lines in register files. An ACE port reserves buffer lines
+  by each write's own length, keeping one line for memory-update writes, so
+  WriteBacks stream back to back.
 - Timeouts on every wait on an outside master (CR and CD, RACK, WACK, R and B
   acceptance, W data), each logging a syndrome and quarantining the port by
   POLICY. A quarantined port answers locally, drops its responses, cancels its
@@ -228,6 +230,16 @@ snoop channel's CD valid and the split-write done pick were registered gave
 acknowledge timeout that waits for fault queue room was added after this run
 and was not timed.
 
+`zci_lite_port` synthesized alone (`synth SYN_DESIGN=zci_lite_port`) meets
+timing with a worst setup slack of +16.7 ps and no negative endpoint, in 70,317
+cells, 10,232 flops and 9,718.2 um2. The worst path runs from the line buffer
+notices (`i_note`) into the read slot table. The AR and AW inputs end in the
+input registers with +1,062.8 ps and +1,068.2 ps, the W inputs have +347.3 ps
+into the write side's ready, and RREADY and BREADY +804.6 ps. The same run on
+the RTL without the input registers gave +44.2 ps, with +47.6 ps from `i_arlen`
+into the R engine and +56.7 ps from `i_awlen` into AWREADY, in 69,743 cells and
+9,920 flops. `make synth-hier` was not run again with the input registers.
+
 Each unit is laid out on its own (`make pnr SYN_DESIGN=<unit>`). The driving
 unit may use 40% of the 2,222 ps period up to its output port and the receiving
 unit 60% from its input port, so a path between units is timed in full, and
@@ -271,12 +283,13 @@ A test named here is run by `make test` and reported as an expected failure.
 | Item | Reason |
 |---|---|
 | Whole-design timing | `make synth-hier` misses 450 MHz before placement: the tracker decision register `a3_r` reaches the completion state of every entry through two unbuffered nets of fanout 130 and 64 at -856.9 ps, and the arbiter's allocation request reaches every entry at -260.5 ps; the change tried was the registered monitor-clear and bypass-end picks, the log-depth pickers and the allocation flags decided before the select, which removed the -403.8 ps monitor-clear group and the `valid_r` to `done_r` group; registering the decision broadcast or giving each group of entries its own copy is not done yet (`synth-hier`) |
+| ACE-Lite notice path margin | in `zci_lite_port` synthesized alone the path from the line buffer notices (`i_note`) into the read slot table (`u_rd.u_slots.o_wait`) has +16.7 ps, against +44.2 ps on the RTL before the AR and AW input registers, although that path did not change; the margin moves with synthesis and may not survive placement (`synth SYN_DESIGN=zci_lite_port`) |
 | Tracker allocation fan-out | the arbiter's allocation request drives all 64 entries of a slice through unbuffered nets, -260.5 ps at the top level before placement (`synth-hier`); a per-group copy of the request is not done yet |
 | Beat-read pass-through | the port's registered beat request passes through the reader pick of `zci_resp` to the line buffer read address in one cycle; the unit SDC now budgets that path 35/30/35 across the three units, and `zci_resp` has not been laid out again with it (+1,227.0 ps at the top level before placement, `synth-hier`) |
 | Layout | no unit finished layout: `zci_sf` met setup (+3.32 ps at WC) and hold (+20.19 ps at BC) after global route and was stopped in detailed routing with 3,640 violations left after the first pass, because the machine was needed for whole-design synthesis and CI; the other units were not laid out (`pnr SYN_DESIGN=zci_sf`) |
 | Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded, because the invariants that bound the age of a tracker in each step of its flow are not written. The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
 | Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks passed the `hazard` task to 17 cycles and the `retire` task, and `hazard_unbounded` proves it safe at 4 trackers without write-pending answers. The decision already checks every lock taken before its own cycle, and a lock taken in that cycle by another victim take has put an eviction tracker or the hand-over tracker on the same line, which the line compare catches. No filter answer exposes the copy, so no proof needs the lock term, and the lock rule rests on the concurrent assertion `a_victim_way_unlocked` in simulation. A registered decision broadcast or lock mask can change this |
-| Barrier cost | a memory barrier waits for the completion of every earlier transaction, as a synchronization barrier does, which is later than the point at which they become observable; while a barrier AW half is pending an ACE-Lite port takes AWs every other cycle, and on both port kinds a second barrier AW waits until the first completes, on an ACE port at the head of its AW register with the AWs behind it |
+| Barrier cost | a memory barrier waits for the completion of every earlier transaction, as a synchronization barrier does, which is later than the point at which they become observable; while a barrier AW half is pending the write side of an ACE-Lite port takes AWs from its AW register every other cycle, and on both port kinds a second barrier AW waits at the head of the AW register, with the AWs behind it, until the first completes |
 | Barrier pairing queue | a lone barrier half from a faulty master holds a pairing queue entry for ACK_TIMEOUT cycles; with ACK_TIMEOUT = 0 four such halves stop that channel of the port until quarantine (found by reasoning, not tested) |
 | DVM cost | each DVM message takes one extra cycle in the barrier and DVM unit, which registers its decode before taking it, and the fabric forwards one DVM message at a time |
 | Held response before local answers | the local answers a quarantined port gives wait behind an R beat or B it holds, so a master that takes neither before or after its reset keeps the port from draining and the release waits, as it already does for the local answers alone (found by reasoning, not tested) |
