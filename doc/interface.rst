@@ -1305,5 +1305,5 @@ Figure             Target         Measured                 Test
 ================== ============== ======================== ==============================
 Miss latency       18 + L         14 + L                   ``test_latency``
 Dirty-hit latency  22 + d         21 + d                   ``test_latency``
-Channel busy       90% each port  99.2% and 94.5%          ``test_throughput``
+Channel busy       90% each port  99.2% and 94.8%          ``test_throughput``
 ================== ============== ======================== ==============================

@@ -41,7 +41,7 @@ Targets and properties
      - ReadNoSnoop and ReadOnce streams from the four ACE-Lite ports keep both
        memory R channels busy 90% of 20,000 cycles with L = 100
      - ``ThroughputTest``
-     - covered, 99.2% and 94.5%
+     - covered, 99.2% and 94.8%
    * - T-4
      - One port driven by a fault-injecting master, the other seven finish with
        no mismatch or hang, 95% of faults logged with the right syndrome, misses
@@ -1067,8 +1067,10 @@ runs after the notice change, since ``make coverage`` does not print them.
 ``LatencyTest`` runs with a memory latency L of 20 cycles and a snooped delay
 d of 10 cycles: on every ACE port and both slices the miss takes 34 cycles
 (14 + L, limit 38) and the dirty hit 31 cycles (21 + d, limit 32).
-``ThroughputTest`` keeps the two memory R channels busy 99.2% and 94.5% of
-20,000 cycles. ``ContainmentAceTest`` logged 50 of 50 injected faults with the
+``ThroughputTest`` keeps the two memory R channels busy 99.2% and 94.8% of
+20,000 cycles, measured again after the ACE-Lite input registers were added,
+as were the figures of ``ContainmentLiteTest`` and ``QosTest`` below, which
+did not change. ``ContainmentAceTest`` logged 50 of 50 injected faults with the
 right syndrome and ``ContainmentLiteTest`` 55 of 55, with no mismatch or hang
 on the other ports. ``QosTest`` measured 64 cycles of extra wait for the
 low-QoS port with QOS_AGE = 64, and ``QosWriteTest`` 75 to 76 cycles for

@@ -127,13 +127,13 @@ each row is the one that measured it.
 |---|---|---|---|
 | Miss latency, idle fabric (`test_latency`) | 18 cycles + L | 15 cycles + L, one cycle of it in the ACE AR input register | `test` |
 | Dirty-hit latency, idle fabric (`test_latency`) | 22 cycles + d | 22 cycles + d, one cycle of it in the ACE AR input register | `test` |
-| Memory R channel busy, ACE-Lite read streams, L = 100, 20,000 cycles (`test_throughput`) | 90% on each port | 99.2% and 94.5% | `test` |
+| Memory R channel busy, ACE-Lite read streams, L = 100, 20,000 cycles (`test_throughput`) | 90% on each port | 99.2% and 94.8% | `test` |
 | Containment, faults logged with the right syndrome, one faulty ACE port (`test_containment_ace`) | 95% | 50 of 50 (100%), no data mismatch or hang on the other seven ports | `test` |
 | Containment, faults logged with the right syndrome, one faulty ACE-Lite port (`test_containment_lite`) | 95% | 55 of 55 (100%), no data mismatch or hang on the other seven ports | `test` |
-| Wait of a low-QoS request under high-QoS saturation (`test_qos`) | at most QOS_AGE + 15 cycles at the arbiter | 64 cycles over the idle latency with QOS_AGE = 64, and shares of 0.143, 0.285 and 0.571 for weights 1, 2 and 4 | `test` |
+| Wait of a low-QoS request under high-QoS saturation (`test_qos`) | at most QOS_AGE + 15 cycles at the arbiter | 64 cycles over the idle latency with QOS_AGE = 64, and shares of 0.143, 0.286 and 0.572 for weights 1, 2 and 4 | `test` |
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
-| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 69 rows, at least three on every unit; on this release the 28 rows of `zci_ace_port`, `zci_regs`, `zci_lite_port` and `zci_trk`, whose RTL changed, were run: 27 killed and M07 proved equivalent with eqy, as the table says (`mutants MUTANT_ARGS="--units zci_ace_port zci_regs zci_lite_port zci_trk"`); M14 and M22, whose lines moved to `zci_port_wr_slots.sv` and `zci_port_wr_resp.sv` when the write channel was split, were run again at their new lines and killed (`dv/mutants/run.py --only`); the rows of the other units were not run again; the previous release gave 65 killed, 3 proved equivalent with eqy and 1 waived survivor (M19) | `mutants` |
+| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 69 rows, at least three on every unit; on this release the 28 rows of `zci_ace_port`, `zci_regs`, `zci_lite_port` and `zci_trk`, whose RTL changed, were run: 27 killed and M07 proved equivalent with eqy, as the table says (`mutants MUTANT_ARGS="--units zci_ace_port zci_regs zci_lite_port zci_trk"`); M14 and M22, whose lines moved to `zci_port_wr_slots.sv` and `zci_port_wr_resp.sv` when the write channel was split, were run again at their new lines and killed (`dv/mutants/run.py --only`); M52 and M70 of `zci_lite_port`, whose lines were rewritten when the port took its AR and AW into input registers, were drawn again on the new lines, and they and M53 were run and killed (`dv/mutants/run.py --only`); the rows of the other units were not run again; the previous release gave 65 killed, 3 proved equivalent with eqy and 1 waived survivor (M19) | `mutants` |
 | Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way) | proved | proved unbounded by k-induction at 4 trackers and 2 lines, with the chain, lookup and filter-model invariants proved in the same run, but without write-pending answers and cancelled writes. Bounded to depth 14 at 8 trackers and 4 lines with every answer. See the known issues | `prove` |
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded | `prove` |
 | Line and branch coverage of every unit | 90% of each | 13 of 14 units: the others at 98.5% of lines and 97.5% of branches or more, and `zci_sf` at 90.9% of lines and 87.5% of branches, short by the constant ECC functions that Verilator counts but never runs; `zci_top`, `zci_lite_port` and `zci_trk_cam_line` hold no line or branch point. The run took the 188 tests of `make test` (186 passed, and `test_late_snoop` and `test_eviction_write_error_sets` were expected failures) in 85 minutes on three workers of a shared machine, and the six tests of `test_top_cov.py` were then run with `COVERAGE_TESTS`, which raised `zci_trk` from 98.5% to 98.9% of lines and from 97.5% to 97.7% of branches. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
