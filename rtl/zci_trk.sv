@@ -296,7 +296,10 @@ module zci_trk
   trk_t       alloc_bypass_target;
   logic       alloc_mu;
   logic       alloc_normal;
+  // Read by the assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       evict_free;
+  /* verilator lint_on UNUSEDSIGNAL */
   trk_vec_t   snp_match;
   ace_mask_t  snp_record_wb;
   ace_mask_t  snp_record_wc;
@@ -693,6 +696,9 @@ module zci_trk
   // Take a second free tracker for the eviction, leaving the memory-update reserve alone.
   // The room for each kind of allocation comes from the counters alone, so that the
   // allocation only selects one and no arithmetic follows the request into the victim check.
+  // Each flag needs a free tracker left after the allocation, so it implies the CAM's free
+  // flag. That flag is left out, because it puts the search over every valid bit in front
+  // of the victim decision.
   logic [ALLOC_KINDS-1:0] evict_room_kind;
 
   always_comb begin
@@ -705,8 +711,8 @@ module zci_trk
     evict_room_kind[ALLOC_MU] = int'(free_cnt_r) - 1 > reserve_after_mu;
   end
 
-  assign evict_room = evict_free && (!i_alloc_valid ? evict_room_kind[ALLOC_NONE] :
-      alloc_mu ? evict_room_kind[ALLOC_MU] : evict_room_kind[ALLOC_NORMAL]);
+  assign evict_room = !i_alloc_valid ? evict_room_kind[ALLOC_NONE] :
+      alloc_mu ? evict_room_kind[ALLOC_MU] : evict_room_kind[ALLOC_NORMAL];
 
   assign evict_sel = evict_go ? evict_onehot : '0;
 
@@ -1086,6 +1092,8 @@ module zci_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    evict_room == (evict_free && int'(free_cnt_r) - int'(i_alloc_valid) >
                    ((mu_after < RESERVE_MU) ? RESERVE_MU - mu_after : 0)));
+  a_evict_room_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) evict_room |-> evict_free);
   for (genvar t = 0; t < TRACKERS; t++) begin : g_age
     a_retire_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(age_r[t]) < AGE_LIMIT);
