@@ -180,14 +180,14 @@ module zci_trk
   trk_vec_t                  lkp_apply;
   group_vec_t                lkp_cmd_valid_r;
   group_cmd_t                lkp_cmd_r;
-  group_cmd_t                victim_cmd_group;
+  group_cmd_t                victim_cmd_copy;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_entry
     trk_cmd_t entry_cmd[CMD_SRCS];
 
     // Take the lookup decision from the registered copy of this group
     assign entry_cmd[CMD_LKP] = lkp_cmd_r[t>>CMD_GROUP_W];
-    assign entry_cmd[CMD_VICTIM] = victim_cmd_group[t>>CMD_GROUP_W];
+    assign entry_cmd[CMD_VICTIM] = victim_cmd_copy[t>>CMD_GROUP_W];
     assign entry_cmd[CMD_SNOOP] = cmd[CMD_SNOOP];
 
     assign cmd_sel[t][CMD_LKP] = lkp_cmd_valid_r[t>>CMD_GROUP_W] &&
@@ -755,7 +755,7 @@ module zci_trk
   // allocation, so one net of it into all 64 entries is too slow for the cycle.
   always_comb begin
     for (int g = 0; g < CMD_GROUPS; g++) begin
-      victim_cmd_group[g] = ((cmd[CMD_VICTIM].trk >> CMD_GROUP_W) == trk_t'(g)) ?
+      victim_cmd_copy[g] = ((cmd[CMD_VICTIM].trk >> CMD_GROUP_W) == trk_t'(g)) ?
           cmd[CMD_VICTIM] : '0;
     end
   end
@@ -1150,7 +1150,7 @@ module zci_trk
   for (genvar t = 0; t < TRACKERS; t++) begin : g_victim_copy
     a_victim_copy_equal :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     cmd_sel[t][CMD_VICTIM] |-> victim_cmd_group[t>>CMD_GROUP_W] == cmd[CMD_VICTIM]);
+                     cmd_sel[t][CMD_VICTIM] |-> victim_cmd_copy[t>>CMD_GROUP_W] == cmd[CMD_VICTIM]);
   end
   a_lkp_cmd_one_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lkp_cmd_valid_r));
