@@ -181,6 +181,7 @@ module zci_trk
   group_vec_t                lkp_cmd_valid_r;
   group_cmd_t                lkp_cmd_r;
   group_cmd_t                victim_cmd_copy;
+  group_cmd_t                snoop_cmd_copy;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_entry
     trk_cmd_t entry_cmd[CMD_SRCS];
@@ -188,7 +189,7 @@ module zci_trk
     // Take the lookup decision from the registered copy of this group
     assign entry_cmd[CMD_LKP] = lkp_cmd_r[t>>CMD_GROUP_W];
     assign entry_cmd[CMD_VICTIM] = victim_cmd_copy[t>>CMD_GROUP_W];
-    assign entry_cmd[CMD_SNOOP] = cmd[CMD_SNOOP];
+    assign entry_cmd[CMD_SNOOP] = snoop_cmd_copy[t>>CMD_GROUP_W];
 
     assign cmd_sel[t][CMD_LKP] = lkp_cmd_valid_r[t>>CMD_GROUP_W] &&
         lkp_cmd_r[t>>CMD_GROUP_W].trk == trk_t'(t);
@@ -808,6 +809,14 @@ module zci_trk
       .o_bydone_take  (bydone_take)
   );
 
+  // Give each group of entries its own copy of the snoop result decision, as for the victim
+  // decision, because it comes from the state of the tracker it names
+  always_comb begin
+    for (int g = 0; g < CMD_GROUPS; g++) begin
+      snoop_cmd_copy[g] = ((cmd[CMD_SNOOP].trk >> CMD_GROUP_W) == trk_t'(g)) ? cmd[CMD_SNOOP] : '0;
+    end
+  end
+
   // Requests towards the other units
   zci_trk_issue #(
       .TRACKERS(TRACKERS)
@@ -1151,6 +1160,9 @@ module zci_trk
     a_victim_copy_equal :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      cmd_sel[t][CMD_VICTIM] |-> victim_cmd_copy[t>>CMD_GROUP_W] == cmd[CMD_VICTIM]);
+    a_snoop_copy_equal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     cmd_sel[t][CMD_SNOOP] |-> snoop_cmd_copy[t>>CMD_GROUP_W] == cmd[CMD_SNOOP]);
   end
   a_lkp_cmd_one_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lkp_cmd_valid_r));
