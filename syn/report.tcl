@@ -134,47 +134,84 @@ proc group_name {name} {
   return $name
 }
 
+# Count the paths by group, keeping the worst slack of each
+proc group_paths {paths} {
+  set groups {}
+  foreach path $paths {
+    set slack [get_property $path slack]
+    set start [get_full_name [get_property $path startpoint]]
+    set end [get_full_name [get_property $path endpoint]]
+    set units [list [unit_of $start] [unit_of $end]]
+    regsub -all {\[[0-9]+\]} $units {[*]} units
+    set key [list {*}$units [group_name $start] [group_name $end]]
+    if {[dict exists $groups $key]} {
+      dict with groups $key {
+        incr endpoints
+      }
+    } else {
+      dict set groups $key [dict create slack $slack endpoints 1]
+    }
+  }
+  return $groups
+}
+
+proc count_failing {paths} {
+  set failing 0
+  foreach path $paths {
+    if {[get_property $path slack] < 0} {
+      incr failing
+    }
+  }
+  return $failing
+}
+
+# Show the first groups, which come in order of slack
+proc show_groups {groups limit} {
+  set shown 0
+  foreach {key value} $groups {
+    if {$shown == $limit} {
+      break
+    }
+    lassign $key start_unit end_unit start end
+    puts [format "  %8.1f %6d  %-18s %-18s %s -> %s" [dict get $value slack] \
+      [dict get $value endpoints] $start_unit $end_unit $start $end]
+    incr shown
+  }
+  require {$shown > 0} "the list of path groups"
+}
+
 set paths [find_timing_paths -path_delay max -group_path_count 20000 \
   -endpoint_path_count 1 -sort_by_slack]
 require {[llength $paths] > 0} "the endpoint paths"
-set groups {}
-set failing 0
-foreach path $paths {
-  set slack [get_property $path slack]
-  if {$slack < 0} {
-    incr failing
-  }
-  set start [get_full_name [get_property $path startpoint]]
-  set end [get_full_name [get_property $path endpoint]]
-  set units [list [unit_of $start] [unit_of $end]]
-  regsub -all {\[[0-9]+\]} $units {[*]} units
-  set key [list {*}$units [group_name $start] [group_name $end]]
-  if {[dict exists $groups $key]} {
-    dict with groups $key {
-      incr endpoints
-    }
-  } else {
-    dict set groups $key [dict create slack $slack endpoints 1]
-  }
-}
-puts "report: $failing of [llength $paths] worst endpoints have negative setup slack"
+puts "report: [count_failing $paths] of [llength $paths] worst endpoints have negative setup slack"
 # Show ten groups, or as many as ZCI_PATH_GROUPS asks for
 set group_limit 10
 if {[info exists ::env(ZCI_PATH_GROUPS)]} {
   set group_limit $::env(ZCI_PATH_GROUPS)
 }
 puts "report: $group_limit worst path groups (slack ps, endpoints, start unit, end unit, from, to)"
-set shown 0
-foreach {key value} $groups {
-  if {$shown == $group_limit} {
-    break
-  }
-  lassign $key start_unit end_unit start end
-  puts [format "  %8.1f %6d  %-18s %-18s %s -> %s" [dict get $value slack] \
-    [dict get $value endpoints] $start_unit $end_unit $start $end]
-  incr shown
+show_groups [group_paths $paths] $group_limit
+
+# List a unit's paths between its own registers too. The input budgets make the
+# paths from its ports the worst into most endpoints, and these would hide the
+# internal paths, which are timed as they are at the top level.
+if {$::env(DESIGN_NAME) ne "zci_top"} {
+  set reg_from [all_registers -clock_pins]
+  set reg_to [all_registers -data_pins]
+  set reg_paths [find_timing_paths -path_delay max -from $reg_from -to $reg_to \
+    -group_path_count 20000 -endpoint_path_count 1 -sort_by_slack]
+  require {[llength $reg_paths] > 0} "the register-to-register paths"
+  puts "report: worst register-to-register setup slack\
+    [format %.1f [get_property [lindex $reg_paths 0] slack]] ps"
+  puts "report: [count_failing $reg_paths] of [llength $reg_paths] worst register-to-register\
+    endpoints have negative setup slack"
+  puts "report: $group_limit worst register-to-register path groups\
+    (slack ps, endpoints, start unit, end unit, from, to)"
+  show_groups [group_paths $reg_paths] $group_limit
+  puts "report: worst register-to-register path"
+  report_checks -path_delay max -from $reg_from -to $reg_to -format full \
+    -fields {fanout cap slew} -digits 1
 }
-require {$shown > 0} "the list of path groups"
 
 # Time the paths that cross units
 proc report_crossing {what args} {
