@@ -928,6 +928,15 @@ wait for snoops. Assertions check that in that cycle the entry is not looked up
 again, gets no grant, read beat, bypass start or allocation, receives no snoop
 or victim decision, and that no victim is taken on the way the decision locks.
 
+The victim decision and the snoop result decision are applied by the entries in
+their own cycle. The victim decision depends on the allocation of that cycle,
+and the snoop result decision on the state of the tracker that it names, so
+both arrive late in the cycle. Each group of 16 entries receives its own copy of
+both decisions, cleared outside the group as the registered lookup copies are,
+so no net of either decision drives all 64 entries. Assertions check that the
+copy an entry receives equals the decision in every cycle in which the decision
+names that entry.
+
 Memory and snoop paths
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -1232,7 +1241,11 @@ normal trackers one port holds in one slice.
 The room for an eviction is computed from the counters alone for each kind of
 allocation in the same cycle, and the allocation only selects one of the three
 flags, so no arithmetic lies between the allocation register and the victim
-check.
+check. Each flag requires a free tracker to be left after the allocation, so the
+CAM's free-tracker search is not consulted for the room. That search reads the
+valid bit of every entry and would otherwise lie in front of the victim
+decision. An assertion checks that the CAM finds an eviction tracker whenever
+the room flag is set.
 
 Flow of a tracker
 ~~~~~~~~~~~~~~~~~
