@@ -1223,6 +1223,68 @@ allocation input into the entries, where the receiving 60% of the period
 leaves about 690 ps for the entry's load select and the fan-out to 64
 entries.
 
+The timing report of a unit also lists the worst paths between the unit's own
+registers, because the input budgets make a path from a port the worst into
+most endpoints and would hide them. These internal paths are timed as they are
+at the top level. The table compares the tracker at its default slice before
+and after the eviction room was taken from the counters alone and the victim
+and snoop result decisions were copied for each group of 16 entries
+(``make synth SYN_DESIGN=zci_trk``, slow corner, before placement). The report
+lists each endpoint under its worst path only and shows 20 groups, so a group
+that is hidden or missing is given as the bound that the list sets.
+
+.. list-table:: Tracker alone at slice 0 (``SYN_DESIGN=zci_trk``)
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Figure
+     - Before
+     - After
+   * - Worst register-to-register setup slack
+     - +7.8 ps
+     - +437.9 ps
+   * - ``u_decide.o_evict`` to ``snoop_type_r``
+     - +7.8 ps
+     - at least +598.7 ps
+   * - ``valid_r`` to ``avoid_r``
+     - at least +440.8 ps
+     - at least +592.9 ps
+   * - ``valid_r`` to ``lkp_pending_r`` and ``lkp_busy_r``
+     - at least +440.8 ps
+     - at least +598.7 ps
+   * - ``u_snoop.o_cmd`` to ``lock_r``
+     - at least +36.3 ps
+     - at least +598.7 ps
+   * - Worst setup slack with the port paths
+     - -692.6 ps
+     - -429.9 ps
+   * - Endpoints with negative slack, of the 20,000 worst
+     - 3,737
+     - 16
+   * - Cells
+     - 270,498
+     - 269,544
+   * - Area (um2)
+     - 32,196.4
+     - 32,134.4
+
+Before the change the worst path ran from the allocation input through the
+victim compare into the victim decision, and from there over one net of fanout
+128 into every entry. After it, the worst path from a port is ``i_quota`` to
+``o_port_next_ok``, which passes through the unit from port to port and is left
+no time by the budgets, and the worst internal path runs from an entry's
+transaction type into the per-port tracker counts.
+
+The whole design was last timed (``make synth-hier``) before this change. It
+found ``valid_r`` to ``avoid_r`` at -81.9 ps, ``valid_r`` to ``lkp_pending_r``
+at -59.4 ps, ``u_snoop.o_cmd`` to ``lock_r`` at -0.3 ps, ``u_decide.o_evict`` to
+``snoop_type_r`` at +7.8 ps and ``valid_r`` to ``lkp_busy_r`` at +9.3 ps, each
+the worse of the two slices. The worst path, printed in full, was in the second
+slice, which is mapped on its own with ``SLICE`` set to 1. The first slice of
+that run has the cell count, flop count and area of the Before column, so the
+``valid_r`` groups can only have been negative in the netlist of the second
+slice, which the unit run at its default slice does not map.
+
 Trackers
 --------
 
