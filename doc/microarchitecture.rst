@@ -1285,6 +1285,16 @@ that run has the cell count, flop count and area of the Before column, so the
 ``valid_r`` groups can only have been negative in the netlist of the second
 slice, which the unit run at its default slice does not map.
 
+The second slice was therefore also synthesized alone after the change
+(``make synth SYN_DESIGN=zci_trk VERILOG_TOP_PARAMS="SLICE 1"``). It has 269,765
+cells and 32,213.4 um2, a worst register-to-register setup slack of +370.9 ps
+(from an entry's transaction type into the per-port tracker counts) and, with
+the port paths, -430.6 ps on the same ``i_quota`` path as slice 0, with 16
+negative endpoints of the 20,000 worst. None of the five groups above is among
+its 20 worst register-to-register groups, so each is at +682.4 ps or more. The
+second slice was not synthesized alone before the change, and the whole design
+has not been timed again.
+
 Trackers
 --------
 

@@ -217,7 +217,10 @@ register through the quota checks into the pick at -31.3 ps (+90.3 ps before),
 and the port beat request to the line buffer macro address at +1,227.0 ps.
 
 `make synth SYN_DESIGN=<unit>` synthesizes and times one unit alone at its
-default parameters with the unit SDC. The microarchitecture document gives the
+default parameters with the unit SDC, and `VERILOG_TOP_PARAMS` (for example
+`"SLICE 1"`) overrides them. Its report lists the worst path groups from the
+unit's ports and, separately, those between the unit's own registers, which the
+port paths would otherwise hide. The microarchitecture document gives the
 breakdown of one ACE port and of the tracker.
 
 `zci_ace_port` synthesized alone (`synth SYN_DESIGN=zci_ace_port`) meets
