@@ -180,14 +180,16 @@ module zci_trk
   trk_vec_t                  lkp_apply;
   group_vec_t                lkp_cmd_valid_r;
   group_cmd_t                lkp_cmd_r;
+  group_cmd_t                victim_cmd_copy;
+  group_cmd_t                snoop_cmd_copy;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_entry
     trk_cmd_t entry_cmd[CMD_SRCS];
 
     // Take the lookup decision from the registered copy of this group
     assign entry_cmd[CMD_LKP] = lkp_cmd_r[t>>CMD_GROUP_W];
-    assign entry_cmd[CMD_VICTIM] = cmd[CMD_VICTIM];
-    assign entry_cmd[CMD_SNOOP] = cmd[CMD_SNOOP];
+    assign entry_cmd[CMD_VICTIM] = victim_cmd_copy[t>>CMD_GROUP_W];
+    assign entry_cmd[CMD_SNOOP] = snoop_cmd_copy[t>>CMD_GROUP_W];
 
     assign cmd_sel[t][CMD_LKP] = lkp_cmd_valid_r[t>>CMD_GROUP_W] &&
         lkp_cmd_r[t>>CMD_GROUP_W].trk == trk_t'(t);
@@ -296,7 +298,10 @@ module zci_trk
   trk_t       alloc_bypass_target;
   logic       alloc_mu;
   logic       alloc_normal;
+  // Read by the assertions only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic       evict_free;
+  /* verilator lint_on UNUSEDSIGNAL */
   trk_vec_t   snp_match;
   ace_mask_t  snp_record_wb;
   ace_mask_t  snp_record_wc;
@@ -693,6 +698,9 @@ module zci_trk
   // Take a second free tracker for the eviction, leaving the memory-update reserve alone.
   // The room for each kind of allocation comes from the counters alone, so that the
   // allocation only selects one and no arithmetic follows the request into the victim check.
+  // Each flag needs a free tracker left after the allocation, so it implies the CAM's free
+  // flag. That flag is left out, because it puts the search over every valid bit in front
+  // of the victim decision.
   logic [ALLOC_KINDS-1:0] evict_room_kind;
 
   always_comb begin
@@ -705,8 +713,8 @@ module zci_trk
     evict_room_kind[ALLOC_MU] = int'(free_cnt_r) - 1 > reserve_after_mu;
   end
 
-  assign evict_room = evict_free && (!i_alloc_valid ? evict_room_kind[ALLOC_NONE] :
-      alloc_mu ? evict_room_kind[ALLOC_MU] : evict_room_kind[ALLOC_NORMAL]);
+  assign evict_room = !i_alloc_valid ? evict_room_kind[ALLOC_NONE] :
+      alloc_mu ? evict_room_kind[ALLOC_MU] : evict_room_kind[ALLOC_NORMAL];
 
   assign evict_sel = evict_go ? evict_onehot : '0;
 
@@ -742,6 +750,16 @@ module zci_trk
       .o_mon_set         (mon_set),
       .o_mon_clr         (mon_clr)
   );
+
+  // Give each group of entries its own copy of the victim decision, cleared outside the
+  // group like the registered lookup copies. The decision depends on this cycle's
+  // allocation, so one net of it into all 64 entries is too slow for the cycle.
+  always_comb begin
+    for (int g = 0; g < CMD_GROUPS; g++) begin
+      victim_cmd_copy[g] = ((cmd[CMD_VICTIM].trk >> CMD_GROUP_W) == trk_t'(g)) ?
+          cmd[CMD_VICTIM] : '0;
+    end
+  end
 
   // Register the lookup decision before it reaches the entries, one copy per group of
   // entries. A copy is cleared outside its own group so that synthesis cannot merge the
@@ -790,6 +808,14 @@ module zci_trk
       .o_bydone_keep  (bydone_keep),
       .o_bydone_take  (bydone_take)
   );
+
+  // Give each group of entries its own copy of the snoop result decision, as for the victim
+  // decision, because it comes from the state of the tracker it names
+  always_comb begin
+    for (int g = 0; g < CMD_GROUPS; g++) begin
+      snoop_cmd_copy[g] = ((cmd[CMD_SNOOP].trk >> CMD_GROUP_W) == trk_t'(g)) ? cmd[CMD_SNOOP] : '0;
+    end
+  end
 
   // Requests towards the other units
   zci_trk_issue #(
@@ -1086,6 +1112,8 @@ module zci_trk
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    evict_room == (evict_free && int'(free_cnt_r) - int'(i_alloc_valid) >
                    ((mu_after < RESERVE_MU) ? RESERVE_MU - mu_after : 0)));
+  a_evict_room_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) evict_room |-> evict_free);
   for (genvar t = 0; t < TRACKERS; t++) begin : g_age
     a_retire_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(age_r[t]) < AGE_LIMIT);
@@ -1128,6 +1156,14 @@ module zci_trk
     lkp_cmd_set_r  <= line_set(a3_r.line);
   end
 
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_victim_copy
+    a_victim_copy_equal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     cmd_sel[t][CMD_VICTIM] |-> victim_cmd_copy[t>>CMD_GROUP_W] == cmd[CMD_VICTIM]);
+    a_snoop_copy_equal :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     cmd_sel[t][CMD_SNOOP] |-> snoop_cmd_copy[t>>CMD_GROUP_W] == cmd[CMD_SNOOP]);
+  end
   a_lkp_cmd_one_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lkp_cmd_valid_r));
   a_lkp_apply_no_lookup :

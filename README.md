@@ -221,7 +221,10 @@ at +5.6 ps, the tracker checks through the pick into the ports at +228.7 ps,
 and the port beat request to the line buffer macro address at +1,230.9 ps.
 
 `make synth SYN_DESIGN=<unit>` synthesizes and times one unit alone at its
-default parameters with the unit SDC. The microarchitecture document gives the
+default parameters with the unit SDC, and `VERILOG_TOP_PARAMS` (for example
+`"SLICE 1"`) overrides them. Its report lists the worst path groups from the
+unit's ports and, separately, those between the unit's own registers, which the
+port paths would otherwise hide. The microarchitecture document gives the
 breakdown of one ACE port and of the tracker.
 
 `zci_ace_port` synthesized alone (`synth SYN_DESIGN=zci_ace_port`) meets
@@ -284,7 +287,7 @@ A test named here is run by `make test` and reported as an expected failure.
 
 | Item | Reason |
 |---|---|
-| Whole-design timing | `make synth-hier` misses 450 MHz before placement by -81.9 ps after two attempts at the timing. The failing groups are an entry's `valid_r` through the allocation CAM into every entry's way-avoid mask (-81.9 ps, 1,024 endpoints) and lookup-pending flag (-59.4 ps, 64), the ACE-Lite `ARLEN` input into the read engine's beat counts (-32.6 ps, 1,152) and sent flags (-20.1 ps, 128), and the snoop decision into every entry's way lock (-0.3 ps, 64). The changes tried were the registered monitor-clear and bypass-end picks, the log-depth pickers and the allocation flags decided before the select in the first attempt, then the lookup decision registered per group of 16 entries and the allocation flags kept per kind in flight in the second, which removed the -856.9 ps decision broadcast and the -260.5 ps allocation request groups (`synth-hier`) |
+| Whole-design timing | `make synth-hier` misses 450 MHz before placement by -81.9 ps after two attempts at the timing. The failing groups are an entry's `valid_r` through the allocation CAM into every entry's way-avoid mask (-81.9 ps, 1,024 endpoints) and lookup-pending flag (-59.4 ps, 64), the ACE-Lite `ARLEN` input into the read engine's beat counts (-32.6 ps, 1,152) and sent flags (-20.1 ps, 128), and the snoop decision into every entry's way lock (-0.3 ps, 64). The changes tried were the registered monitor-clear and bypass-end picks, the log-depth pickers and the allocation flags decided before the select in the first attempt, then the lookup decision registered per group of 16 entries and the allocation flags kept per kind in flight in the second, which removed the -856.9 ps decision broadcast and the -260.5 ps allocation request groups (`synth-hier`). After that run the ACE-Lite ports took AR and AW into input registers, and the tracker's victim and snoop result decisions were given a copy for each group of 16 entries, with the eviction room taken from the counters alone. Synthesized alone, `zci_lite_port` has no negative path (+1,062.8 ps from the AR inputs and +1,068.2 ps from the AW inputs into their registers), and `zci_trk` has a worst register-to-register slack of +437.9 ps at slice 0 and +370.9 ps at slice 1, where the five tracker groups above are at +592.9 ps or more (`synth SYN_DESIGN=zci_lite_port`, `synth SYN_DESIGN=zci_trk`). The whole design was not timed again |
 | ACE-Lite notice path margin | in `zci_lite_port` synthesized alone the path from the line buffer notices (`i_note`) into the read slot table (`u_rd.u_slots.o_wait`) has +16.7 ps, against +44.2 ps on the RTL before the AR and AW input registers, although that path did not change; the margin moves with synthesis and may not survive placement (`synth SYN_DESIGN=zci_lite_port`) |
 | Beat-read pass-through | the port's registered beat request passes through the reader pick of `zci_resp` to the line buffer read address in one cycle; the unit SDC now budgets that path 35/30/35 across the three units, and `zci_resp` has not been laid out again with it (+1,230.9 ps at the top level before placement, `synth-hier`) |
 | Layout | no unit finished layout. `zci_sf` was laid out twice and both times met setup (+3.32 ps at WC) and hold (+20.19 ps at BC) after global route, then was stopped in the first detailed routing pass, with 3,640 violations after that pass in the first attempt and 2,029 at 80% of it after 66 minutes in the second, because the machine time went to whole-design synthesis, tests and CI. Detailed routing of this die takes about 14 GB and over an hour per pass on four threads. The other units were not laid out (`pnr SYN_DESIGN=zci_sf`) |
