@@ -166,8 +166,11 @@ The figures below were measured by `make synth-hier` on the RTL of this
 release with the registered lookup decision and the allocation flags of the
 tracker, in 74 minutes on eight cores shared with test runs (load 15 to 23).
 The first column is the same run before this release's pipelining.
-The replay of a lookup that hits a locked way and the same-cycle victim way
-among the locks of a lookup decision came after this run and were not timed.
+The replay of a lookup that hits a locked way, the same-cycle victim way among
+the locks of a lookup decision, the per-writer cancel events of the tracker,
+the ACE-Lite input registers and the per-group copies of the tracker's victim
+and snoop result decisions came after this run. The last two were timed on
+their units alone, as the known issue on whole-design timing says.
 
 | Figure | Before this release's pipelining | This release |
 |---|---|---|
