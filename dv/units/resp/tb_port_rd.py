@@ -206,6 +206,8 @@ class PortRdEnv:
         dut.i_init_done.value = 1
         dut.i_enable.value = 1
         dut.i_flt_room.value = 1
+        dut.i_late_flt_room.value = 1
+        dut.i_ack_flt_room.value = 1
         dut.i_ack_timeout.value = TIMEOUT
         dut.i_resp_timeout.value = TIMEOUT
         for _ in range(5):
@@ -416,7 +418,7 @@ class PortRdEnv:
             self.tracker_event(ref >> 6, ref & 0x3F, "rack")
         flt_valid = int(dut.o_flt_valid.value)
         flt = int(dut.o_flt.value)
-        for index in range(3):
+        for index in range(4):
             if flt_valid >> index & 1:
                 word = flt >> (index * FLT_W) & ((1 << FLT_W) - 1)
                 self.faults.append((self.cycle, word >> 54))
