@@ -34,31 +34,31 @@ module zci_trk_flt
   typedef logic [$clog2(NUM_ACE)-1:0] ace_idx_t;
 
   // Pending events, kept per tracker until they are logged
-  trk_vec_t                              lkp_pend_r;
-  trk_vec_t                              lkp_pend_nxt;
-  syn_e     [TRACKERS-1:0]               lkp_code_r;
-  syn_e     [TRACKERS-1:0]               lkp_code_nxt;
-  chan_e    [TRACKERS-1:0]               lkp_chan_r;
-  chan_e    [TRACKERS-1:0]               lkp_chan_nxt;
-  trk_vec_t                              snp_pend_r;
-  trk_vec_t                              snp_pend_nxt;
-  port_t    [TRACKERS-1:0]               snp_port_r;
-  port_t    [TRACKERS-1:0]               snp_port_nxt;
-  logic     [TRACKERS-1:0][RD_CNT_W-1:0] rd_cnt_r;
-  logic     [TRACKERS-1:0][RD_CNT_W-1:0] rd_cnt_nxt;
-  trk_vec_t                              wr_pend_r;
-  trk_vec_t                              wr_pend_nxt;
-  port_t    [TRACKERS-1:0]               data_port_r;
-  port_t    [TRACKERS-1:0]               data_port_nxt;
-  ace_mask_t [TRACKERS-1:0]              cancel_pend_r;
-  ace_mask_t [TRACKERS-1:0]              cancel_pend_nxt;
+  trk_vec_t                               lkp_pend_r;
+  trk_vec_t                               lkp_pend_nxt;
+  syn_e      [TRACKERS-1:0]               lkp_code_r;
+  syn_e      [TRACKERS-1:0]               lkp_code_nxt;
+  chan_e     [TRACKERS-1:0]               lkp_chan_r;
+  chan_e     [TRACKERS-1:0]               lkp_chan_nxt;
+  trk_vec_t                               snp_pend_r;
+  trk_vec_t                               snp_pend_nxt;
+  port_t     [TRACKERS-1:0]               snp_port_r;
+  port_t     [TRACKERS-1:0]               snp_port_nxt;
+  logic      [TRACKERS-1:0][RD_CNT_W-1:0] rd_cnt_r;
+  logic      [TRACKERS-1:0][RD_CNT_W-1:0] rd_cnt_nxt;
+  trk_vec_t                               wr_pend_r;
+  trk_vec_t                               wr_pend_nxt;
+  port_t     [TRACKERS-1:0]               data_port_r;
+  port_t     [TRACKERS-1:0]               data_port_nxt;
+  ace_mask_t [TRACKERS-1:0]               cancel_pend_r;
+  ace_mask_t [TRACKERS-1:0]               cancel_pend_nxt;
 
-  trk_vec_t                              pend_any;
-  trk_vec_t                              pick;
-  logic                                  flt_valid_r;
-  logic                                  flt_valid_nxt;
-  flt_t                                  flt_r;
-  flt_t                                  flt_nxt;
+  trk_vec_t                               pend_any;
+  trk_vec_t                               pick;
+  logic                                   flt_valid_r;
+  logic                                   flt_valid_nxt;
+  flt_t                                   flt_r;
+  flt_t                                   flt_nxt;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_pend
     assign pend_any[t] = lkp_pend_r[t] || snp_pend_r[t] || rd_cnt_r[t] != '0 || wr_pend_r[t]
@@ -96,10 +96,7 @@ module zci_trk_flt
     // Log one event of the picked tracker, a cancel for its lowest writer first
     index           = trk_index(pick);
     entry           = i_state[index];
-    writer          = '0;
-    for (int p = NUM_ACE - 1; p >= 0; p--) begin
-      if (cancel_pend_r[index][p]) writer = ace_idx_t'(p);
-    end
+    writer          = ace_idx_t'(mask_port(cancel_pend_r[index]));
     flt_valid_nxt   = pick != '0;
     flt_nxt         = flt_r;
     flt_nxt.addr    = {entry.line, LINE_OFS_W'(0)};
@@ -165,9 +162,7 @@ module zci_trk_flt
     if (i_snp_rsp_valid) begin
       source = (i_snp_rsp.data & i_snp_rsp.pass_dirty) != '0 ?
           (i_snp_rsp.data & i_snp_rsp.pass_dirty) : i_state[i_snp_rsp.trk].targets;
-      for (int p = NUM_ACE - 1; p >= 0; p--) begin
-        if (source[p]) data_port_nxt[i_snp_rsp.trk] = port_t'(p);
-      end
+      if (source != '0) data_port_nxt[i_snp_rsp.trk] = mask_port(source);
     end
   end
   /* verilator lint_on UNUSEDSIGNAL */

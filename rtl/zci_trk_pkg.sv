@@ -187,6 +187,16 @@ package zci_trk_pkg;
     return (port < PORT_W'(NUM_ACE)) ? ace_mask_t'(1) << port[1:0] : '0;
   endfunction
 
+  // Lowest ACE port of a mask, port 0 for an empty mask
+  function automatic port_t mask_port(ace_mask_t mask);
+    port_t port;
+    port = '0;
+    for (int p = NUM_ACE - 1; p >= 0; p--) begin
+      if (mask[p]) port = PORT_W'(p);
+    end
+    return port;
+  endfunction
+
   // Field extractors read part of their argument
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic sf_set_t line_set(line_addr_t line);

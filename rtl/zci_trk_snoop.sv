@@ -223,13 +223,11 @@ module zci_trk_snoop
     o_flt.chan       = CHAN_CR;
     o_flt.trk        = s1_r.trk;
     o_flt.snooped    = 1'b1;
-    for (int p = NUM_ACE - 1; p >= 0; p--) begin
-      if (rogue[p]) o_flt.port = port_t'(p);
-    end
+    o_flt.port       = mask_port(rogue);
 
     // Look for the pending writes among the trackers chained on this line
-    bs_valid_nxt = s1_valid_r && wait_ports != '0;
-    bs_ports_nxt = wait_ports;
+    bs_valid_nxt     = s1_valid_r && wait_ports != '0;
+    bs_ports_nxt     = wait_ports;
   end
   /* verilator lint_on UNUSEDSIGNAL */
 
