@@ -254,6 +254,19 @@ class StressTest(ZciTest):
             self.logger.error(f"  {text}")
 
     # Operations
+    def shared_steps(self, lines, ace_workers, lite_workers, ace_weights, lite_weights):
+        """Return workers on the shared lines, ACE masters first, each with a generator of its own."""
+        steps = []
+        for master in self.masters:
+            for _ in range(ace_workers):
+                worker_rng = random.Random(self.rng.random())
+                steps.append(lambda m=master, r=worker_rng: self.ace_op(m, lines, r, ace_weights))
+        for lite in self.env.lite:
+            for _ in range(lite_workers):
+                worker_rng = random.Random(self.rng.random())
+                steps.append(lambda p=lite, r=worker_rng: self.lite_op(p, lines, [], r, lite_weights))
+        return steps
+
     def use(self, lines):
         self.lines_used.update(line_of(addr) for addr in lines)
         return list(lines)
@@ -384,7 +397,6 @@ class SameLineStressTest(StressTest):
 
     async def stress(self):
         env = self.env
-        rng = self.rng
         self.ready_delays()
         for master in self.masters:
             master.cache.policy = SnoopPolicy(keep_on_share=0.6, pass_dirty=0.5, clean_data=0.5)
@@ -405,15 +417,7 @@ class SameLineStressTest(StressTest):
         )
         for name, lines, transactions, cycles in rounds:
             lines = self.use(lines)
-            steps = []
-            for master in self.masters:
-                for _ in range(2):
-                    worker_rng = random.Random(rng.random())
-                    steps.append(lambda m=master, r=worker_rng: self.ace_op(m, lines, r, ace_weights))
-            for lite in env.lite:
-                for _ in range(3):
-                    worker_rng = random.Random(rng.random())
-                    steps.append(lambda p=lite, r=worker_rng: self.lite_op(p, lines, [], r, lite_weights))
+            steps = self.shared_steps(lines, 2, 3, ace_weights, lite_weights)
             await self.run_round(name, steps, transactions, cycles)
             peaks = {f"0x{line:x}": self.txns.peak_overlap(line) for line in lines}
             self.log(f"{name}: most transactions of a line open at once {peaks}")
@@ -450,14 +454,7 @@ class SetConflictStressTest(StressTest):
         lines = self.use([line_address(s, (0x155, 0x2AA)[s], 0x300 + 5 * t) for s in range(2) for t in range(24)])
         ace_weights = {"load": 3, "store": 3, "line store": 1, "clean": 0.5, "evict": 0.7}
         lite_weights = {"read once": 3, "write unique": 1}
-        steps = []
-        for master in self.masters:
-            for _ in range(4):
-                worker_rng = random.Random(rng.random())
-                steps.append(lambda m=master, r=worker_rng: self.ace_op(m, lines, r, ace_weights))
-        for lite in env.lite:
-            worker_rng = random.Random(rng.random())
-            steps.append(lambda p=lite, r=worker_rng: self.lite_op(p, lines, [], r, lite_weights))
+        steps = self.shared_steps(lines, 4, 1, ace_weights, lite_weights)
         await self.run_round("set conflicts", steps, self.transactions, self.cycles)
         await env.check_quiescent(lines)
 
@@ -714,15 +711,7 @@ class SnoopRaceStressTest(StressTest):
         lines = self.use([line_address(0, 0x1A7, 0x260 + t) for t in range(2)] + [line_address(1, 0x1A7, 0x262)])
         ace_weights = {"load": 3, "store": 3, "line store": 1, "clean": 1, "evict": 1.5, "read once": 0.5}
         lite_weights = {"read once": 3, "maintenance": 1, "write unique": 1}
-        steps = []
-        for master in self.masters:
-            for _ in range(3):
-                worker_rng = random.Random(rng.random())
-                steps.append(lambda m=master, r=worker_rng: self.ace_op(m, lines, r, ace_weights))
-        for lite in env.lite:
-            for _ in range(2):
-                worker_rng = random.Random(rng.random())
-                steps.append(lambda p=lite, r=worker_rng: self.lite_op(p, lines, [], r, lite_weights))
+        steps = self.shared_steps(lines, 3, 2, ace_weights, lite_weights)
         await self.run_round("snoop races", steps, self.transactions, self.cycles)
 
         # Require both kinds of answer and report the write-pending ones
