@@ -315,5 +315,5 @@ A test named here is run by `make test` and reported as an expected failure.
 | Quarantine in the request bins | an error answer counts once a read of the whole syndrome log finds no quarantining event of its port. An event dropped at a full log while such a read is under way, after a count below 15, is not seen, so a local answer of that port can be counted (found by reasoning, not tested) |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
-| CI time | the one `.ci/run` of this release ran on a clean clone with an empty HOME while other test runs shared the machine (load 7 to 13 on eight cores), on the RTL before the ACE-Lite input registers and the tracker's decision copies. It took 106 s for `make model`, 277 s for `make prove` and 1,607 s for `make coverage`, in which the port read unit test failed for the testbench fault corrected afterwards, and it was still in `make mutants` when this release was handed over. In that run M06 was reported as line gone, because the lookup decision register had changed its line; the row was pointed at the new line afterwards. Lint, elaboration and the tracker, port and read unit tests were run again on the final RTL and passed. The half-hour aim is not met: lint, elaboration, model and prove take about 15 minutes together and coverage about 27 |
+| CI time | the one `.ci/run` of this release ran on a clean clone with an empty HOME while other test runs shared the machine (load 7 to 13 on eight cores), on the RTL before the ACE-Lite input registers and the tracker's decision copies. It took 106 s for `make model`, 277 s for `make prove` and 1,607 s for `make coverage`, in which the port read unit test failed for the testbench fault corrected afterwards, and it was still in `make mutants` when this release was handed over. In that run M06 was reported as line gone, because the lookup decision register had changed its line; the row was pointed at the new line afterwards. Lint, elaboration, `make prove` (296 s), the tracker, port and read unit tests, three stress tests and the top-level latency, throughput, containment and fault tests were run again on the final RTL and passed, and M06 was killed at its new line. The half-hour aim is not met: lint, elaboration, model and prove take about 15 minutes together and coverage about 27 |
 | File size | `zci_trk.sv` (1,269 lines), `zci_trk_entry.sv` (917), `zci_top.sv` (905) and `zci_sf.sv` (655), counted with declarations, comments and assertions, are past the 600-line split guideline, and `zci_regs.sv` (601) is at it. `zci_top.sv` holds no logic, only the unit instances and their wiring |
