@@ -4,6 +4,11 @@
 # do not bring it back below zero.
 export HOLD_SLACK_MARGIN ?= 20
 
+# Allow the hold buffers that the output ports need
+export ZCI_HOLD_BUFFER_PERCENT ?= 60
+export PRE_CTS_TCL          = $(ZCI_ROOT)/syn/layout/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(ZCI_ROOT)/syn/layout/hold_buffers.tcl
+
 # Write the figures that the layout report reads
 export POST_FINAL_REPORT_TCL = $(ZCI_ROOT)/syn/layout/final_figures.tcl
 
