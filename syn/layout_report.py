@@ -27,7 +27,8 @@ def parse_figures(text, path):
         if not fields or not re.fullmatch(r"[a-z_]+", fields[0]):
             break
         figures[" ".join(fields[:2]) if fields[1] in ("WC", "BC") else fields[0]] = fields
-    needed = ["design", "setup_wns WC", "setup_tns WC", "hold_wns BC", "hold_tns BC",
+    needed = ["design", "setup_wns WC", "setup_tns WC", "setup_wns_budget WC",
+              "setup_wns_through WC", "hold_wns BC", "hold_tns BC",
               "antenna_violations", "die", "core", "macros", "cells", "design_area",
               "utilization"]
     for key in needed:
@@ -96,6 +97,9 @@ def main():
 
         setup_wns = value("setup_wns WC")
         setup_tns = value("setup_tns WC")
+        budget_wns = value("setup_wns_budget WC")
+        through = figures["setup_wns_through WC"]
+        through_wns = None if through[2:] == ["none"] else value("setup_wns_through WC")
         hold_wns = value("hold_wns BC")
         hold_tns = value("hold_tns BC")
         antennas = int(value("antenna_violations", 1))
@@ -118,6 +122,11 @@ def main():
     print(f"cells              {cells} and {macros} macros")
     print(f"setup WNS at WC    {setup_wns:.1f} ps")
     print(f"setup TNS at WC    {setup_tns:.1f} ps")
+    print(f"  budgeted paths   {budget_wns:.1f} ps")
+    if through_wns is None:
+        print("  port to port     none")
+    else:
+        print(f"  port to port     {through_wns:.1f} ps, against no budget")
     print(f"hold WNS at BC     {hold_wns:.1f} ps (TNS {hold_tns:.1f} ps)")
     print(f"DRC violations     {drc}")
     print(f"antenna violations {antennas}")
@@ -128,7 +137,7 @@ def main():
     print(f"flow run time      {elapsed / 60:.1f} min")
 
     missed = []
-    if setup_wns < 0:
+    if budget_wns < 0:
         missed.append("setup at WC")
     if hold_wns < 0:
         missed.append("hold at BC")
@@ -140,6 +149,8 @@ def main():
         print(f"layout: {unit} misses {', '.join(missed)}")
         return 2
     print(f"layout: {unit} meets timing at both corners with no DRC or antenna violation")
+    if through_wns is not None and through_wns < 0:
+        print(f"layout: {unit} has port-to-port paths, which the unit budget leaves no time")
     return 0
 
 

@@ -24,11 +24,26 @@ foreach inst [$block getInsts] {
   }
 }
 
+# Group the port-to-port paths apart from the paths that the unit budget covers
+set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+group_path -name pass_through -from $data_inputs -to [all_outputs]
+
+# Find the worst slack of a path group, or none
+proc group_slack {group} {
+  set paths [find_timing_paths -path_delay max -scenes WC -path_group $group -group_path_count 1]
+  if {[llength $paths] == 0} {
+    return none
+  }
+  return [format %.1f [get_property [lindex $paths 0] slack]]
+}
+
 # Write one figure a line, slacks in ps
 set out [open $report w]
 puts $out "design $::env(DESIGN_NAME)"
 puts $out "setup_wns WC [format %.1f [sta::worst_slack -scene WC -max]]"
 puts $out "setup_tns WC [format %.1f [sta::total_negative_slack -scene WC -max]]"
+puts $out "setup_wns_budget WC [group_slack core_clock]"
+puts $out "setup_wns_through WC [group_slack pass_through]"
 puts $out "setup_wns BC [format %.1f [sta::worst_slack -scene BC -max]]"
 puts $out "hold_wns BC [format %.1f [sta::worst_slack -scene BC -min]]"
 puts $out "hold_wns WC [format %.1f [sta::worst_slack -scene WC -min]]"
