@@ -133,7 +133,7 @@ each row is the one that measured it.
 | Wait of a low-QoS request under high-QoS saturation (`test_qos`) | at most QOS_AGE + 15 cycles at the arbiter | 64 cycles over the idle latency with QOS_AGE = 64, and shares of 0.143, 0.286 and 0.572 for weights 1, 2 and 4 | `test` |
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
-| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 69 rows, at least three on every unit; on this release the 28 rows of `zci_ace_port`, `zci_regs`, `zci_lite_port` and `zci_trk`, whose RTL changed, were run: 27 killed and M07 proved equivalent with eqy, as the table says (`mutants MUTANT_ARGS="--units zci_ace_port zci_regs zci_lite_port zci_trk"`); M14 and M22, whose lines moved to `zci_port_wr_slots.sv` and `zci_port_wr_resp.sv` when the write channel was split, were run again at their new lines and killed (`dv/mutants/run.py --only`); the 13 rows of `zci_snp` and `zci_regs`, whose lines moved when those files were split, were run again at their new lines, and 12 were killed and M19 survived as its waiver says (`dv/mutants/run.py --only`); M52 and M70 of `zci_lite_port`, whose lines were rewritten when the port took its AR and AW into input registers, were drawn again on the new lines, and they and M53 were run and killed (`dv/mutants/run.py --only`); M06, whose line changed when the lookup decision was registered, was pointed at its new line; the rows of the other units were not run again; the previous release gave 65 killed, 3 proved equivalent with eqy and 1 waived survivor (M19) | `mutants` |
+| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 70 rows, at least three on every unit; on this release the 28 rows of `zci_ace_port`, `zci_regs`, `zci_lite_port` and `zci_trk`, whose RTL changed, were run: 27 killed and M07 proved equivalent with eqy, as the table says (`mutants MUTANT_ARGS="--units zci_ace_port zci_regs zci_lite_port zci_trk"`); M14 and M22, whose lines moved to `zci_port_wr_slots.sv` and `zci_port_wr_resp.sv` when the write channel was split, were run again at their new lines and killed (`dv/mutants/run.py --only`); the 13 rows of `zci_snp` and `zci_regs`, whose lines moved when those files were split, were run again at their new lines, and 12 were killed and M19 survived as its waiver says (`dv/mutants/run.py --only`); M52 and M70 of `zci_lite_port`, whose lines were rewritten when the port took its AR and AW into input registers, were drawn again on the new lines, and they and M53 were run and killed (`dv/mutants/run.py --only`); M06, whose line changed when the lookup decision was registered, was pointed at its new line; M71, which drops the eviction lookup hold of the tracker, was added with `test_trk_eviction_event_hold` and killed (`dv/mutants/run.py --only`); the rows of the other units were not run again; the previous release gave 65 killed, 3 proved equivalent with eqy and 1 waived survivor (M19) | `mutants` |
 | Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way) | proved | proved unbounded by k-induction to depth 8 at 4 trackers and 2 lines, with the chain, lookup, registered-decision and filter-model invariants proved in the same run, but without write-pending answers and cancelled writes. Bounded to depth 14 at 8 trackers and 4 lines with every answer. See the known issues | `prove` |
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded, because the k-induction task `retire_unbounded` (depth 28) passes its base case and fails its induction step, so it is not in the default task list. See the known issues | `prove` |
 | Line and branch coverage of every unit | 90% of each | 13 of 14 units: the others at 98.9% of lines and 97.8% of branches or more, and `zci_sf` at 90.9% of lines and 87.5% of branches, short by the constant ECC functions that Verilator counts but never runs; `zci_top`, `zci_lite_port` and `zci_trk_cam_line` hold no line or branch point. Measured by the `.ci/run` of this release on the RTL before the ACE-Lite input registers and the tracker's decision copies, in 1,607 s on eight workers: 212 tests, 210 passed, `test_late_snoop` was the expected failure, and the port read unit test failed because its testbench did not drive the new fault queue room inputs of the port read unit, which was corrected after that run. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
