@@ -154,6 +154,11 @@ Flows and interface rules
        WriteNoSnoop and WriteUnique, and which of them poison),
        ``tb_trk_flows.failed_eviction_write_error_queued`` (syndrome fields of
        a failed victim whose event waits behind those of 52 other trackers),
+       ``tb_trk_hold.eviction_event_holds_handover`` (the write error of a
+       failed victim waits 43 cycles in the fault picker behind those of 44
+       other trackers, longer than its lookup needs to reach the hand-over,
+       and the lookup and the hand-over of the next victim come only after
+       the event is logged with the victim line),
        ``MemoryWriteErrorTest``, ``EvictionWriteErrorSetsTest``,
        ``PoisonedPieceTest``, ``MemoryWriteErrorChannelTest``
      - covered, with memory read errors at unit level only
@@ -266,8 +271,13 @@ Flows and interface rules
      - barriers covered, DVM in F-30
    * - F-23
      - Quarantine, release and the walker
-     - ``TimeoutQuarantineTest``, ``SoftwareQuarantineTest``
-     - covered
+     - ``TimeoutQuarantineTest``, ``SoftwareQuarantineTest``,
+       ``tb_trk_hold.same_cycle_victim_way`` (a quarantine in the cycle of a
+       victim's answer shows the victim way free to a second miss of the set
+       in the cycle of the victim take, and the second miss replays and takes
+       another way)
+     - covered, the last case at unit level with the quarantine applied by
+       the testbench's filter model
    * - F-24
      - CleanUnique, MakeUnique, CleanShared, CleanInvalid, MakeInvalid,
        WriteUnique (full and partial) and WriteLineUnique, each alone from ACE

@@ -295,7 +295,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Layout | no unit finished layout. `zci_sf` was laid out twice and both times met setup (+3.32 ps at WC) and hold (+20.19 ps at BC) after global route, then was stopped in the first detailed routing pass, with 3,640 violations after that pass in the first attempt and 2,029 at 80% of it after 66 minutes in the second, because the machine time went to whole-design synthesis, tests and CI. Detailed routing of this die takes about 14 GB and over an hour per pass on four threads. The other units were not laid out (`pnr SYN_DESIGN=zci_sf`) |
 | Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded. The `retire_unbounded` task (k-induction to depth 28 with the hazard invariants and invariants on owed answers, open waits and ages) fails its induction step from start states that no run from reset reaches, such as a predecessor that starts later in its flow than its age allows, and it takes 25 to 35 minutes a run. Invariants that bound the time left to a tracker by its age in each step of its flow, replays and evictions included, are not written. The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
 | Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks passed the `hazard` task to 17 cycles and the `retire` task, and `hazard_unbounded` proves it safe at 4 trackers without write-pending answers. The decision already checks every lock taken before its own cycle, and a lock taken in that cycle by another victim take has put an eviction tracker or the hand-over tracker on the same line, which the line compare catches. No filter answer exposes the copy, so no proof needs the lock term, and the lock rule rests on the concurrent assertion `a_victim_way_unlocked` in simulation. The lookup decision now reaches the entries through a register, which can change this argument, and the copy has not been run again on that RTL |
-| Same-cycle victim way | a lookup decision counts the way that the victim check weighs in the same cycle as locked, because a quarantine that starts after the victim's answer can show that way free to a later lookup of its set. The `hazard` proof found that case and checks the rule to depth 14, and `a_one_lock_per_way` checks it in simulation, but no unit or top-level test starts a quarantine in that window, so no test reaches it |
+| Same-cycle victim way | a lookup decision counts the way that the victim check weighs in the same cycle as locked, because a quarantine that starts after the victim's answer can show that way free to a later lookup of its set. `tb_trk_hold.same_cycle_victim_way` quarantines the only holder of the victim way in the cycle of the victim's answer and allocates a second miss of the set 0 to 7 cycles after the first. With a gap of one cycle the second miss is answered with that way free in the cycle of the victim take, replays and takes the next way (`test`). The tracker has no quarantine input, so the quarantine is applied by the testbench's filter model, which masks the port out of its entries and answers again the lookups in flight. No copy of the tracker without the rule was run against this test, so it is not shown that the test fails without it, and no top-level test starts a quarantine in that window. The `hazard` proof checks the rule to depth 14, and `a_one_lock_per_way` checks it in simulation |
 | Barrier cost | a memory barrier waits for the completion of every earlier transaction, as a synchronization barrier does, which is later than the point at which they become observable; while a barrier AW half is pending the write side of an ACE-Lite port takes AWs from its AW register every other cycle, and on both port kinds a second barrier AW waits at the head of the AW register, with the AWs behind it, until the first completes |
 | Barrier pairing queue | a lone barrier half from a faulty master holds a pairing queue entry for ACK_TIMEOUT cycles; with ACK_TIMEOUT = 0 four such halves stop that channel of the port until quarantine (found by reasoning, not tested) |
 | DVM cost | each DVM message takes one extra cycle in the barrier and DVM unit, which registers its decode before taking it, and the fabric forwards one DVM message at a time |
@@ -304,7 +304,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | `test_late_snoop` | its third case has the reset master send the CR of a snoop it took before its reset after RELEASE is written, which the rules for ACE masters exclude; when that CR comes after the owed answers have lapsed, the port takes it as the answer to its next snoop, so the next reader of a line the master held dirty gets the memory value, and the master's own CR for that snoop is never taken (seen again on this release in the third case, after the first two cases logged their LATE_SNOOP events) |
 | Late snoop answer with the timeout logged | with SNOOP_TIMEOUT cleared in POLICY the port is not quarantined, so its timed-out snoop stays open and takes the late CR and CD as its own, which the snoop engine ignores, and no LATE_SNOOP is logged (found by reasoning, not tested) |
 | Release with SNOOP_TIMEOUT 0 | owed snoop answers lapse only after SNOOP_TIMEOUT cycles of silence, so with SNOOP_TIMEOUT at 0 the release of a port whose master was reset with an answer owed waits until SNOOP_TIMEOUT is set again (tested in the port unit test) |
-| Eviction fault fields | a tracker's fault event takes its line, port and ID from the tracker when the fault picker logs it, not when it is raised. An eviction tracker with an event waiting therefore holds its next lookup, and with it the hand-over to the next victim, until the event is logged. The assertions `a_event_line_kept`, `a_event_port_kept` and `a_event_logged_fields` of `zci_trk_flt` check in every simulation that each waiting and logged event keeps the fields it was raised with. In `tb_trk_flows.failed_eviction_write_error_queued` the eviction's MEM_WRITE_ERROR waits 7 cycles behind the events of 52 other trackers, which is not long enough for a lookup to reach its hand-over: a copy of the tracker without the hold passed that test and the other failed-eviction tests of `tb_trk_flows` (the top-level tests were not run on it), so the hold rests on reasoning and on those assertions |
+| Eviction fault fields | a tracker's fault event takes its line, port and ID from the tracker when the fault picker logs it, not when it is raised. An eviction tracker with an event waiting therefore holds its next lookup, and with it the hand-over to the next victim, until the event is logged, which can take a round of the round-robin picker over every tracker with an event waiting. `tb_trk_hold.eviction_event_holds_handover` keeps a failed eviction's MEM_WRITE_ERROR waiting 43 cycles behind the write errors of 44 other trackers, where the lookup takes 7 cycles to reach its hand-over snoop (`test`), and checks the event's line, port, ID and channel and that the lookup and the hand-over come after the event is logged. A copy of the tracker without the hold fails it (M71, `dv/mutants/run.py --only`), because `a_event_line_kept` stops the simulation when the hand-over changes the line of the waiting event, and with the assertions turned off at run time the logged event names the handed-over line, and the lookup and the hand-over snoop come 40 and 33 cycles before the event is logged. The assertions `a_event_line_kept`, `a_event_port_kept` and `a_event_logged_fields` of `zci_trk_flt` check in every simulation that each waiting and logged event keeps the fields it was raised with |
 | Sampled values in generate loops | Verilator 5.052 gives `$past` and `$stable` of a signal declared inside a generate loop the value of the loop's first copy, as a small probe module shows, which made the earlier form of `a_event_line_kept` fail on the first event of every tracker but tracker 0 although no line changed. No assertion uses that form now, and a check of this kind keeps its previous values in registers of its own |
 | Degraded CleanShared requester | a CleanShared from an ACE port that misses in a degraded set names its requester, owner-unique when no snooped port kept a copy, whether or not the master holds the line, because the snoop answers cannot tell. Later requests to the line snoop that port, and a timeout of that snoop poisons the line, so a slow or faulty master can delay or poison a line it never held (the naming is checked by `DegradedMissRequesterTest`, the later timeout was found by reasoning and not tested) |
 | ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
