@@ -175,6 +175,20 @@ synth-variant-%:
 	$(SYN_FLOW) DESIGN_NAME=$(SYN_VARIANT_$*) FLOW_VARIANT=$* VERILOG_TOP_PARAMS="$(SYN_PARAMS_$*)" \
 	  $(SYN_DIR)/results/asap7/$(SYN_VARIANT_$*)/$*/1_2_yosys.v
 
+# Port budgets of the units, from the unit and top netlists of a synth-hier
+# run. BUDGET_OVERRIDES takes UNIT=NETLIST pairs that replace the run's
+# netlists of a unit, and every unit is then timed alone with the new budgets.
+BUDGET_SYN_DIR   ?= $(SYN_DIR)
+BUDGET_OVERRIDES ?=
+
+.PHONY: budgets
+budgets:
+	@test -n "$(FLOW_HOME)" || { echo "budgets: FLOW_HOME is not set"; exit 1; }
+	@echo "budgets: from the synth-hier run in $(BUDGET_SYN_DIR)"
+	$(PYTHON) syn/budget.py $(BUDGET_SYN_DIR) syn/layout/budgets.tcl --check \
+	  --platform $(FLOW_HOME)/platforms/asap7 --work $(ZCI_BUILD)/budgets \
+	  $(foreach pair,$(BUDGET_OVERRIDES),--override $(pair))
+
 # Mutation testing
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_ARGS ?=
