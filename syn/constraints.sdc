@@ -7,8 +7,8 @@ set_clock_uncertainty 50 [get_clocks core_clock]
 
 # Split each cross-unit path between the two units. The driving unit may use
 # 40 % of the period up to its output port and the receiving unit 60 % from its
-# input port, so the two budgets add up to exactly one period. A port-to-port
-# path through a unit is left no time, because it belongs to three units.
+# input port, so the two budgets add up to exactly one period. The ports of a
+# port-to-port path through a unit are budgeted apart below.
 set send_share 0.40
 set recv_share [expr {1.0 - $send_share}]
 set input_max  [expr {$clock_period * $send_share}]
@@ -40,31 +40,18 @@ set_input_delay -min $input_min -clock core_clock -reference_pin $clock_ref $dat
 set_output_delay -max $output_max -clock core_clock -reference_pin $clock_ref [all_outputs]
 set_output_delay -min $output_min -clock core_clock -reference_pin $clock_ref [all_outputs]
 
-# The port beat read runs from the port's request register through the reader
-# pick of zci_resp to the line buffer macro address in one cycle, and the read
-# data comes back through zci_resp the same way. These paths cross three units,
-# so they are split 35 % in the driving unit, 30 % through zci_resp and 35 % in
-# the receiving unit, in place of the 40/60 split above.
-set through_share 0.35
-set through_ports {
-  zci_ace_port  {out {o_lbr_valid o_lbr*} in {i_lbr_ready i_lbr_data* i_lbr_err}}
-  zci_lite_port {out {o_lbr_valid o_lbr*} in {i_lbr_ready i_lbr_data* i_lbr_err}}
-  zci_resp      {near {i_lbr_valid i_lbr i_lbr\[* i_lb_rd* o_lb_rd* o_lbr_ready o_lbr_data* o_lbr_err}}
-  zci_lbuf      {in {i_rsp_rd_valid i_rsp_rd i_rsp_rd\[*} out {o_rsp_rd*}}
-}
-if {[dict exists $through_ports $::env(DESIGN_NAME)]} {
-  set far_delay [expr {$clock_period * (1.0 - $through_share)}]
-  set near_delay [expr {$clock_period * $through_share}]
-  dict for {kind patterns} [dict get $through_ports $::env(DESIGN_NAME)] {
-    foreach pattern $patterns {
-      foreach port [get_ports -quiet $pattern] {
-        set delay [expr {$kind eq "near" ? $near_delay : $far_delay}]
-        if {[get_property $port direction] eq "input"} {
-          set_input_delay -max $delay -clock core_clock -reference_pin $clock_ref $port
-        } else {
-          set_output_delay -max $delay -clock core_clock -reference_pin $clock_ref $port
-        }
-      }
+# Give the ports on port-to-port paths their generated budgets. A path that
+# runs through a unit crosses three or more units, so make budgets splits every
+# such chain over all of them in proportion to each unit's own delay.
+source [file join [file dirname $::env(SDC_FILE)] layout budgets.tcl]
+if {[dict exists $port_budgets $::env(DESIGN_NAME)]} {
+  dict for {pattern budget} [dict get $port_budgets $::env(DESIGN_NAME)] {
+    lassign $budget kind delay
+    set ports [get_ports $pattern]
+    if {$kind eq "in"} {
+      set_input_delay -max $delay -clock core_clock -reference_pin $clock_ref $ports
+    } else {
+      set_output_delay -max $delay -clock core_clock -reference_pin $clock_ref $ports
     }
   }
 }
