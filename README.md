@@ -113,6 +113,7 @@ the packages pinned in `dv/requirements.txt`, and rumur for the protocol models.
 | `make mutants` | the mutant table in `dv/mutants/`, each mutant against its unit test, `MUTANT_JOBS` at a time |
 | `make synth` | OpenROAD-flow synthesis and timing at the slow corner, outside CI |
 | `make synth-hier` | every unit synthesized alone, then `zci_top` around them, timed together, outside CI |
+| `make budgets` | the port budgets of the units in `syn/layout/budgets.tcl`, from the netlists of a `make synth-hier` run (`BUDGET_SYN_DIR`, by default its `SYN_DIR`), then every unit timed alone with them, outside CI |
 | `make pnr SYN_DESIGN=<unit>` | one unit placed and routed on its own by the OpenROAD flow at the WC and BC corners through GDS, then its layout figures (`syn/layout_report.py`), outside CI |
 
 `make lint TOP=<unit>` and `make elab TOP=<unit>` check one unit alone. Build
@@ -251,18 +252,66 @@ Each unit is laid out on its own (`make pnr SYN_DESIGN=<unit>`). The driving
 unit may use 40% of the 2,222 ps period up to its output port and the receiving
 unit 60% from its input port, so a path between units is timed in full, and
 hold allows 2% of the period on either side. Both budgets count from the clock
-at one register of the unit. The beat read runs from a port's request register
-through the reader pick of `zci_resp` to the line buffer macro address in one
-cycle, and its data comes back the same way, so those ports are budgeted 35% in
-the driving unit, 30% through `zci_resp` and 35% in the receiving unit.
+at one register of the unit, and a port of `zci_top` is timed as if the outside
+were a unit with the same rule.
+
+A path that runs from an input port straight to an output port of a unit
+crosses three or more units, and 40/60 would leave it no time. The ports of
+such paths are budgeted from `syn/layout/budgets.tcl`, which the unit SDC
+applies after the 40/60 rule and which `make budgets` writes. It times every
+unit netlist of a `make synth-hier` run alone at the slow corner for the delay
+from its registers to each output, from each input to its registers and from
+each input to each output (the worst bit of each bus), and composes these on
+the top level's wiring like a static timing analysis of unit ports. Every net
+between units that touches a port-to-port path, at either end, is then split at
+T = AT + S * AT / (AT + P - RT), where AT is the net's arrival time, RT its
+required time, S = RT - AT its slack and P the period, so every unit on a chain
+gets a share of the chain's slack in proportion to its own delay. The driving
+unit's output gets an output delay of P - T less the 50 ps clock uncertainty,
+because the uncertainty is counted once on the chain, and every receiving
+unit's input gets an input delay of T. A unit with several instances takes the
+tightest value of them, and all other ports keep 40/60. `BUDGET_SYN_DIR` names
+the synthesis run, and `BUDGET_OVERRIDES` takes `unit=netlist` pairs that time
+every instance of a unit from a later netlist of its own. The target ends by
+timing every unit alone with the new SDC.
+
+The budgets of this release come from the `make synth-hier` run above, with
+the tracker and ACE-Lite port netlists of their later unit runs in place of
+that run's (`budgets`). A share below is the part of the period that the
+budgeted ports of a unit leave it, before the uncertainty comes off. No unit
+has a negative path alone with these budgets. The tightest chain runs from the
+QUAR output of `zci_regs` through the snoop unit and the line buffer write grant
+back into the snoop unit, with 18.7 ps of slack over the chain, so the few
+picoseconds of slack of `zci_regs`, `zci_lbuf` and `zci_snp` come from it.
+
+| Unit | Budgeted inputs (share) | Budgeted outputs (share) | Worst setup slack alone | Worst port-to-port slack alone |
+|---|---|---|---|---|
+| `zci_ace_port` | 10 (17.2% to 95.1%) | 7 (8.5% to 16.4%) | +37.8 to +40.3 ps over the four ports | no port-to-port path |
+| `zci_lite_port` | 6 (24.8% to 95.1%) | 6 (8.7% to 14.2%) | +16.7 ps | no port-to-port path |
+| `zci_trk` | 4 (7.1% to 94.9%) | 4 (16.4% to 26.8%) | +43.0 ps | +43.0 ps |
+| `zci_sf` | 1 (95.1%) | none | +23.3 and +38.1 ps over the two slices | no port-to-port path |
+| `zci_lbuf` | 10 (50.1% to 88.1%) | 9 (26.2% to 95.2%) | +3.7 ps | +3.7 ps |
+| `zci_mem_if` | 2 (20.8% to 40.7%) | 5 (14.1% to 66.3%) | +30.3 ps | +30.3 ps |
+| `zci_arb` | 9 (15.9% to 93.5%) | 4 (20.4% to 72.4%) | +75.5 ps | +97.7 ps |
+| `zci_snp` | 3 (46.0% to 95.1%) | 4 (22.1% to 52.6%) | +5.5 ps | +5.5 ps |
+| `zci_resp` | 5 (56.1% to 90.3%) | 5 (47.5% to 77.4%) | +305.4 ps | +305.4 ps |
+| `zci_regs` | none | 3 (7.2% to 10.0%) | +0.9 ps | no port-to-port path |
+| `zci_bar_dvm` | 3 (85.7% to 95.1%) | 1 (85.0%) | +599.3 ps | +1,112.1 ps |
+
+Under the earlier SDC, which left these paths no time outside the beat read,
+the port-to-port delays of the same models give -940.6 ps in `zci_arb`,
+-912.5 ps in `zci_lbuf`, -701.1 ps in `zci_snp`, -555.8 ps in `zci_bar_dvm`,
+-429.9 ps in `zci_trk` and -125.7 ps in `zci_mem_if` (`budgets`).
 
 | Unit | Cells | Macros | Die area (um2) | WC setup WNS | BC hold WNS | DRC |
 |---|---|---|---|---|---|---|
 | `zci_sf` | 11,927 after synthesis | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 131,465 | +3.32 ps after global route | +20.19 ps after global route | routing not finished in two attempts: 3,640 violations after the first detailed routing pass of the first, and 2,029 at 80% of that pass in the second, stopped after 66 minutes on four threads of a loaded machine |
 
-The other units were not laid out: the machine time of this release went to
-whole-design synthesis, `zci_resp` has not been laid out again with the beat
-read budgets, and `zci_ace_port` (about 78,000 cells), `zci_lite_port` (about
+The `zci_sf` layout above was run with the 40/60 rule alone, before the
+generated budgets, which give its QUAR input more time than 40/60 did. The
+other units were not laid out: the machine time of this release went to
+whole-design synthesis, no unit has been laid out with the generated budgets,
+and `zci_ace_port` (about 78,000 cells), `zci_lite_port` (about
 70,000), `zci_lbuf` (about 46,000) and `zci_trk` (about 269,000) are larger than
 what routes on these machines (about 45,000 cells).
 
@@ -291,7 +340,8 @@ A test named here is run by `make test` and reported as an expected failure.
 |---|---|
 | Whole-design timing | `make synth-hier` misses 450 MHz before placement by -81.9 ps after two attempts at the timing. The failing groups are an entry's `valid_r` through the allocation CAM into every entry's way-avoid mask (-81.9 ps, 1,024 endpoints) and lookup-pending flag (-59.4 ps, 64), the ACE-Lite `ARLEN` input into the read engine's beat counts (-32.6 ps, 1,152) and sent flags (-20.1 ps, 128), and the snoop decision into every entry's way lock (-0.3 ps, 64). The changes tried were the registered monitor-clear and bypass-end picks, the log-depth pickers and the allocation flags decided before the select in the first attempt, then the lookup decision registered per group of 16 entries and the allocation flags kept per kind in flight in the second, which removed the -856.9 ps decision broadcast and the -260.5 ps allocation request groups (`synth-hier`). After that run the ACE-Lite ports took AR and AW into input registers, and the tracker's victim and snoop result decisions were given a copy for each group of 16 entries, with the eviction room taken from the counters alone. Synthesized alone, `zci_lite_port` has no negative path (+1,062.8 ps from the AR inputs and +1,068.2 ps from the AW inputs into their registers), and `zci_trk` has a worst register-to-register slack of +437.9 ps at slice 0 and +370.9 ps at slice 1, where the five tracker groups above are at +592.9 ps or more (`synth SYN_DESIGN=zci_lite_port`, `synth SYN_DESIGN=zci_trk`). The whole design was not timed again |
 | ACE-Lite notice path margin | in `zci_lite_port` synthesized alone the path from the line buffer notices (`i_note`) into the read slot table (`u_rd.u_slots.o_wait`) has +16.7 ps, against +44.2 ps on the RTL before the AR and AW input registers, although that path did not change; the margin moves with synthesis and may not survive placement (`synth SYN_DESIGN=zci_lite_port`) |
-| Beat-read pass-through | the port's registered beat request passes through the reader pick of `zci_resp` to the line buffer read address in one cycle; the unit SDC now budgets that path 35/30/35 across the three units, and `zci_resp` has not been laid out again with it (+1,230.9 ps at the top level before placement, `synth-hier`) |
+| Beat-read pass-through | the port's registered beat request passes through the reader pick of `zci_resp` to the line buffer read address in one cycle; the unit SDC now takes its budgets from `make budgets` like every other port-to-port path, and `zci_resp` has not been laid out again with them (+1,230.9 ps at the top level before placement, `synth-hier`) |
+| Port budget model | `make budgets` takes the worst bit of each bus and joins two buses when any of their bits are wired together, so a bus can carry a chain that none of its bits has, and such a budget is tighter than needed. The delay of the five gates of `zci_top` itself is not counted, and none of them is on a budgeted net in this release. The tracker and ACE-Lite port netlists given in `BUDGET_OVERRIDES` were synthesized at their default parameters and stand in for every slice and port. A chain with little slack leaves little to each of its units, so the QUAR output of `zci_regs` must arrive within 108.9 ps of the clock (+0.9 ps alone before placement), which placement may not keep (`budgets`) |
 | Layout | no unit finished layout. `zci_sf` was laid out twice and both times met setup (+3.32 ps at WC) and hold (+20.19 ps at BC) after global route, then was stopped in the first detailed routing pass, with 3,640 violations after that pass in the first attempt and 2,029 at 80% of it after 66 minutes in the second, because the machine time went to whole-design synthesis, tests and CI. Detailed routing of this die takes about 14 GB and over an hour per pass on four threads. The other units were not laid out (`pnr SYN_DESIGN=zci_sf`) |
 | Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded. The `retire_unbounded` task (k-induction to depth 28 with the hazard invariants and invariants on owed answers, open waits and ages) fails its induction step from start states that no run from reset reaches, such as a predecessor that starts later in its flow than its age allows, and it takes 25 to 35 minutes a run. Invariants that bound the time left to a tracker by its age in each step of its flow, replays and evictions included, are not written. The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
 | Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks passed the `hazard` task to 17 cycles and the `retire` task, and `hazard_unbounded` proves it safe at 4 trackers without write-pending answers. The decision already checks every lock taken before its own cycle, and a lock taken in that cycle by another victim take has put an eviction tracker or the hand-over tracker on the same line, which the line compare catches. No filter answer exposes the copy, so no proof needs the lock term, and the lock rule rests on the concurrent assertion `a_victim_way_unlocked` in simulation. The lookup decision now reaches the entries through a register, which can change this argument, and the copy has not been run again on that RTL |
