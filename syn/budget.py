@@ -211,11 +211,12 @@ def top_wiring(path, owner, models):
 class Graph:
     """Unit port buses as nodes, nets and port-to-port paths as edges."""
 
-    def __init__(self, figures, owner, models, drivers, loads):
+    def __init__(self, figures, owner, owner_unit, models, drivers, loads):
         self.period = figures["period"]
         self.uncertainty = figures["uncertainty"]
         send = figures["send_share"] * self.period
         self.owner = owner
+        self.owner_unit = owner_unit
         self.models = models
         self.fanout = {}
         for bit, driver in drivers.items():
@@ -231,7 +232,7 @@ class Graph:
             for (bus_in, bus_out), delay in models[label]["thru"].items():
                 self.thru_out.setdefault((name, bus_in), []).append(((name, bus_out), delay))
                 self.thru_in.setdefault((name, bus_out), []).append(((name, bus_in), delay))
-        # Outside the chip a unit sends by the send share and receives in the rest
+        # Treat the outside as a unit that sends by the send share and receives in the rest
         self.top_arrival = send
         self.top_required = send - self.uncertainty
 
@@ -360,6 +361,9 @@ def check_units(args, figures, libs, netlists):
         results.append((key, match.group(2), match.group(3), match.group(4), match.group(5)))
         log(f"{key}: worst setup slack {match.group(2)} ps, port-to-port {match.group(3)} ps,"
             f" {match.group(4)} of {match.group(5)} port-to-port endpoints negative")
+    short = [key for key, _, _, failing, _ in results if int(failing) > 0]
+    log(f"{len(short)} of {len(results)} unit netlists have a negative port-to-port path"
+        + (f": {' '.join(short)}" if short else ""))
     return results
 
 
@@ -377,6 +381,8 @@ def main():
 
     figures = sdc_figures(args.sdc)
     libs = liberty_files(args.platform)
+    if args.check and Path(args.out).resolve() != Path(args.sdc).resolve().parent / "layout" / "budgets.tcl":
+        fail(f"the SDC reads its budgets from layout/budgets.tcl beside it, not from {args.out}")
     plan = Path(args.syn_dir) / "variants.mk"
     top = Path(args.syn_dir) / "results" / "asap7" / "zci_top" / "hier" / "1_2_yosys.v"
     for path in (plan, top):
@@ -394,8 +400,7 @@ def main():
             owner[name.lstrip("\\")] = netlists[label][1]
             owner_unit[name.lstrip("\\")] = unit
     drivers, loads = top_wiring(top, owner, models)
-    graph = Graph(figures, owner, models, drivers, loads)
-    graph.owner_unit = owner_unit
+    graph = Graph(figures, owner, owner_unit, models, drivers, loads)
     delays, nets = graph.budgets()
 
     period = figures["period"]
