@@ -126,8 +126,10 @@ Each unit is placed and routed on its own, so its ports carry the budget of a
 path between two units. The driving unit may use 40 percent of the 2,222 ps
 period from its register to its output port, and the receiving unit 60 percent
 from its input port to its register. The two shares add up to one period, so
-no path between units is left untimed, and a path from an input straight to an
-output of one unit gets no time at all. For hold, an output must not change
+no path between units is left untimed. A path from an input straight to an
+output of one unit belongs to a chain of three or more units, and the ports on
+such a chain get the budgets that ``make budgets`` writes, which split the
+chain's period over its units in proportion to each unit's own delay. For hold, an output must not change
 earlier than 2 percent of the period after the clock edge, and an input relies
 on no more. Both budgets are counted from the clock at one register of the
 unit, because the chip's clock tree reaches the registers of every unit at
@@ -1288,8 +1290,8 @@ that is hidden or missing is given as the bound that the list sets.
 Before the change the worst path ran from the allocation input through the
 victim compare into the victim decision, and from there over one net of fanout
 128 into every entry. After it, the worst path from a port is ``i_quota`` to
-``o_port_next_ok``, which passes through the unit from port to port and is left
-no time by the budgets, and the worst internal path runs from an entry's
+``o_port_next_ok``, which passes through the unit from port to port and had no
+time under the 40/60 budget alone, and the worst internal path runs from an entry's
 transaction type into the per-port tracker counts.
 
 The whole design was last timed (``make synth-hier``) before this change. It
