@@ -204,7 +204,7 @@ PNR_FLOW   = $(MAKE) -j1 --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Make
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
              DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-report
+.PHONY: pnr pnr-report pnr-retime
 
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
@@ -216,3 +216,10 @@ pnr:
 
 pnr-report:
 	$(PYTHON) syn/layout_report.py $(PNR_DIR) $(SYN_DESIGN)
+
+# Time a finished layout again under the current SDC, for a layout made before
+# the port budgets changed
+pnr-retime:
+	rm -f $(PNR_DIR)/reports/asap7/$(SYN_DESIGN)/base/6_retime.rpt
+	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/layout/retime.tcl RUN_LOG_NAME_STEM=6_retime ZCI_ROOT_DIR=$(CURDIR) run
+	$(PYTHON) syn/layout_report.py $(PNR_DIR) $(SYN_DESIGN) --retimed

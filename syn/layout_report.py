@@ -76,17 +76,21 @@ def parse_elapsed(log_dir):
 
 
 def main():
-    if len(sys.argv) != 3:
-        print("usage: layout_report.py PNR_DIR UNIT", file=sys.stderr)
+    args = sys.argv[1:]
+    retimed = "--retimed" in args
+    if retimed:
+        args.remove("--retimed")
+    if len(args) != 2:
+        print("usage: layout_report.py PNR_DIR UNIT [--retimed]", file=sys.stderr)
         return 1
-    work, unit = Path(sys.argv[1]), sys.argv[2]
+    work, unit = Path(args[0]), args[1]
     reports = work / "reports" / PLATFORM / unit / VARIANT
     results = work / "results" / PLATFORM / unit / VARIANT
     logs = work / "logs" / PLATFORM / unit / VARIANT
 
     try:
         print(f"layout: reading the reports of {unit}")
-        figures_path = reports / "6_layout.rpt"
+        figures_path = reports / ("6_retime.rpt" if retimed else "6_layout.rpt")
         figures_text = read(figures_path)
         figures = parse_figures(figures_text, figures_path)
         if figures["design"][1:] != [unit]:

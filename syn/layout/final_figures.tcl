@@ -1,6 +1,11 @@
 # Layout figures for the unit table
 
-set report $::env(REPORTS_DIR)/6_layout.rpt
+# Write the flow's figures, or those of a later timing run that names its own file
+if {[info exists ::env(ZCI_FIGURES)]} {
+  set report $::env(ZCI_FIGURES)
+} else {
+  set report $::env(REPORTS_DIR)/6_layout.rpt
+}
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 
