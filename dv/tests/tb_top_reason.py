@@ -1,0 +1,581 @@
+"""Top-level tests of port behaviour found by reasoning"""
+
+import random
+import sys
+from pathlib import Path
+
+import cocotb
+import pyuvm
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+DV = Path(__file__).resolve().parents[1]
+sys.path.insert(0, str(DV / "model"))
+sys.path.insert(0, str(DV / "tb"))
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+from tb_top_faults import (  # noqa: E402
+    POLICY_RESET, REG_POLICY, REG_QUARANTINE, REG_RELEASE, RELEASE_LIMIT, AcWatch, ContainedTraffic,
+    describe, score,
+)
+from tb_top_proto import ProtoFaultTest, ResponseLog, show  # noqa: E402
+
+from ace_defs import (  # noqa: E402
+    LINE_BEATS, LINE_BYTES, REG_ACK_TIMEOUT, RESP_OKAY, RESP_SLVERR, SYN_BAR_PROTOCOL, Txn, line_address,
+    line_of,
+)
+from fault_ace import CHAN_CD, CHAN_CR, SYN_LATE_SNOOP, SYN_POISON_READ, SYN_SNOOP_TIMEOUT, Fault  # noqa: E402
+from tb_top import FULL_STRB  # noqa: E402
+from zci_env import now  # noqa: E402
+
+LOCAL_LIMIT = 2000
+HOLD_WINDOW = 3000
+LONE_HALVES = 4
+
+
+class ReasonTest(ProtoFaultTest):
+    """Common steps: polled register bits and answers that must come within a bound."""
+
+    async def register_bit(self, reg, port):
+        return await self.regs.read(reg) >> port & 1
+
+    async def within(self, task, limit):
+        """Wait up to limit cycles for a task; return its result, or None when it has not ended."""
+        for _ in range(limit):
+            if task.done():
+                return task.result()
+            await RisingEdge(self.clock)
+        return None
+
+    async def quarantine(self, port, what):
+        await self.regs.write(REG_QUARANTINE, 1 << port)
+        entered = await self.wait_quarantine(port, 200)
+        self.expect(entered is not None, f"{what}: writing QUARANTINE bit {port} did not quarantine the port")
+        return entered
+
+    async def healthy_traffic(self, faulty_port, number):
+        """Random traffic of every other port on fresh lines; return the tasks and the traffic."""
+        env = self.env
+        coherent = [line_address(s, 0x280 + 8 * number + t, 0x500 + number) for s in range(2) for t in range(4)]
+        private = [line_address(s, 0x2D8 + number, 0x508 + t) for s in range(2) for t in range(2)]
+        self.lines += coherent + private
+        traffic = ContainedTraffic(self, coherent, private, random.Random(self.rng.random()))
+        tasks = [cocotb.start_soon(traffic.ace(m, 40)) for m in self.masters if m.port != faulty_port]
+        tasks += [cocotb.start_soon(traffic.lite(agent, 24)) for agent in env.lite if agent.port != faulty_port]
+        return tasks, traffic, coherent
+
+    def check_healthy_syndromes(self, faulty_ports):
+        """Healthy ports may log only POISON_READ of a line that a fault poisoned."""
+        poisoned = {(port, key) for port, key, _ in self.ref.failed_reads}
+        for entry in self.syndromes.entries:
+            if entry["port"] in faulty_ports:
+                continue
+            if entry["code"] == SYN_POISON_READ and (entry["port"], line_of(entry["addr"])) in poisoned:
+                continue
+            self.expect(False, f"syndrome of a healthy port: {describe(entry)}")
+
+
+# Late snoop answer while the timeout is only logged
+@pyuvm.test()
+class LateSnoopLoggedTest(ReasonTest):
+    """With SNOOP_TIMEOUT cleared in POLICY, M3 answers a snoop after its timeout: the port stays out of
+    quarantine and out of snoops, the late CR or CD line is absorbed and logged as LATE_SNOOP, the line's next
+    reader gets the value the specification gives, and after a release the port's snoops take its own answers."""
+
+    timeout_us = 20000
+
+    async def out_of_snoops(self, watch, what):
+        """Store from M1 to a line that M3 shares with M2; M3 must not be snooped for it."""
+        m1, m2, faulty = self.masters[1], self.masters[2], self.masters[3]
+        shared = self.case_lines["shared"]
+        mark = len(watch.seen)
+        stored = await m1.store(shared, self.rng.randbytes(LINE_BYTES))
+        self.expect(stored, f"{what}: M1 could not store to 0x{shared:x}")
+        self.expect(len(watch.seen) == mark, f"{what}: port {faulty.port} snooped at {watch.seen[mark:]} after its "
+                    f"snoop timed out, with the timeout only logged")
+        self.expect(not m2.cache.holds(shared), f"{what}: M2 kept 0x{shared:x} after M1's store")
+
+    async def late_case(self, kind, index, faults):
+        m0, m1, m2, faulty = self.masters
+        port = faulty.port
+        what = {"cr": "CR and CD line after the timeout", "cd": "CD line after the timeout",
+                "clean": "CR after the timeout on a shared line"}[kind]
+        x = line_address(index % 2, 0x2C0 + index, 0x4A0 + index)
+        shared = line_address(1 - index % 2, 0x2C8 + index, 0x4A8 + index)
+        self.case_lines = {"x": x, "shared": shared}
+        self.lines += [x, shared]
+
+        # Share one line between M2 and M3, and give M3 the line to snoop
+        await m2.load(shared)
+        await faulty.load(shared)
+        late_delay = self.snoop_timeout + 150
+        if kind == "clean":
+            await m2.load(x)
+            await faulty.load(x)
+            faulty.arm_late_answer(late_delay, data=False)
+        else:
+            await faulty.store(x, self.rng.randbytes(LINE_BYTES))
+            self.ref.expose([x])
+            if kind == "cr":
+                faulty.arm_late_answer(late_delay)
+            else:
+                faulty.arm_late_cd(late_delay)
+
+        # Snoop M3 from M0 and let the snoop time out
+        watch = AcWatch(self.env.dut, port)
+        count = len(faulty.faults)
+        if kind == "clean":
+            stored = await m0.store(x, self.rng.randbytes(16))
+            self.expect(stored, f"{what}: M0 store to 0x{x:x} failed")
+        else:
+            op = await self.read_line(m0, x)
+            self.expect(op.resp == RESP_SLVERR, f"{what}: M0 read of 0x{x:x}, whose only dirty copy timed out, got "
+                        f"RRESP {op.resp}, expected SLVERR")
+        if len(faulty.faults) == count:
+            raise AssertionError(f"{what}: M{port} was never snooped for 0x{x:x}")
+        timeout = faulty.faults[-1]
+        timeout.timeout = self.snoop_timeout
+        faults.append(timeout)
+        await self.expect_logged(timeout, f"{what}: ")
+        self.ref.silenced.add(port)
+        watch.start = now()
+        self.expect(not await self.register_bit(REG_QUARANTINE, port),
+                    f"{what}: port {port} quarantined with SNOOP_TIMEOUT cleared in POLICY")
+        self.log(f"{what}: {timeout.describe()} logged, port {port} not quarantined")
+
+        # Let the late answer arrive, then check it was absorbed and logged
+        sent = await self.wait_idle(faulty, late_delay + 200)
+        if not sent:
+            raise AssertionError(f"{what}: M{port} never sent its late answer")
+        late = Fault(what, SYN_LATE_SNOOP, port, CHAN_CD if kind == "cd" else CHAN_CR, 0, 0, now() - 20)
+        faults.append(late)
+        logged = await self.expect_logged(late, f"{what}: ")
+        self.log(f"{what}: late answer sent by cycle {now()}, LATE_SNOOP {'logged' if logged else 'not logged'}")
+
+        # Check the line's next reader and that the port stays out of snoops
+        if kind == "clean":
+            op = await self.read_line(m1, x)
+            self.expect(op.resp == RESP_OKAY and op.line_data() == self.ref.value(x),
+                        f"{what}: M1 read of 0x{x:x} after M0's store got RRESP {op.resp} or not M0's data")
+        else:
+            op = await self.read_line(m1, x)
+            self.expect(op.resp == RESP_SLVERR, f"{what}: M1 read of the poisoned 0x{x:x} got RRESP {op.resp}")
+            payload = self.rng.randbytes(LINE_BYTES)
+            resp = await self.lite_full_write(self.env.lite[index % 4], x, payload)
+            self.expect(resp == RESP_OKAY, f"{what}: full-line WriteNoSnoop of 0x{x:x} got BRESP {resp}")
+            self.ref.cleared(x)
+            op = await self.read_line(m1, x)
+            self.expect(op.resp == RESP_OKAY and op.line_data() == payload,
+                        f"{what}: M1 read of 0x{x:x} after the full-line write got RRESP {op.resp} or old data")
+        await self.out_of_snoops(watch, what)
+        watch.stop()
+
+        # Quarantine and release the port, so that it is snooped again
+        await self.quarantine(port, what)
+        faulty.master_reset()
+        self.ref.silenced.discard(port)
+        self.ref.release(port)
+        cycles = await self.release(port)
+        self.log(f"{what}: port {port} quarantined by register and released in {cycles} cycles")
+
+        # The next snoop of the port takes the master's own answer
+        z = line_address(index % 2, 0x2D0 + index, 0x4B0 + index)
+        self.lines.append(z)
+        await faulty.store(z, self.rng.randbytes(LINE_BYTES))
+        mark = len(faulty.snoops)
+        op = await self.read_line(m0, z)
+        answers = [record for record in faulty.snoops[mark:] if record.addr == z]
+        self.expect(op.resp == RESP_OKAY and op.line_data() == self.ref.value(z),
+                    f"{what}: M0 read of 0x{z:x}, dirty in the released M{port}, got RRESP {op.resp} or wrong data")
+        self.expect(len(answers) == 1 and answers[0].has_data, f"{what}: M{port} answered {answers} for 0x{z:x}")
+        if not await self.wait_idle(faulty, self.snoop_timeout):
+            raise AssertionError(f"{what}: the CR of M{port} for the snoop of 0x{z:x} was never taken")
+        await faulty.evict(z)
+        self.log(f"{what}: after the release M{port} answered the snoop of 0x{z:x} with its own CR and CD")
+
+    async def body(self):
+        await self.setup()
+        await self.regs.write(REG_POLICY, POLICY_RESET & ~(1 << SYN_SNOOP_TIMEOUT))
+        port = self.masters[3].port
+        self.ref.faulty = {port}
+        self.lines = []
+        faults = []
+        for index, kind in enumerate(("cr", "cd", "clean")):
+            await self.late_case(kind, index, faults)
+        await self.regs.write(REG_POLICY, POLICY_RESET)
+        await self.finish(self.lines)
+
+        # Check every expected syndrome once, and nothing else but reads of poisoned lines
+        misses, rest = score(faults, self.syndromes.entries)
+        for fault in misses:
+            self.expect(False, f"not logged: {fault.describe()}")
+        poisoned = {(reader, key) for reader, key, _ in self.ref.failed_reads}
+        for entry in rest:
+            if entry["code"] == SYN_POISON_READ and (entry["port"], line_of(entry["addr"])) in poisoned:
+                continue
+            self.expect(False, f"unexpected syndrome: {describe(entry)}")
+        self.log(f"{len(faults) - len(misses)} of {len(faults)} expected syndromes logged")
+
+
+# A held response that the master never takes
+@pyuvm.test()
+class HeldResponseContainmentTest(ReasonTest):
+    """ACE port 2 holds an R beat and ACE-Lite port 5 a B that their masters never take, through a software
+    quarantine, the master's reset and a release: the other channel still gets its local answer, the release
+    waits, and the other seven ports run their traffic to the end meanwhile."""
+
+    seed = 61
+    cache_lines = 8
+    timeout_us = 200000
+
+    async def hold_and_release(self, log, port, channel, payload, reset, take, what):
+        """With the response held after the master's reset, write RELEASE and run the other ports' traffic.
+
+        The release must wait while the beat is offered, because the port cannot withdraw it, and it must
+        take effect once the master takes the beat.
+        """
+        reset()
+        await self.regs.write(REG_RELEASE, 1 << port)
+        tasks, traffic, _ = await self.healthy_traffic(port, port)
+        start = now()
+        for task in tasks:
+            await task
+        finished = now()
+        await ClockCycles(self.clock, max(0, HOLD_WINDOW - (finished - start)))
+        still = log.offered(port, channel)
+        quarantined = await self.register_bit(REG_QUARANTINE, port)
+        pending = await self.register_bit(REG_RELEASE, port)
+        self.expect(still == payload, f"{what}: {channel} offered {show(payload)} before the reset, {show(still)} "
+                    f"after the other ports' traffic")
+        self.expect(quarantined and pending, f"{what}: QUARANTINE bit {quarantined}, RELEASE bit {pending} while the "
+                    f"{channel} is still offered, expected the release to wait")
+        self.log(f"{what}: healthy traffic {traffic.counts} finished in {finished - start} cycles while the port held "
+                 f"{channel} {show(payload)}; release pending {pending}")
+
+        # Let the master take the beat and check the release follows
+        taken_from = now()
+        take()
+        cycles = 0
+        while await self.register_bit(REG_QUARANTINE, port):
+            await ClockCycles(self.clock, 32)
+            cycles = now() - taken_from
+            if cycles > RELEASE_LIMIT:
+                break
+        self.expect(cycles <= RELEASE_LIMIT, f"{what}: port {port} still quarantined {RELEASE_LIMIT} cycles after "
+                    f"its master took the {channel}")
+        taken = log.since(port, channel, taken_from - 1)
+        self.expect(taken[:1] == [payload], f"{what}: the master took {[show(p) for p in taken]} on {channel}, "
+                    f"expected the held {show(payload)} first")
+        self.log(f"{what}: released {cycles} cycles after the master took the {channel}")
+
+    async def ace_case(self, log):
+        env = self.env
+        victim, m0 = self.masters[2], self.masters[0]
+        port = victim.port
+        what = f"ACE port {port} holding R"
+
+        # Share a line with M0 and offer the first beat of a read with RREADY low
+        shared = line_address(0, 0x3C0, 0x510)
+        self.lines.append(shared)
+        await m0.load(shared)
+        await victim.load(shared)
+        victim.r.pause = True
+        held_line = line_address(1, 0x3C1, 0x511)
+        self.lines.append(held_line)
+        read = cocotb.start_soon(victim.read(held_line, Txn.READ_ONCE, arid=1))
+        payload = await self.wait_offered(log, port, "R")
+        if payload is None:
+            raise AssertionError(f"{what}: port {port} never offered the R beat")
+        self.ref.silenced.add(port)
+        await self.quarantine(port, what)
+
+        # A write still gets its local B while the R channel is held
+        dropped = line_address(0, 0x3C2, 0x512)
+        self.lines.append(dropped)
+        self.ref.value(dropped)
+        write = cocotb.start_soon(victim.write(dropped, Txn.WRITE_NO_SNOOP, self.rng.randbytes(LINE_BYTES), awid=2))
+        op = await self.within(write, LOCAL_LIMIT)
+        self.expect(op is not None and op.bresp == RESP_SLVERR,
+                    f"{what}: WriteNoSnoop in quarantine got {op.bresp if op else 'no B'} within {LOCAL_LIMIT} cycles, "
+                    f"expected a local SLVERR")
+
+        # Another port takes the shared line without snooping the quarantined one
+        stored = await m0.store(shared, self.rng.randbytes(LINE_BYTES))
+        self.expect(stored, f"{what}: M0 could not store to 0x{shared:x} while port {port} was quarantined")
+
+        def reset():
+            victim.master_reset()
+            victim.r.pause = True
+
+        def take():
+            victim.r.pause = False
+
+        await self.hold_and_release(log, port, "R", payload, reset, take, what)
+        await read
+        self.expect(victim.held_taken and victim.held_taken[-1][0] == "r",
+                    f"{what}: the reset master did not take the held beat, {victim.held_taken}")
+        self.ref.silenced.discard(port)
+        self.ref.release(port)
+
+        # Read again from the released port
+        fresh = line_address(1, 0x3C3, 0x513)
+        self.lines.append(fresh)
+        op = await self.read_line(victim, fresh)
+        self.expect(op.resp == RESP_OKAY, f"{what}: ReadShared of 0x{fresh:x} after the release got RRESP {op.resp}")
+
+    async def lite_case(self, log):
+        faulty = self.lite_faults[1]
+        agent = faulty.agent
+        port = faulty.port
+        what = f"ACE-Lite port {port} holding B"
+        write_if = agent.master.write_if
+
+        # Offer the B of a write with BREADY low
+        write_if.b_channel.pause = True
+        held_line = line_address(0, 0x3D0, 0x518)
+        self.lines.append(held_line)
+        payload_bytes = self.rng.randbytes(LINE_BYTES)
+        write = cocotb.start_soon(agent.write(held_line, payload_bytes, Txn.WRITE_NO_SNOOP, awid=3))
+        payload = await self.wait_offered(log, port, "B")
+        if payload is None:
+            raise AssertionError(f"{what}: port {port} never offered the B")
+        self.ref.lite_write(held_line, payload_bytes, FULL_STRB, now(), now())
+        await self.quarantine(port, what)
+
+        # A read still gets its local answer while the B channel is held
+        read = cocotb.start_soon(agent.read(line_address(1, 0x3D1, 0x519), LINE_BYTES, Txn.READ_NO_SNOOP, arid=4))
+        result = await self.within(read, LOCAL_LIMIT)
+        resp = result[0] if result else None
+        self.expect(resp == RESP_SLVERR, f"{what}: ReadNoSnoop in quarantine got {resp} within {LOCAL_LIMIT} "
+                    f"cycles, expected a local SLVERR")
+
+        def reset():
+            faulty.master_reset()
+            write_if.b_channel.pause = True
+
+        def take():
+            write_if.b_channel.pause = False
+
+        await self.hold_and_release(log, port, "B", payload, reset, take, what)
+        self.expect(agent.held_taken and agent.held_taken[-1][0] == "B",
+                    f"{what}: the reset master did not take the held B, {agent.held_taken}")
+        write.cancel()
+        read.cancel()
+
+        # Write and read again from the released port
+        fresh = line_address(1, 0x3D2, 0x51A)
+        self.lines.append(fresh)
+        data = self.rng.randbytes(LINE_BYTES)
+        resp = await self.lite_full_write(agent, fresh, data)
+        self.expect(resp == RESP_OKAY, f"{what}: WriteNoSnoop of 0x{fresh:x} after the release got BRESP {resp}")
+        resp, got, _, _ = await agent.read(fresh, LINE_BYTES, Txn.READ_NO_SNOOP)
+        self.expect(resp == RESP_OKAY and got == data, f"{what}: ReadNoSnoop of 0x{fresh:x} after the release got "
+                    f"{resp} or wrong data")
+
+    async def body(self):
+        await self.setup()
+        log = ResponseLog(self.env.dut)
+        faulty_ports = {self.masters[2].port, self.lite_faults[1].port}
+        self.ref.faulty = set(faulty_ports)
+        self.lines = []
+        await self.ace_case(log)
+        await self.lite_case(log)
+        log.task.cancel()
+        await self.finish(self.lines)
+        self.check_healthy_syndromes(faulty_ports)
+
+
+# Lone barrier halves without a pairing timeout
+class ArHalfCount:
+    """AR barrier halves taken at one port, and the cycles with ARVALID high and ARREADY low."""
+
+    def __init__(self, dut, port):
+        prefix = f"ace{port}" if port < 4 else f"lite{port - 4}"
+        self.valid = getattr(dut, f"{prefix}_arvalid")
+        self.ready = getattr(dut, f"{prefix}_arready")
+        self.bar = getattr(dut, f"{prefix}_arbar", None)
+        self.user = getattr(dut, f"{prefix}_aruser", None) if self.bar is None else None
+        self.clock = dut.clk
+        self.halves = 0
+        self.taken = 0
+        self.stalled = 0
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.clock)
+            await ReadOnly()
+            if not int(self.valid.value):
+                continue
+            if not int(self.ready.value):
+                self.stalled += 1
+                continue
+            self.taken += 1
+            bar = int(self.bar.value) if self.bar is not None else int(self.user.value) >> 6 & 3
+            self.halves += bar & 1
+
+
+@pyuvm.test()
+class LoneBarrierHalvesTest(ReasonTest):
+    """With ACK_TIMEOUT = 0, ACE port 1 and ACE-Lite port 6 each send four lone AR barrier halves: that port's
+    AR channel stops while its AW channel, the other ports and their barriers carry on, nothing is logged or
+    quarantined, and a software quarantine drops the halves, answers the later reads locally and lets the
+    released port pair new barriers afresh."""
+
+    seed = 67
+    timeout_us = 100000
+
+    def lone_half(self, agent, ident):
+        if hasattr(agent, "raw_read"):
+            return cocotb.start_soon(agent.raw_read(0, Txn.READ_BARRIER, arid=ident, length=0,
+                                                    encoding=(0b01, 0, 0b01)))
+        return cocotb.start_soon(agent.read(0, Txn.READ_BARRIER, arid=ident, length=0, encoding=(0b01, 0, 0b01)))
+
+    def later_read(self, agent, addr, ident):
+        if hasattr(agent, "raw_read"):
+            return cocotb.start_soon(agent.read(addr, LINE_BYTES, Txn.READ_NO_SNOOP, arid=ident))
+        return cocotb.start_soon(agent.read(addr, Txn.READ_NO_SNOOP, arid=ident))
+
+    @staticmethod
+    def read_resps(result):
+        if result is None:
+            return None
+        if isinstance(result, tuple):
+            return [result[0]] if result[0] is not None else None
+        return [resp & 3 for _, resp in result.beats]
+
+    async def write_line(self, agent, addr, ident):
+        payload = self.rng.randbytes(LINE_BYTES)
+        start = now()
+        if hasattr(agent, "raw_read"):
+            resp, _, end = await agent.write(addr, payload, Txn.WRITE_NO_SNOOP, awid=ident)
+        else:
+            op = await agent.write(addr, Txn.WRITE_NO_SNOOP, payload, awid=ident)
+            resp, end = op.bresp, op.t_b
+        if resp == RESP_OKAY:
+            self.ref.lite_write(addr, payload, FULL_STRB, start, end)
+        return resp
+
+    async def lite_barrier(self, lite, ident, sync):
+        """Both halves of a barrier from an ACE-Lite port; return (RRESP, BRESP)."""
+        from tb_top_bar import lite_raw_write
+        bar = 0b11 if sync else 0b01
+        read = cocotb.start_soon(lite.raw_read(0, Txn.READ_BARRIER, arid=ident, length=0, encoding=(bar, 0, 0b01)))
+        bresp = await lite_raw_write(self.clock, lite, ident, lite.write_user((bar, 0, 0b01)))
+        beats, _, _ = await read
+        return [resp & 3 for _, resp, _ in beats], bresp
+
+    async def other_barriers(self, faulty_port, rounds):
+        """Barriers of every other port, each answered OKAY on both halves."""
+        env = self.env
+        done = 0
+        for number in range(rounds):
+            sync = number % 2 == 1
+            tasks = [cocotb.start_soon(m.barrier(sync=sync, arid=5, awid=5)) for m in self.masters
+                     if m.port != faulty_port]
+            for task in tasks:
+                read, write = await task
+                self.expect(read.rresp & 3 == RESP_OKAY and write.bresp == RESP_OKAY,
+                            f"barrier of a healthy ACE port: RRESP 0x{read.rresp:x}, BRESP {write.bresp}")
+                done += 1
+            for lite in env.lite:
+                if lite.port == faulty_port:
+                    continue
+                rresps, bresp = await self.lite_barrier(lite, 0x60 + number, sync)
+                self.expect(rresps == [RESP_OKAY] and bresp == RESP_OKAY,
+                            f"barrier of healthy port {lite.port}: R {rresps}, BRESP {bresp}")
+                done += 1
+        return done
+
+    async def lone_case(self, agent, port, number):
+        env = self.env
+        what = f"port {port} with {LONE_HALVES} lone AR halves"
+        count = ArHalfCount(env.dut, port)
+
+        # Send the lone halves and wait until the port has taken all of them
+        halves = [self.lone_half(agent, 8 + k) for k in range(LONE_HALVES)]
+        for _ in range(500):
+            if count.halves >= LONE_HALVES:
+                break
+            await RisingEdge(self.clock)
+        if count.halves < LONE_HALVES:
+            raise AssertionError(f"{what}: only {count.halves} halves taken")
+
+        # Later reads of the port stop at its AR channel
+        later_lines = [line_address(k % 2, 0x3E0 + number, 0x520 + k) for k in range(3)]
+        self.lines += later_lines
+        for addr in later_lines:
+            self.ref.value(addr)
+        later = [self.later_read(agent, addr, 0x10 + k) for k, addr in enumerate(later_lines)]
+
+        # Its AW channel, the other ports and their barriers carry on
+        tasks, traffic, _ = await self.healthy_traffic(port, number + 8)
+        own_line = line_address(number % 2, 0x3E8 + number, 0x528)
+        self.lines.append(own_line)
+        resp = await self.within(cocotb.start_soon(self.write_line(agent, own_line, 0x20)), LOCAL_LIMIT)
+        self.expect(resp == RESP_OKAY, f"{what}: WriteNoSnoop of 0x{own_line:x} got {resp} within {LOCAL_LIMIT} "
+                    f"cycles while the AR channel was stopped")
+        barriers = await self.other_barriers(port, 3)
+        for task in tasks:
+            await task
+        await ClockCycles(self.clock, 500)
+        self.expect(not any(half.done() for half in halves), f"{what}: a lone half was answered with ACK_TIMEOUT = 0")
+        self.expect(not any(read.done() for read in later), f"{what}: a later read was answered while "
+                    f"{LONE_HALVES} halves were pending")
+        self.expect(count.stalled > 0 and int(count.valid.value) and not int(count.ready.value),
+                    f"{what}: ARREADY not held low behind the lone halves ({count.taken} ARs taken)")
+        self.expect(not await self.register_bit(REG_QUARANTINE, port), f"{what}: port quarantined without a "
+                    f"quarantining event")
+        logged = self.syndromes.find(lambda entry: entry["port"] == port)
+        self.expect(not logged, f"{what}: lone halves without a timeout logged {[describe(e) for e in logged]}")
+        self.log(f"{what}: {count.taken} ARs taken, AR stalled {count.stalled} cycles, own write BRESP {resp}, "
+                 f"{barriers} barriers of other ports done, healthy traffic {traffic.counts}")
+
+        # Quarantine drops the halves and answers the later reads locally
+        await self.quarantine(port, what)
+        results = []
+        for read in later:
+            results.append(self.read_resps(await self.within(read, LOCAL_LIMIT)))
+        expected = [[RESP_SLVERR] * LINE_BEATS, [RESP_SLVERR]]
+        self.expect(all(result in expected for result in results),
+                    f"{what}: later reads got {results} after the quarantine, expected local SLVERR answers")
+        await ClockCycles(self.clock, 200)
+        self.expect(not any(half.done() for half in halves), f"{what}: a lone half was answered after the quarantine, "
+                    f"whose response must be dropped")
+        count.task.cancel()
+
+        # Reset the master, release, and pair new barriers
+        if hasattr(agent, "raw_read"):
+            self.lite_faults[port - 4].master_reset()
+        else:
+            agent.master_reset()
+        for half in halves:
+            half.cancel()
+        self.ref.release(port)
+        cycles = await self.release(port)
+        for number_after, sync in enumerate((False, True)):
+            ident = 0x30 + number_after
+            if hasattr(agent, "raw_read"):
+                rresps, bresp = await self.lite_barrier(agent, ident, sync)
+            else:
+                read, write = await agent.barrier(sync=sync, arid=ident, awid=ident)
+                rresps, bresp = [resp & 3 for _, resp in read.beats], write.bresp
+            self.expect(rresps == [RESP_OKAY] and bresp == RESP_OKAY,
+                        f"{what}: barrier {number_after} after the release got R {rresps}, BRESP {bresp}")
+        resp = await self.write_line(agent, own_line, 0x21)
+        self.expect(resp == RESP_OKAY, f"{what}: WriteNoSnoop after the release got BRESP {resp}")
+        self.log(f"{what}: released in {cycles} cycles, new barriers paired afresh")
+
+    async def body(self):
+        await self.setup()
+        env = self.env
+        await self.regs.write(REG_ACK_TIMEOUT, 0)
+        self.lines = []
+        cases = [(self.masters[1], 1), (env.lite[2], env.lite[2].port)]
+        self.ref.faulty = {port for _, port in cases}
+        for number, (agent, port) in enumerate(cases):
+            await self.lone_case(agent, port, number)
+        await self.regs.write(REG_ACK_TIMEOUT, self.timeout_cycles)
+        await self.finish(self.lines)
+        bar = self.syndromes.find(lambda entry: entry["code"] == SYN_BAR_PROTOCOL)
+        self.expect(not bar, f"BAR_PROTOCOL logged with ACK_TIMEOUT = 0: {[describe(e) for e in bar]}")
+        self.check_healthy_syndromes(self.ref.faulty)
