@@ -220,20 +220,19 @@ class LateSnoopLoggedTest(ReasonTest):
 @pyuvm.test()
 class HeldResponseContainmentTest(ReasonTest):
     """ACE port 2 holds an R beat and ACE-Lite port 5 a B that their masters never take, through a software
-    quarantine, the master's reset and a release: the other channel still gets its local answer, the release
-    waits, and the other seven ports run their traffic to the end meanwhile."""
+    quarantine and the master's reset. The other channel still gets its local answer, a request of the reset
+    master on the held channel gets its local answer only after the held beat, the release waits for that
+    answer, and the other seven ports run their traffic to the end meanwhile."""
 
     seed = 61
     cache_lines = 8
     timeout_us = 200000
 
-    async def hold_and_release(self, log, port, channel, payload, reset, take, what):
-        """With the response held after the master's reset, write RELEASE and run the other ports' traffic.
+    async def hold_and_release(self, log, port, channel, payload, later, take, what):
+        """Write RELEASE with the beat held and a later local answer behind it, and run the other ports.
 
-        The release must wait while the beat is offered, because the port cannot withdraw it, and it must
-        take effect once the master takes the beat.
+        The port cannot withdraw the held beat, so the later answer and with it the release must wait.
         """
-        reset()
         await self.regs.write(REG_RELEASE, 1 << port)
         tasks, traffic, _ = await self.healthy_traffic(port, port)
         start = now()
@@ -244,16 +243,21 @@ class HeldResponseContainmentTest(ReasonTest):
         still = log.offered(port, channel)
         quarantined = await self.register_bit(REG_QUARANTINE, port)
         pending = await self.register_bit(REG_RELEASE, port)
-        self.expect(still == payload, f"{what}: {channel} offered {show(payload)} before the reset, {show(still)} "
+        self.expect(still == payload, f"{what}: {channel} offered {show(payload)} at the quarantine, {show(still)} "
                     f"after the other ports' traffic")
-        self.expect(quarantined and pending, f"{what}: QUARANTINE bit {quarantined}, RELEASE bit {pending} while the "
-                    f"{channel} is still offered, expected the release to wait")
+        self.expect(not later.done(), f"{what}: the reset master's request was answered while the {channel} it "
+                    f"never took was still offered")
+        self.expect(quarantined and pending, f"{what}: QUARANTINE bit {quarantined}, RELEASE bit {pending} with a "
+                    f"local answer owed behind the held {channel}, expected the release to wait")
         self.log(f"{what}: healthy traffic {traffic.counts} finished in {finished - start} cycles while the port held "
-                 f"{channel} {show(payload)}; release pending {pending}")
+                 f"{channel} {show(payload)}, QUARANTINE bit {quarantined}, RELEASE bit {pending}")
 
-        # Let the master take the beat and check the release follows
+        # Let the master take the beat; the local answer and the release follow
         taken_from = now()
         take()
+        answer = await self.within(later, LOCAL_LIMIT)
+        self.expect(answer is not None, f"{what}: no local answer {LOCAL_LIMIT} cycles after the master took the "
+                    f"held {channel}")
         cycles = 0
         while await self.register_bit(REG_QUARANTINE, port):
             await ClockCycles(self.clock, 32)
@@ -266,25 +270,26 @@ class HeldResponseContainmentTest(ReasonTest):
         self.expect(taken[:1] == [payload], f"{what}: the master took {[show(p) for p in taken]} on {channel}, "
                     f"expected the held {show(payload)} first")
         self.log(f"{what}: released {cycles} cycles after the master took the {channel}")
+        return answer
 
     async def ace_case(self, log):
-        env = self.env
         victim, m0 = self.masters[2], self.masters[0]
         port = victim.port
         what = f"ACE port {port} holding R"
 
-        # Share a line with M0 and offer the first beat of a read with RREADY low
+        # Share a line with M0, then offer the first beat of a read with RREADY low
         shared = line_address(0, 0x3C0, 0x510)
         self.lines.append(shared)
         await m0.load(shared)
         await victim.load(shared)
         victim.r.pause = True
+        await ClockCycles(self.clock, 20)
         held_line = line_address(1, 0x3C1, 0x511)
         self.lines.append(held_line)
         read = cocotb.start_soon(victim.read(held_line, Txn.READ_ONCE, arid=1))
         payload = await self.wait_offered(log, port, "R")
-        if payload is None:
-            raise AssertionError(f"{what}: port {port} never offered the R beat")
+        if payload is None or payload[0] != 1:
+            raise AssertionError(f"{what}: port {port} offered {show(payload)}, not the first beat of read ID 1")
         self.ref.silenced.add(port)
         await self.quarantine(port, what)
 
@@ -302,15 +307,20 @@ class HeldResponseContainmentTest(ReasonTest):
         stored = await m0.store(shared, self.rng.randbytes(LINE_BYTES))
         self.expect(stored, f"{what}: M0 could not store to 0x{shared:x} while port {port} was quarantined")
 
-        def reset():
-            victim.master_reset()
-            victim.r.pause = True
+        # Reset the master, which still never takes the beat, and read again on the held channel
+        victim.master_reset()
+        victim.r.pause = True
+        await read
+        later = cocotb.start_soon(victim.read(line_address(1, 0x3C4, 0x514), Txn.READ_NO_SNOOP, arid=3))
 
         def take():
             victim.r.pause = False
 
-        await self.hold_and_release(log, port, "R", payload, reset, take, what)
-        await read
+        op = await self.hold_and_release(log, port, "R", payload, later, take, what)
+        if op is not None:
+            self.expect([resp & 3 for _, resp in op.beats] == [RESP_SLVERR] * LINE_BEATS,
+                        f"{what}: the reset master's ReadNoSnoop got {[hex(r) for _, r in op.beats]}, expected "
+                        f"{LINE_BEATS} local SLVERR beats")
         self.expect(victim.held_taken and victim.held_taken[-1][0] == "r",
                     f"{what}: the reset master did not take the held beat, {victim.held_taken}")
         self.ref.silenced.discard(port)
@@ -331,14 +341,17 @@ class HeldResponseContainmentTest(ReasonTest):
 
         # Offer the B of a write with BREADY low
         write_if.b_channel.pause = True
+        await ClockCycles(self.clock, 20)
         held_line = line_address(0, 0x3D0, 0x518)
         self.lines.append(held_line)
-        payload_bytes = self.rng.randbytes(LINE_BYTES)
-        write = cocotb.start_soon(agent.write(held_line, payload_bytes, Txn.WRITE_NO_SNOOP, awid=3))
+        data = self.rng.randbytes(LINE_BYTES)
+        start = now()
+        write = cocotb.start_soon(agent.write(held_line, data, Txn.WRITE_NO_SNOOP, awid=3))
         payload = await self.wait_offered(log, port, "B")
-        if payload is None:
-            raise AssertionError(f"{what}: port {port} never offered the B")
-        self.ref.lite_write(held_line, payload_bytes, FULL_STRB, now(), now())
+        if payload is None or payload[0] != 3:
+            raise AssertionError(f"{what}: port {port} offered {show(payload)}, not the B of write ID 3")
+        self.expect(payload[1] == RESP_OKAY, f"{what}: the held B has BRESP {payload[1]}")
+        self.ref.lite_write(held_line, data, FULL_STRB, start, now())
         await self.quarantine(port, what)
 
         # A read still gets its local answer while the B channel is held
@@ -348,18 +361,24 @@ class HeldResponseContainmentTest(ReasonTest):
         self.expect(resp == RESP_SLVERR, f"{what}: ReadNoSnoop in quarantine got {resp} within {LOCAL_LIMIT} "
                     f"cycles, expected a local SLVERR")
 
-        def reset():
-            faulty.master_reset()
-            write_if.b_channel.pause = True
+        # Reset the master, which still never takes the B, and write again on the held channel
+        faulty.master_reset()
+        write_if.b_channel.pause = True
+        write.cancel()
+        dropped = line_address(1, 0x3D3, 0x51B)
+        self.lines.append(dropped)
+        self.ref.value(dropped)
+        later = cocotb.start_soon(agent.write(dropped, self.rng.randbytes(LINE_BYTES), Txn.WRITE_NO_SNOOP, awid=5))
 
         def take():
             write_if.b_channel.pause = False
 
-        await self.hold_and_release(log, port, "B", payload, reset, take, what)
+        result = await self.hold_and_release(log, port, "B", payload, later, take, what)
+        if result is not None:
+            self.expect(result[0] == RESP_SLVERR, f"{what}: the reset master's WriteNoSnoop got BRESP {result[0]}, "
+                        f"expected a local SLVERR")
         self.expect(agent.held_taken and agent.held_taken[-1][0] == "B",
                     f"{what}: the reset master did not take the held B, {agent.held_taken}")
-        write.cancel()
-        read.cancel()
 
         # Write and read again from the released port
         fresh = line_address(1, 0x3D2, 0x51A)
