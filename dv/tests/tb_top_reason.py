@@ -258,13 +258,13 @@ class HeldResponseContainmentTest(ReasonTest):
         answer = await self.within(later, LOCAL_LIMIT)
         self.expect(answer is not None, f"{what}: no local answer {LOCAL_LIMIT} cycles after the master took the "
                     f"held {channel}")
-        cycles = 0
-        while await self.register_bit(REG_QUARANTINE, port):
-            await ClockCycles(self.clock, 32)
-            cycles = now() - taken_from
-            if cycles > RELEASE_LIMIT:
-                break
-        self.expect(cycles <= RELEASE_LIMIT, f"{what}: port {port} still quarantined {RELEASE_LIMIT} cycles after "
+        released = False
+        while not released and now() - taken_from <= RELEASE_LIMIT:
+            released = not await self.register_bit(REG_QUARANTINE, port)
+            if not released:
+                await ClockCycles(self.clock, 32)
+        cycles = now() - taken_from
+        self.expect(released, f"{what}: port {port} still quarantined {RELEASE_LIMIT} cycles after "
                     f"its master took the {channel}")
         taken = log.since(port, channel, taken_from - 1)
         self.expect(taken[:1] == [payload], f"{what}: the master took {[show(p) for p in taken]} on {channel}, "
@@ -598,3 +598,4 @@ class LoneBarrierHalvesTest(ReasonTest):
         bar = self.syndromes.find(lambda entry: entry["code"] == SYN_BAR_PROTOCOL)
         self.expect(not bar, f"BAR_PROTOCOL logged with ACK_TIMEOUT = 0: {[describe(e) for e in bar]}")
         self.check_healthy_syndromes(self.ref.faulty)
+
