@@ -434,6 +434,39 @@ Flows and interface rules
        is left alone in the filter and owner-unique, and no syndrome is logged
      - ``WriteEvictSnoopTest``
      - covered
+   * - F-42
+     - With SNOOP_TIMEOUT cleared in POLICY, an ACE master answers a snoop
+       after its timeout with a CR and its CD line, with a CD line behind a
+       CR on time, and with a CR for a shared line. The port is not
+       quarantined and not snooped again, the late answer is absorbed and
+       logged as LATE_SNOOP on channel CR or CD, the next reader gets SLVERR
+       on the poisoned line and the current data on the shared one, and
+       after a software quarantine and release the port's next snoop takes
+       its own CR and CD
+     - ``LateSnoopLoggedTest``
+     - fails, no LATE_SNOOP is logged in any case, listed in the README
+       known issues
+   * - F-43
+     - An R beat of an ACE port and a B of an ACE-Lite port that the master
+       never takes stay offered through a software quarantine and the
+       master's reset. The other channel still gets its local SLVERR answer,
+       a request that the reset master sends on the held channel is answered
+       only after the held beat, and the release waits for that answer.
+       Meanwhile the other seven ports run random coherent and non-snooping
+       traffic to the end with every read checked, and the released port
+       runs again
+     - ``HeldResponseContainmentTest``
+     - covered
+   * - F-44
+     - With ACK_TIMEOUT = 0, an ACE port and an ACE-Lite port each send four
+       lone AR barrier halves. The halves are never answered, the port takes
+       two more ARs into its input register and then holds ARREADY low, and
+       nothing is logged or quarantined, while its AW channel, barriers on
+       every other port and random traffic of the other seven ports
+       complete. A software quarantine drops the halves and answers the
+       waiting reads with SLVERR, and the released port pairs new barriers
+     - ``LoneBarrierHalvesTest``
+     - covered
 
 Corner cases of the requirements
 --------------------------------
