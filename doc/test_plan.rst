@@ -467,6 +467,15 @@ Flows and interface rules
        waiting reads with SLVERR, and the released port pairs new barriers
      - ``LoneBarrierHalvesTest``
      - covered
+   * - F-45
+     - A CleanShared from an ACE port that holds no copy misses in a
+       degraded set and is named alone and owner-unique in the rebuilt
+       entry. A read of the line from another ACE port snoops it, and when
+       that snoop times out the read gets SLVERR, the port is quarantined,
+       the line stays poisoned through the walk and a full-line write
+       clears it, in both slices
+     - ``DegradedRequesterTimeoutTest``
+     - covered
 
 Corner cases of the requirements
 --------------------------------

@@ -20,8 +20,8 @@ from tb_top_faults import (  # noqa: E402
 from tb_top_proto import ProtoFaultTest, ResponseLog, show  # noqa: E402
 
 from ace_defs import (  # noqa: E402
-    LINE_BEATS, LINE_BYTES, REG_ACK_TIMEOUT, RESP_OKAY, RESP_SLVERR, SYN_BAR_PROTOCOL, Txn, line_address,
-    line_of,
+    LINE_BEATS, LINE_BYTES, REG_ACK_TIMEOUT, RESP_OKAY, RESP_SLVERR, SYN_BAR_PROTOCOL, SYN_ECC_UNCORRECTABLE, Txn,
+    line_address, line_of,
 )
 from fault_ace import CHAN_CD, CHAN_CR, SYN_LATE_SNOOP, SYN_POISON_READ, SYN_SNOOP_TIMEOUT, Fault  # noqa: E402
 from tb_top import FULL_STRB  # noqa: E402
@@ -599,3 +599,99 @@ class LoneBarrierHalvesTest(ReasonTest):
         self.expect(not bar, f"BAR_PROTOCOL logged with ACK_TIMEOUT = 0: {[describe(e) for e in bar]}")
         self.check_healthy_syndromes(self.ref.faulty)
 
+
+# Snoop timeout of a requester named by a degraded rebuild
+@pyuvm.test()
+class DegradedRequesterTimeoutTest(ReasonTest):
+    """A CleanShared from M3 that misses in a degraded set names M3 owner-unique in the rebuilt entry although
+    it holds no copy. A later read of the line from M1 snoops M3, which does not answer: the snoop times out,
+    the read gets SLVERR, the line stays poisoned until a full-line write and M3 is quarantined."""
+
+    timeout_us = 20000
+
+    async def body(self):
+        await self.setup()
+        env = self.env
+        m0, m1, m2, faulty = self.masters
+        port = faulty.port
+        self.ref.faulty = {port}
+        lines = []
+        faults = []
+        for slice_index in range(2):
+            set_index = 0x2F0 + slice_index
+            z = line_address(slice_index, set_index, 0x540)
+            x = line_address(slice_index, set_index, 0x541)
+            lines += [z, x]
+            what = f"M{port} CleanShared of 0x{x:x} in degraded set 0x{set_index:x} of slice {slice_index}"
+
+            # Break the filter word of a dirty line: a presence bit and a tag bit
+            await m0.store(z, self.rng.randbytes(LINE_BYTES))
+            await env.quiesce()
+            env.flip_filter_bits(z, [2, 10])
+            await m1.load(z)
+            await env.quiesce()
+            broken = self.syndromes.find(lambda e: e["code"] == SYN_ECC_UNCORRECTABLE and line_of(e["addr"]) == z)
+            for _ in range(8):
+                if broken:
+                    break
+                await ClockCycles(self.clock, 64)
+                broken = self.syndromes.find(lambda e: e["code"] == SYN_ECC_UNCORRECTABLE
+                                             and line_of(e["addr"]) == z)
+            if not broken:
+                raise AssertionError(f"{what}: the set was not made degraded, log {self.syndromes.entries[-4:]}")
+
+            # Send the CleanShared of a line that no cache holds
+            self.expect(not any(m.cache.holds(x) for m in self.masters), f"{what}: 0x{x:x} is cached")
+            op = await faulty.maintain(x, Txn.CLEAN_SHARED)
+            self.expect(op.resp == RESP_OKAY, f"{what}: RRESP {op.resp}")
+            await env.quiesce()
+            entry = env.read_filter(x)
+            self.expect(entry is not None and entry.presence == {port} and entry.owner_unique,
+                        f"{what}: rebuilt entry {entry}, expected M{port} alone and owner-unique")
+            self.ref.expose([x])
+
+            # Read the line from M1, whose snoop of M3 gets no answer
+            faulty.arm_drop_cr()
+            count = len(faulty.faults)
+            op = await self.read_line(m1, x)
+            if len(faulty.faults) == count:
+                raise AssertionError(f"{what}: M1's read of 0x{x:x} never snooped M{port}")
+            timeout = faulty.faults[-1]
+            timeout.timeout = self.snoop_timeout
+            faults.append(timeout)
+            self.expect(op.resp == RESP_SLVERR, f"{what}: M1 read after the snoop timeout got RRESP {op.resp}, "
+                        f"expected SLVERR for the poisoned line")
+            await self.expect_logged(timeout, f"{what}: ")
+            entered = await self.wait_quarantine(port, self.snoop_timeout + 600)
+            self.expect(entered is not None, f"{what}: port {port} not quarantined after {timeout.describe()}")
+            op = await self.read_line(m2, x)
+            self.expect(op.resp == RESP_SLVERR, f"{what}: M2 read of the poisoned 0x{x:x} got RRESP {op.resp}")
+            self.log(f"{what}: M{port} named owner-unique without a copy, its snoop timeout poisoned the line and "
+                     f"quarantined the port at cycle {entered}")
+
+            # Release the port, then clear the poison with a full-line write
+            faulty.master_reset()
+            self.ref.release(port)
+            cycles = await self.release(port)
+            self.expect(self.filter_poisoned(x), f"{what}: 0x{x:x} not poisoned in the filter after the walk")
+            payload = self.rng.randbytes(LINE_BYTES)
+            resp = await self.lite_full_write(env.lite[slice_index], x, payload)
+            self.expect(resp == RESP_OKAY, f"{what}: full-line WriteNoSnoop of 0x{x:x} got BRESP {resp}")
+            self.ref.cleared(x)
+            op = await self.read_line(m2, x)
+            self.expect(op.resp == RESP_OKAY and op.line_data() == payload,
+                        f"{what}: M2 read after the full-line write got RRESP {op.resp} or old data")
+            self.log(f"{what}: released in {cycles} cycles, the full-line write cleared the poison")
+        await self.finish(lines)
+
+        # Only the timeouts, the set breaks and reads of the poisoned lines may be logged
+        misses, rest = score(faults, self.syndromes.entries)
+        for fault in misses:
+            self.expect(False, f"not logged: {fault.describe()}")
+        poisoned = {(reader, key) for reader, key, _ in self.ref.failed_reads}
+        for entry in rest:
+            if entry["code"] == SYN_ECC_UNCORRECTABLE:
+                continue
+            if entry["code"] == SYN_POISON_READ and (entry["port"], line_of(entry["addr"])) in poisoned:
+                continue
+            self.expect(False, f"unexpected syndrome: {describe(entry)}")

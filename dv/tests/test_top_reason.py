@@ -23,3 +23,7 @@ def test_held_response_containment():
 
 def test_lone_barrier_halves():
     run("LoneBarrierHalvesTest")
+
+
+def test_degraded_requester_timeout():
+    run("DegradedRequesterTimeoutTest")
