@@ -476,6 +476,15 @@ Flows and interface rules
        clears it, in both slices
      - ``DegradedRequesterTimeoutTest``
      - covered
+   * - F-46
+     - A quarantining event (TYPE_NOT_ALLOWED under a POLICY that
+       quarantines it) is dropped at a full syndrome log while a drain of
+       the log is under way that began at a count of 10. The port is
+       quarantined and IRQ_STATUS.OVERFLOW is set, and the functional
+       coverage does not count the local SLVERR answer of the port's next
+       ReadOnce in a request bin
+     - ``QuarantineBinsTest``
+     - fails, the answer is counted, listed in the README known issues
 
 Corner cases of the requirements
 --------------------------------

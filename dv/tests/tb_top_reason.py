@@ -20,11 +20,13 @@ from tb_top_faults import (  # noqa: E402
 from tb_top_proto import ProtoFaultTest, ResponseLog, show  # noqa: E402
 
 from ace_defs import (  # noqa: E402
-    LINE_BEATS, LINE_BYTES, REG_ACK_TIMEOUT, RESP_OKAY, RESP_SLVERR, SYN_BAR_PROTOCOL, SYN_ECC_UNCORRECTABLE, Txn,
-    line_address, line_of,
+    IRQ_OVERFLOW, LINE_BEATS, LINE_BYTES, REG_ACK_TIMEOUT, REG_IRQ_STATUS, REG_SYN_ADDR_HI, REG_SYN_ADDR_LO,
+    REG_SYN_COUNT, REG_SYN_INFO, REG_SYN_POP, RESP_DECERR, RESP_OKAY, RESP_SLVERR, SYN_BAR_PROTOCOL,
+    SYN_ECC_UNCORRECTABLE, SYN_TYPE_NOT_ALLOWED, Txn, line_address, line_of,
 )
 from fault_ace import CHAN_CD, CHAN_CR, SYN_LATE_SNOOP, SYN_POISON_READ, SYN_SNOOP_TIMEOUT, Fault  # noqa: E402
-from tb_top import FULL_STRB  # noqa: E402
+from fault_lite import FaultLite  # noqa: E402
+from tb_top import FULL_STRB, ZciTest  # noqa: E402
 from zci_env import now  # noqa: E402
 
 LOCAL_LIMIT = 2000
@@ -695,3 +697,100 @@ class DegradedRequesterTimeoutTest(ReasonTest):
             if entry["code"] == SYN_POISON_READ and (entry["port"], line_of(entry["addr"])) in poisoned:
                 continue
             self.expect(False, f"unexpected syndrome: {describe(entry)}")
+
+
+# Request bins against a quarantining event dropped at a full log
+@pyuvm.test()
+class QuarantineBinsTest(ZciTest):
+    """A quarantining event from ACE-Lite port 5 is dropped at a full log while a drain of the log is under way
+    that began at a count below 15. The port's next ReadOnce is answered locally with SLVERR, so the functional
+    coverage must not count it in a request bin, although no read of the log shows the quarantine."""
+
+    timeout_us = 10000
+    filler = (0, 0b0100, 0b01)
+
+    async def fill(self, master, count, first_id):
+        """Illegal ARs from an ACE port, each logged once as ILLEGAL_ENCODING and never sampled in a bin."""
+        for number in range(count):
+            op = await master.read(line_address(0, 0x3F0, 0x560 + number), Txn.READ_SHARED, arid=first_id + number,
+                                   encoding=self.filler)
+            self.expect(op.resp == RESP_DECERR, f"illegal AR {number} of M{master.port} got RRESP {op.resp}")
+        await ClockCycles(self.env.dut.clk, 50)
+
+    async def pop(self, count):
+        """Pop count entries the way a test reads the log: SYN_INFO, SYN_ADDR_LO, SYN_ADDR_HI, then SYN_POP."""
+        regs = self.env.regs
+        codes = []
+        for _ in range(count):
+            codes.append(await regs.read(REG_SYN_INFO) & 0x1F)
+            await regs.read(REG_SYN_ADDR_LO)
+            await regs.read(REG_SYN_ADDR_HI)
+            await regs.write(REG_SYN_POP, 0)
+        return codes
+
+    async def body(self):
+        env = self.env
+        regs = env.regs
+        m0, m1 = self.masters[0], self.masters[1]
+        lite = env.lite[1]
+        port = lite.port
+        await regs.write(REG_POLICY, POLICY_RESET | 1 << SYN_TYPE_NOT_ALLOWED)
+        self.expect(await regs.read(REG_SYN_COUNT) == 0, "syndrome log not empty at the start")
+
+        # Start a drain at a count of 10
+        await self.fill(m0, 10, 0)
+        count = await regs.read(REG_SYN_COUNT) & 0x1F
+        if count != 10:
+            raise AssertionError(f"SYN_COUNT reads {count} after 10 illegal ARs")
+        self.log(f"drain started at cycle {now()} with 10 entries")
+
+        # Fill the log, then drop the quarantining event of port 5
+        await self.fill(m1, 6, 0)
+        dvm = cocotb.start_soon(lite.raw_read(0, Txn.DVM_MESSAGE, arid=0x10, length=0))
+        for _ in range(300):
+            if dvm.done():
+                break
+            await RisingEdge(env.dut.clk)
+
+        # The quarantine that the DVM message starts may drop its own DECERR answer
+        if dvm.done():
+            beats = [resp & 3 for _, resp, _ in dvm.result()[0]]
+            self.expect(beats == [RESP_DECERR], f"DVM message of port {port} got {beats}, expected one DECERR beat")
+        self.log(f"DVM message of port {port} {'answered' if dvm.done() else 'not answered'} by cycle {now()}")
+
+        # Read a line from the quarantined port
+        before = set(env.fcov.requests)
+        addr = line_address(1, 0x3F1, 0x570)
+        resp, _, _, _ = await lite.read(addr, LINE_BYTES, Txn.READ_ONCE, arid=0x11)
+        self.expect(resp == RESP_SLVERR, f"ReadOnce of 0x{addr:x} from port {port} got {resp}, expected the "
+                    f"local SLVERR of a quarantined port")
+
+        # Finish the drain, then read the rest of the log
+        first = await self.pop(10)
+        rest_count = await regs.read(REG_SYN_COUNT) & 0x1F
+        rest = await self.pop(rest_count)
+        added = set(env.fcov.requests) - before
+        self.log(f"log drained: {len(first)} entries, then {rest_count} more; bins added since the ReadOnce {added}")
+
+        # Check the scenario: the event was dropped and the port quarantined
+        self.expect(SYN_TYPE_NOT_ALLOWED not in first + rest, f"the TYPE_NOT_ALLOWED event of port {port} reached "
+                    f"the log, codes {first + rest}")
+        self.expect(rest_count == 6, f"{rest_count} entries left after the first drain, expected 6")
+        overflow = await regs.read(REG_IRQ_STATUS) & IRQ_OVERFLOW
+        quarantined = await regs.read(REG_QUARANTINE) >> port & 1
+        self.expect(overflow and quarantined, f"IRQ_STATUS.OVERFLOW {overflow >> 1}, QUARANTINE bit {quarantined}, "
+                    f"expected the dropped event to have quarantined port {port}")
+        self.expect(not added, f"the local SLVERR answer of quarantined port {port} was counted in {added}")
+
+        # Reset the master, release the port and restore the log and POLICY
+        FaultLite(lite, env.dut.clk, now).master_reset()
+        dvm.cancel()
+        await regs.write(REG_IRQ_STATUS, IRQ_OVERFLOW)
+        await regs.write(REG_RELEASE, 1 << port)
+        for _ in range(100):
+            if not await regs.read(REG_QUARANTINE) >> port & 1:
+                break
+            await ClockCycles(env.dut.clk, 32)
+        else:
+            self.expect(False, f"port {port} still quarantined after RELEASE")
+        await regs.write(REG_POLICY, POLICY_RESET)

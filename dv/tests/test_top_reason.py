@@ -27,3 +27,7 @@ def test_lone_barrier_halves():
 
 def test_degraded_requester_timeout():
     run("DegradedRequesterTimeoutTest")
+
+
+def test_quarantine_bins():
+    run("QuarantineBinsTest")

@@ -312,7 +312,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Lost poisoned way | in a set whose broken way held poison, a line whose last holder writes it back or evicts it is rebuilt poisoned by its next snooping request although memory is current, a ReadNoSnoop of a line with no entry returns memory data with OKAY, and a full-line WriteNoSnoop cannot clear such a line because it never snoops (found by reasoning) |
 | DR-19 at the ports | the one-cycle overshoot of a lowered QUOTA cannot be seen at the ports, so `test_quota_change` checks only that no request taken after a QUOTA write finds its port above the new value |
 | Eviction reserve at the ports | an eviction takes the highest free tracker at any load, so the memory IDs cannot show whether it used the eviction reserve, and `AllocationPressureTest` shows only eviction writes finishing while a read of tracker 55 or above is open. The reserves themselves are tested in the tracker unit tests (test plan, section Deadlock rules) |
-| Quarantine in the request bins | an error answer counts once a read of the whole syndrome log finds no quarantining event of its port. An event dropped at a full log while such a read is under way, after a count below 15, is not seen, so a local answer of that port can be counted (found by reasoning, not tested) |
+| `test_quarantine_bins` | in the request bins of the functional coverage, an error answer counts once a read of the whole syndrome log finds no quarantining event of its port. An event dropped at a full log while such a read is under way, after a count below 15, is not seen, so a local answer of that port can be counted. The test drops a quarantining TYPE_NOT_ALLOWED event of ACE-Lite port 5 in this way, and the local SLVERR answer of the port's next ReadOnce is counted in the bin of a ReadOnce from an ACE-Lite port on a miss |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
 | CI time | the one `.ci/run` of this release ran on a clean clone with an empty HOME while other test runs shared the machine (load 7 to 13 on eight cores), on the RTL before the ACE-Lite input registers and the tracker's decision copies. It took 106 s for `make model`, 277 s for `make prove` and 1,607 s for `make coverage`, in which the port read unit test failed for the testbench fault corrected afterwards, and it was still in `make mutants` when this release was handed over. In that run M06 was reported as line gone, because the lookup decision register had changed its line; the row was pointed at the new line afterwards. Lint, elaboration, `make prove` (296 s), the tracker, port and read unit tests, three stress tests and the top-level latency, throughput, containment and fault tests were run again on the final RTL and passed, and M06 was killed at its new line. The half-hour aim is not met: lint, elaboration, model and prove take about 15 minutes together and coverage about 27 |
