@@ -485,6 +485,16 @@ Flows and interface rules
        ReadOnce in a request bin
      - ``QuarantineBinsTest``
      - fails, the answer is counted, listed in the README known issues
+   * - F-47
+     - After the caches are flushed, an ACE master takes a line dirty and
+       the line's filter word breaks. A miss from another port degrades the
+       set and is allocated into the broken way, and DEGRADED_CLEAR is
+       written. The set stays degraded after the clear walk, so a ReadShared
+       of the line from a third port still snoops the dirty holder and gets
+       its data
+     - ``DegradedClearWindowTest``
+     - fails, the flag clears and the read gets stale data, listed in the
+       README known issues
 
 Corner cases of the requirements
 --------------------------------

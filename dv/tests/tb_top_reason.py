@@ -20,9 +20,9 @@ from tb_top_faults import (  # noqa: E402
 from tb_top_proto import ProtoFaultTest, ResponseLog, show  # noqa: E402
 
 from ace_defs import (  # noqa: E402
-    IRQ_OVERFLOW, LINE_BEATS, LINE_BYTES, REG_ACK_TIMEOUT, REG_IRQ_STATUS, REG_SYN_ADDR_HI, REG_SYN_ADDR_LO,
-    REG_SYN_COUNT, REG_SYN_INFO, REG_SYN_POP, RESP_DECERR, RESP_OKAY, RESP_SLVERR, SYN_BAR_PROTOCOL,
-    SYN_ECC_UNCORRECTABLE, SYN_TYPE_NOT_ALLOWED, Txn, line_address, line_of,
+    IRQ_OVERFLOW, LINE_BEATS, LINE_BYTES, REG_ACK_TIMEOUT, REG_DEGRADED_CLEAR, REG_IRQ_STATUS, REG_STATUS,
+    REG_SYN_ADDR_HI, REG_SYN_ADDR_LO, REG_SYN_COUNT, REG_SYN_INFO, REG_SYN_POP, RESP_DECERR, RESP_OKAY, RESP_SLVERR,
+    STATUS_DEGRADED, SYN_BAR_PROTOCOL, SYN_ECC_UNCORRECTABLE, SYN_TYPE_NOT_ALLOWED, Txn, line_address, line_of,
 )
 from fault_ace import CHAN_CD, CHAN_CR, SYN_LATE_SNOOP, SYN_POISON_READ, SYN_SNOOP_TIMEOUT, Fault  # noqa: E402
 from fault_lite import FaultLite  # noqa: E402
@@ -32,6 +32,7 @@ from zci_env import now  # noqa: E402
 LOCAL_LIMIT = 2000
 HOLD_WINDOW = 3000
 LONE_HALVES = 4
+CLEAR_WALK_WAIT = 6000
 
 
 class ReasonTest(ProtoFaultTest):
@@ -794,3 +795,70 @@ class QuarantineBinsTest(ZciTest):
         else:
             self.expect(False, f"port {port} still quarantined after RELEASE")
         await regs.write(REG_POLICY, POLICY_RESET)
+
+
+# Degraded flag cleared over a way that broke after the flush
+@pyuvm.test()
+class DegradedClearWindowTest(ZciTest):
+    """After the caches are flushed, M0 takes a line dirty and its filter word breaks. Misses from M1 then degrade
+    the set until one of them is allocated into the broken way, and DEGRADED_CLEAR is written. The set must stay
+    degraded, so a read of the line from M2 still snoops M0 and gets its data."""
+
+    timeout_us = 20000
+    slice_index = 1
+    set_index = 0x3F4
+    spare_lines = 24
+
+    async def broken_word_left(self, way, injected):
+        await self.env.quiesce()
+        return self.env.filter_word(self.slice_index, self.set_index, way) == injected
+
+    async def body(self):
+        env = self.env
+        regs = env.regs
+        m0, m1, m2 = self.masters[0], self.masters[1], self.masters[2]
+        lost = line_address(self.slice_index, self.set_index, 0x580)
+        self.expect(not await regs.read(REG_STATUS) & STATUS_DEGRADED, "a set is degraded at the start")
+
+        # Take the line dirty in M0 after the flush, then break its word: a presence bit and a tag bit
+        self.expect(await m0.store(lost, self.rng.randbytes(LINE_BYTES)), f"M0 store to 0x{lost:x} failed")
+        await env.quiesce()
+        way = env.flip_filter_bits(lost, [3, 10])
+        injected = env.filter_word(self.slice_index, self.set_index, way)
+        self.log(f"word of 0x{lost:x} broken in way {way} of set 0x{self.set_index:x}, slice {self.slice_index}")
+
+        # Miss into the set from M1 until a miss takes the broken way
+        taken = None
+        for number in range(self.spare_lines):
+            spare = line_address(self.slice_index, self.set_index, 0x590 + number)
+            await m1.load(spare)
+            if not await self.broken_word_left(way, injected):
+                taken = number + 1
+                break
+        if taken is None:
+            raise AssertionError(f"{self.spare_lines} misses into set 0x{self.set_index:x} left the broken way "
+                                 f"{way} unwritten")
+        status = await regs.read(REG_STATUS)
+        self.expect(status & STATUS_DEGRADED, f"STATUS 0x{status:x} after a lookup found the broken word")
+        self.log(f"miss {taken} from M1 took the broken way {way}, STATUS.DEGRADED {status >> 1 & 1}")
+
+        # Clear the degraded sets and wait for the walk
+        await regs.write(REG_DEGRADED_CLEAR, 1)
+        await ClockCycles(env.dut.clk, CLEAR_WALK_WAIT)
+        status = await regs.read(REG_STATUS)
+        self.log(f"STATUS.DEGRADED {status >> 1 & 1} {CLEAR_WALK_WAIT} cycles after DEGRADED_CLEAR")
+
+        # The line's only current copy is still in M0, so the set must stay degraded and its reader snoop M0
+        self.expect(status & STATUS_DEGRADED, f"STATUS.DEGRADED clear after the walk, while M0 still holds "
+                    f"0x{lost:x} dirty and its entry was lost")
+        mark = len(m0.snoops)
+        await m2.load(lost)
+        snooped = [record for record in m0.snoops[mark:] if record.addr == lost]
+        self.expect(snooped, f"M2 read of 0x{lost:x} did not snoop M0, which holds it dirty")
+        self.expect(m2.cache.data(lost) == env.ref.value(lost), f"M2 read of 0x{lost:x} returned stale data")
+        self.log(f"M2 read of 0x{lost:x}: {len(snooped)} snoop(s) of M0")
+
+        # Leave the filter check to the lines that kept an entry, and take the set breaks from the log
+        for entry in await regs.syndromes():
+            self.expect(entry["code"] == SYN_ECC_UNCORRECTABLE, f"unexpected syndrome code {entry['code']} port "
+                        f"{entry['port']} addr 0x{entry['addr']:x}")

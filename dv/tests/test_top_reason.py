@@ -31,3 +31,7 @@ def test_degraded_requester_timeout():
 
 def test_quarantine_bins():
     run("QuarantineBinsTest")
+
+
+def test_degraded_clear_window():
+    run("DegradedClearWindowTest")

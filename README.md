@@ -308,7 +308,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Sampled values in generate loops | Verilator 5.052 gives `$past` and `$stable` of a signal declared inside a generate loop the value of the loop's first copy, as a small probe module shows, which made the earlier form of `a_event_line_kept` fail on the first event of every tracker but tracker 0 although no line changed. No assertion uses that form now, and a check of this kind keeps its previous values in registers of its own |
 | Degraded CleanShared requester | a CleanShared from an ACE port that misses in a degraded set names its requester, owner-unique when no snooped port kept a copy, whether or not the master holds the line, because the snoop answers cannot tell. Later requests to the line snoop that port, and a timeout of that snoop poisons the line, so a slow or faulty master can delay or poison a line it never held (the naming is checked by `DegradedMissRequesterTest`. In `test_degraded_requester_timeout` ACE port 3 sends such a CleanShared without holding the line, and the next read from another port snoops it, times out, gets SLVERR, poisons the line and quarantines port 3) |
 | ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
-| Degraded clear window | a way that breaks after the cache flush but before DEGRADED_CLEAR is written, and is allocated again before the clear walk reaches its set, still lets the flag clear while its lost line may be cached (found by reasoning, not tested) |
+| `test_degraded_clear_window` | a way that breaks after the cache flush but before DEGRADED_CLEAR is written, and is allocated again before the clear walk reaches its set, still lets the flag clear while its lost line may be cached, although the specification keeps a set degraded when a lookup finds an uncorrectable word before the walk reaches it. In the test the first miss into the set takes the broken way, STATUS.DEGRADED reads 0 after the walk, and a ReadShared from M2 of the line that M0 holds dirty is served from memory without a snoop, so M2 gets stale data and both caches hold the line |
 | Lost poisoned way | in a set whose broken way held poison, a line whose last holder writes it back or evicts it is rebuilt poisoned by its next snooping request although memory is current, a ReadNoSnoop of a line with no entry returns memory data with OKAY, and a full-line WriteNoSnoop cannot clear such a line because it never snoops (found by reasoning) |
 | DR-19 at the ports | the one-cycle overshoot of a lowered QUOTA cannot be seen at the ports, so `test_quota_change` checks only that no request taken after a QUOTA write finds its port above the new value |
 | Eviction reserve at the ports | an eviction takes the highest free tracker at any load, so the memory IDs cannot show whether it used the eviction reserve, and `AllocationPressureTest` shows only eviction writes finishing while a read of tracker 55 or above is open. The reserves themselves are tested in the tracker unit tests (test plan, section Deadlock rules) |
