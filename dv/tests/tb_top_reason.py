@@ -1,4 +1,4 @@
-"""Top-level tests of port behaviour found by reasoning"""
+"""Top-level tests of behaviour found by reasoning"""
 
 import random
 import sys
@@ -56,7 +56,7 @@ class ReasonTest(ProtoFaultTest):
         return entered
 
     async def healthy_traffic(self, faulty_port, number):
-        """Random traffic of every other port on fresh lines; return the tasks and the traffic."""
+        """Random traffic of every other port on fresh lines; return the tasks and the traffic counts."""
         env = self.env
         coherent = [line_address(s, 0x280 + 8 * number + t, 0x500 + number) for s in range(2) for t in range(4)]
         private = [line_address(s, 0x2D8 + number, 0x508 + t) for s in range(2) for t in range(2)]
@@ -64,7 +64,7 @@ class ReasonTest(ProtoFaultTest):
         traffic = ContainedTraffic(self, coherent, private, random.Random(self.rng.random()))
         tasks = [cocotb.start_soon(traffic.ace(m, 40)) for m in self.masters if m.port != faulty_port]
         tasks += [cocotb.start_soon(traffic.lite(agent, 24)) for agent in env.lite if agent.port != faulty_port]
-        return tasks, traffic, coherent
+        return tasks, traffic
 
     def check_healthy_syndromes(self, faulty_ports):
         """Healthy ports may log only POISON_READ of a line that a fault poisoned."""
@@ -86,10 +86,9 @@ class LateSnoopLoggedTest(ReasonTest):
 
     timeout_us = 20000
 
-    async def out_of_snoops(self, watch, what):
+    async def out_of_snoops(self, watch, shared, what):
         """Store from M1 to a line that M3 shares with M2; M3 must not be snooped for it."""
         m1, m2, faulty = self.masters[1], self.masters[2], self.masters[3]
-        shared = self.case_lines["shared"]
         mark = len(watch.seen)
         stored = await m1.store(shared, self.rng.randbytes(LINE_BYTES))
         self.expect(stored, f"{what}: M1 could not store to 0x{shared:x}")
@@ -104,7 +103,6 @@ class LateSnoopLoggedTest(ReasonTest):
                 "clean": "CR after the timeout on a shared line"}[kind]
         x = line_address(index % 2, 0x2C0 + index, 0x4A0 + index)
         shared = line_address(1 - index % 2, 0x2C8 + index, 0x4A8 + index)
-        self.case_lines = {"x": x, "shared": shared}
         self.lines += [x, shared]
 
         # Share one line between M2 and M3, and give M3 the line to snoop
@@ -169,7 +167,7 @@ class LateSnoopLoggedTest(ReasonTest):
             op = await self.read_line(m1, x)
             self.expect(op.resp == RESP_OKAY and op.line_data() == payload,
                         f"{what}: M1 read of 0x{x:x} after the full-line write got RRESP {op.resp} or old data")
-        await self.out_of_snoops(watch, what)
+        await self.out_of_snoops(watch, shared, what)
         watch.stop()
 
         # Quarantine and release the port, so that it is snooped again
@@ -237,7 +235,7 @@ class HeldResponseContainmentTest(ReasonTest):
         The port cannot withdraw the held beat, so the later answer and with it the release must wait.
         """
         await self.regs.write(REG_RELEASE, 1 << port)
-        tasks, traffic, _ = await self.healthy_traffic(port, port)
+        tasks, traffic = await self.healthy_traffic(port, port)
         start = now()
         for task in tasks:
             await task
@@ -530,7 +528,7 @@ class LoneBarrierHalvesTest(ReasonTest):
         later = [self.later_read(agent, addr, 0x10 + k) for k, addr in enumerate(later_lines)]
 
         # Its AW channel, the other ports and their barriers carry on
-        tasks, traffic, _ = await self.healthy_traffic(port, number + 8)
+        tasks, traffic = await self.healthy_traffic(port, number + 8)
         own_line = line_address(number % 2, 0x3E8 + number, 0x528)
         self.lines.append(own_line)
         resp = await self.within(cocotb.start_soon(self.write_line(agent, own_line, 0x20)), LOCAL_LIMIT)
@@ -862,3 +860,4 @@ class DegradedClearWindowTest(ZciTest):
         for entry in await regs.syndromes():
             self.expect(entry["code"] == SYN_ECC_UNCORRECTABLE, f"unexpected syndrome code {entry['code']} port "
                         f"{entry['port']} addr 0x{entry['addr']:x}")
+

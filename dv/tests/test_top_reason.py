@@ -1,4 +1,4 @@
-"""Top-level tests of port behaviour found by reasoning, one pytest test per cocotb test"""
+"""Top-level tests of behaviour found by reasoning, one pytest test per cocotb test"""
 
 import sys
 from pathlib import Path
@@ -35,3 +35,4 @@ def test_quarantine_bins():
 
 def test_degraded_clear_window():
     run("DegradedClearWindowTest")
+
