@@ -495,6 +495,16 @@ Flows and interface rules
      - ``DegradedClearWindowTest``
      - fails, the flag clears and the read gets stale data, listed in the
        README known issues
+   * - F-48
+     - In a set whose broken way held poison, a line written back by its
+       last holder, a line evicted by its last holder, a line read only by
+       a ReadNoSnoop (which returns memory data with OKAY) and a line
+       written by a full-line WriteNoSnoop have no entry, so the next
+       ReadShared of each rebuilds it poisoned and gets SLVERR although
+       memory is current, and a later ReadOnce logs POISON_READ, in both
+       slices
+     - ``LostPoisonedSetTest``
+     - covered
 
 Corner cases of the requirements
 --------------------------------

@@ -18,6 +18,8 @@ from tb_top_faults import (  # noqa: E402
     describe, score,
 )
 from tb_top_proto import ProtoFaultTest, ResponseLog, show  # noqa: E402
+from tb_top_more import filler  # noqa: E402
+from tb_top_review import ReviewTest  # noqa: E402
 
 from ace_defs import (  # noqa: E402
     IRQ_OVERFLOW, LINE_BEATS, LINE_BYTES, REG_ACK_TIMEOUT, REG_DEGRADED_CLEAR, REG_IRQ_STATUS, REG_STATUS,
@@ -861,3 +863,86 @@ class DegradedClearWindowTest(ZciTest):
             self.expect(entry["code"] == SYN_ECC_UNCORRECTABLE, f"unexpected syndrome code {entry['code']} port "
                         f"{entry['port']} addr 0x{entry['addr']:x}")
 
+
+# Lines of a set whose lost way held poison
+@pyuvm.test()
+class LostPoisonedSetTest(ReviewTest):
+    """In a set whose broken way held poison, a line written back or evicted by its last holder is rebuilt
+    poisoned by its next snooping request although memory is current, a ReadNoSnoop of a line without an entry
+    returns memory data with OKAY, and a full-line WriteNoSnoop of such a line leaves it to be rebuilt poisoned."""
+
+    timeout_us = 20000
+
+    async def rebuilt_poisoned(self, addr, what):
+        """The line has no entry, so its next snooping request rebuilds it poisoned over current memory.
+
+        The specification does not say whether the rebuilding read logs POISON_READ, so only the later read
+        of the poisoned entry must log it.
+        """
+        env = self.env
+        m1, lite = self.masters[1], env.lite[0]
+        env.ref.lose_line(addr, env.mem.line(addr))
+        op = await m1.read(addr, Txn.READ_SHARED, on_complete=filler(env, m1, Txn.READ_SHARED))
+        self.expect(op.resp == RESP_SLVERR, f"{what}: rebuilding M1 ReadShared got RRESP {op.resp}, expected SLVERR")
+        await env.quiesce()
+        entry = env.read_filter(addr)
+        self.expect(entry is not None and entry.poison, f"{what}: entry {entry} after the rebuild, expected poisoned")
+        resp, _, _, _ = await lite.read(addr, LINE_BYTES, Txn.READ_ONCE)
+        self.expect(resp == RESP_SLVERR, f"{what}: port {lite.port} ReadOnce of the rebuilt line got {resp}")
+        entries = await self.take_syndromes({SYN_POISON_READ})
+        self.expect(any(e["code"] == SYN_POISON_READ and e["port"] == lite.port and e["addr"] == addr for e in entries),
+                    f"{what}: no POISON_READ for port {lite.port}, log {entries}")
+
+    async def round(self, slice_index):
+        env = self.env
+        m0, m3 = self.masters[0], self.masters[3]
+        lite = env.lite[2]
+        set_index = 0x3F8 + slice_index
+        p, clean, dirty, fresh, written = [line_address(slice_index, set_index, 0x5A0 + k) for k in range(5)]
+        what = f"set 0x{set_index:x} of slice {slice_index}"
+
+        # Cache a clean and a dirty line of the set, poison another and break the poisoned word
+        await m0.load(clean)
+        self.expect(await m3.store(dirty, self.rng.randbytes(LINE_BYTES)), f"{what}: M3 store to 0x{dirty:x} failed")
+        await self.poison_by_write_back(p)
+        env.flip_filter_bits(p, [0, 10])
+        resp, _, _, _ = await lite.read(p, LINE_BYTES, Txn.READ_ONCE)
+        await env.quiesce()
+        self.expect(resp == RESP_SLVERR, f"{what}: ReadOnce of the broken line 0x{p:x} got {resp}, expected SLVERR")
+        status = await env.regs.read(REG_STATUS)
+        if not status & STATUS_DEGRADED:
+            raise AssertionError(f"{what}: STATUS 0x{status:x}, the set was not made degraded")
+        await self.take_syndromes({SYN_ECC_UNCORRECTABLE, SYN_POISON_READ})
+        self.log(f"{what}: poisoned way of 0x{p:x} broken, set degraded")
+
+        # Write back and evict the cached lines, then read each of them again
+        await m3.write_line(dirty, Txn.WRITE_BACK)
+        await m0.write_line(clean, Txn.EVICT)
+        await env.quiesce()
+        for addr, how in ((dirty, "written back"), (clean, "evicted")):
+            self.expect(env.read_filter(addr) is None, f"{what}: 0x{addr:x} keeps an entry after it was {how}")
+            self.expect(env.mem.line(addr) == env.ref.value(addr), f"{what}: memory of 0x{addr:x} is not current")
+            await self.rebuilt_poisoned(addr, f"{what}, 0x{addr:x} {how}")
+
+        # Read a line without an entry without snooping: memory data with OKAY
+        resp, data, _, _ = await lite.read(fresh, LINE_BYTES, Txn.READ_NO_SNOOP)
+        self.expect(resp == RESP_OKAY and data == env.mem.line(fresh),
+                    f"{what}: ReadNoSnoop of 0x{fresh:x} without an entry got {resp} or not memory data")
+        await self.rebuilt_poisoned(fresh, f"{what}, 0x{fresh:x} after a ReadNoSnoop")
+
+        # A full-line WriteNoSnoop reaches memory but leaves the line to be rebuilt poisoned
+        payload = self.rng.randbytes(LINE_BYTES)
+        start = now()
+        resp, _, end = await lite.write(written, payload, Txn.WRITE_NO_SNOOP)
+        self.expect(resp == RESP_OKAY, f"{what}: full-line WriteNoSnoop of 0x{written:x} got BRESP {resp}")
+        env.ref.lite_write(written, payload, FULL_STRB, start, end)
+        await env.quiesce()
+        self.expect(env.mem.line(written) == payload, f"{what}: the WriteNoSnoop of 0x{written:x} is not in memory")
+        await self.rebuilt_poisoned(written, f"{what}, 0x{written:x} after a full-line WriteNoSnoop")
+        self.log(f"{what}: written-back, evicted, read and written lines all rebuilt poisoned")
+        await env.check_quiescent([clean, dirty, fresh, written])
+
+    async def body(self):
+        await self.env.regs.syndromes()
+        for slice_index in range(2):
+            await self.round(slice_index)

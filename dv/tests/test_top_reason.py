@@ -36,3 +36,6 @@ def test_quarantine_bins():
 def test_degraded_clear_window():
     run("DegradedClearWindowTest")
 
+
+def test_lost_poisoned_set():
+    run("LostPoisonedSetTest")
