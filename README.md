@@ -297,7 +297,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks passed the `hazard` task to 17 cycles and the `retire` task, and `hazard_unbounded` proves it safe at 4 trackers without write-pending answers. The decision already checks every lock taken before its own cycle, and a lock taken in that cycle by another victim take has put an eviction tracker or the hand-over tracker on the same line, which the line compare catches. No filter answer exposes the copy, so no proof needs the lock term, and the lock rule rests on the concurrent assertion `a_victim_way_unlocked` in simulation. The lookup decision now reaches the entries through a register, which can change this argument, and the copy has not been run again on that RTL |
 | Same-cycle victim way | a lookup decision counts the way that the victim check weighs in the same cycle as locked, because a quarantine that starts after the victim's answer can show that way free to a later lookup of its set. The `hazard` proof found that case and checks the rule to depth 14, and `a_one_lock_per_way` checks it in simulation, but no unit or top-level test starts a quarantine in that window, so no test reaches it |
 | Barrier cost | a memory barrier waits for the completion of every earlier transaction, as a synchronization barrier does, which is later than the point at which they become observable; while a barrier AW half is pending the write side of an ACE-Lite port takes AWs from its AW register every other cycle, and on both port kinds a second barrier AW waits at the head of the AW register, with the AWs behind it, until the first completes |
-| Barrier pairing queue | a lone barrier half from a faulty master holds a pairing queue entry for ACK_TIMEOUT cycles; with ACK_TIMEOUT = 0 four such halves stop that channel of the port until quarantine. `test_lone_barrier_halves` shows this on ACE port 1 and ACE-Lite port 6: after four lone AR halves the port takes two more ARs into its input register and then holds ARREADY low, while its AW channel, the other seven ports and their barriers carry on and nothing is logged. A software quarantine drops the halves and answers the waiting reads with SLVERR, and after the release the port pairs new barriers |
+| Barrier pairing queue | a lone barrier half from a faulty master holds a pairing queue entry for ACK_TIMEOUT cycles; with ACK_TIMEOUT = 0 four such halves stop that channel of the port until quarantine. `test_lone_barrier_halves` shows this on ACE port 1 and ACE-Lite port 6. After four lone AR halves the port takes two more ARs into its input register and then holds ARREADY low, while its AW channel, the other seven ports and their barriers carry on and nothing is logged. A software quarantine drops the halves and answers the waiting reads with SLVERR, and after the release the port pairs new barriers |
 | DVM cost | each DVM message takes one extra cycle in the barrier and DVM unit, which registers its decode before taking it, and the fabric forwards one DVM message at a time |
 | Held response before local answers | the local answers a quarantined port gives wait behind an R beat or B it holds, so a master that takes neither before or after its reset keeps the port from draining and the release waits, as it already does for the local answers alone. `test_held_response_containment` shows this for an R beat of ACE port 2 and a B of ACE-Lite port 5, with the local answer of the other channel and the traffic of the other seven ports not delayed. With no local answer owed, the release does not wait for a held beat: a probe of ACE-Lite port 5 saw the release take effect while its B was still offered, so the first B of the released port is the held one, which the reset master must recognize and drop |
 | Owed acknowledge never sent | with the acknowledge timeouts only logged, a master that never sends an owed RACK or WACK has each later acknowledge absorbed in its place, so every later transaction on that channel waits out its timeout until quarantine or reset, as the specification describes. A held R beat or B that the master takes after the release owes its acknowledge in the same way |
