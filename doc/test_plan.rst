@@ -444,6 +444,77 @@ Flows and interface rules
        is left alone in the filter and owner-unique, and no syndrome is logged
      - ``WriteEvictSnoopTest``
      - covered
+   * - F-42
+     - With SNOOP_TIMEOUT cleared in POLICY, an ACE master answers a snoop
+       after its timeout with a CR and its CD line, with a CD line behind a
+       CR on time, and with a CR for a shared line. The port is not
+       quarantined and not snooped again, the late answer is absorbed and
+       logged as LATE_SNOOP on channel CR or CD, the next reader gets SLVERR
+       on the poisoned line and the current data on the shared one, and
+       after a software quarantine and release the port's next snoop takes
+       its own CR and CD
+     - ``LateSnoopLoggedTest``
+     - fails, no LATE_SNOOP is logged in any case, listed in the README
+       known issues
+   * - F-43
+     - An R beat of an ACE port and a B of an ACE-Lite port that the master
+       never takes stay offered through a software quarantine and the
+       master's reset. The other channel still gets its local SLVERR answer,
+       a request that the reset master sends on the held channel is answered
+       only after the held beat, and the release waits for that answer.
+       Meanwhile the other seven ports run random coherent and non-snooping
+       traffic to the end with every read checked, and the released port
+       runs again
+     - ``HeldResponseContainmentTest``
+     - covered
+   * - F-44
+     - With ACK_TIMEOUT = 0, an ACE port and an ACE-Lite port each send four
+       lone AR barrier halves. The halves are never answered, the port takes
+       two more ARs into its input register and then holds ARREADY low, and
+       nothing is logged or quarantined, while its AW channel, barriers on
+       every other port and random traffic of the other seven ports
+       complete. A software quarantine drops the halves and answers the
+       waiting reads with SLVERR, and the released port pairs new barriers
+     - ``LoneBarrierHalvesTest``
+     - covered
+   * - F-45
+     - A CleanShared from an ACE port that holds no copy misses in a
+       degraded set and is named alone and owner-unique in the rebuilt
+       entry. A read of the line from another ACE port snoops it, and when
+       that snoop times out the read gets SLVERR, the port is quarantined,
+       the line stays poisoned through the walk and a full-line write
+       clears it, in both slices
+     - ``DegradedRequesterTimeoutTest``
+     - covered
+   * - F-46
+     - A quarantining event (TYPE_NOT_ALLOWED under a POLICY that
+       quarantines it) is dropped at a full syndrome log while a drain of
+       the log is under way that began at a count of 10. The port is
+       quarantined and IRQ_STATUS.OVERFLOW is set, and the functional
+       coverage does not count the local SLVERR answer of the port's next
+       ReadOnce in a request bin
+     - ``QuarantineBinsTest``
+     - fails, the answer is counted, listed in the README known issues
+   * - F-47
+     - After the caches are flushed, an ACE master takes a line dirty and
+       the line's filter word breaks. A miss from another port degrades the
+       set and is allocated into the broken way, and DEGRADED_CLEAR is
+       written. The set stays degraded after the clear walk, so a ReadShared
+       of the line from a third port still snoops the dirty holder and gets
+       its data
+     - ``DegradedClearWindowTest``
+     - fails, the flag clears and the read gets stale data, listed in the
+       README known issues
+   * - F-48
+     - In a set whose broken way held poison, a line written back by its
+       last holder, a line evicted by its last holder, a line read only by
+       a ReadNoSnoop (which returns memory data with OKAY) and a line
+       written by a full-line WriteNoSnoop have no entry, so the next
+       ReadShared of each rebuilds it poisoned and gets SLVERR although
+       memory is current, and a later ReadOnce logs POISON_READ, in both
+       slices
+     - ``LostPoisonedSetTest``
+     - covered
 
 Corner cases of the requirements
 --------------------------------

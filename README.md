@@ -347,22 +347,22 @@ A test named here is run by `make test` and reported as an expected failure.
 | Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks passed the `hazard` task to 17 cycles and the `retire` task, and `hazard_unbounded` proves it safe at 4 trackers without write-pending answers. The decision already checks every lock taken before its own cycle, and a lock taken in that cycle by another victim take has put an eviction tracker or the hand-over tracker on the same line, which the line compare catches. No filter answer exposes the copy, so no proof needs the lock term, and the lock rule rests on the concurrent assertion `a_victim_way_unlocked` in simulation. The lookup decision now reaches the entries through a register, which can change this argument, and the copy has not been run again on that RTL |
 | Same-cycle victim way | a lookup decision counts the way that the victim check weighs in the same cycle as locked, because a quarantine that starts after the victim's answer can show that way free to a later lookup of its set. `tb_trk_hold.same_cycle_victim_way` quarantines the only holder of the victim way in the cycle of the victim's answer and allocates a second miss of the set 0 to 7 cycles after the first. With a gap of one cycle the second miss is answered with that way free in the cycle of the victim take, replays and takes the next way (`test`). The tracker has no quarantine input, so the quarantine is applied by the testbench's filter model, which masks the port out of its entries and answers again the lookups in flight. No copy of the tracker without the rule was run against this test, so it is not shown that the test fails without it, and no top-level test starts a quarantine in that window. The `hazard` proof checks the rule to depth 14, and `a_one_lock_per_way` checks it in simulation |
 | Barrier cost | a memory barrier waits for the completion of every earlier transaction, as a synchronization barrier does, which is later than the point at which they become observable; while a barrier AW half is pending the write side of an ACE-Lite port takes AWs from its AW register every other cycle, and on both port kinds a second barrier AW waits at the head of the AW register, with the AWs behind it, until the first completes |
-| Barrier pairing queue | a lone barrier half from a faulty master holds a pairing queue entry for ACK_TIMEOUT cycles; with ACK_TIMEOUT = 0 four such halves stop that channel of the port until quarantine (found by reasoning, not tested) |
+| Barrier pairing queue | a lone barrier half from a faulty master holds a pairing queue entry for ACK_TIMEOUT cycles; with ACK_TIMEOUT = 0 four such halves stop that channel of the port until quarantine. `test_lone_barrier_halves` shows this on ACE port 1 and ACE-Lite port 6. After four lone AR halves the port takes two more ARs into its input register and then holds ARREADY low, while its AW channel, the other seven ports and their barriers carry on and nothing is logged. A software quarantine drops the halves and answers the waiting reads with SLVERR, and after the release the port pairs new barriers |
 | DVM cost | each DVM message takes one extra cycle in the barrier and DVM unit, which registers its decode before taking it, and the fabric forwards one DVM message at a time |
-| Held response before local answers | the local answers a quarantined port gives wait behind an R beat or B it holds, so a master that takes neither before or after its reset keeps the port from draining and the release waits, as it already does for the local answers alone (found by reasoning, not tested) |
+| Held response before local answers | the local answers a quarantined port gives wait behind an R beat or B it holds, so a master that takes neither before or after its reset keeps the port from draining and the release waits, as it already does for the local answers alone. `test_held_response_containment` shows this for an R beat of ACE port 2 and a B of ACE-Lite port 5, with the local answer of the other channel and the traffic of the other seven ports not delayed. With no local answer owed, the release does not wait for a held beat: a probe of ACE-Lite port 5 saw the release take effect while its B was still offered, so the first B of the released port is the held one, which the reset master must recognize and drop |
 | Owed acknowledge never sent | with the acknowledge timeouts only logged, a master that never sends an owed RACK or WACK has each later acknowledge absorbed in its place, so every later transaction on that channel waits out its timeout until quarantine or reset, as the specification describes. A held R beat or B that the master takes after the release owes its acknowledge in the same way |
 | `test_late_snoop` | its third case has the reset master send the CR of a snoop it took before its reset after RELEASE is written, which the rules for ACE masters exclude; when that CR comes after the owed answers have lapsed, the port takes it as the answer to its next snoop, so the next reader of a line the master held dirty gets the memory value, and the master's own CR for that snoop is never taken (seen again on this release in the third case, after the first two cases logged their LATE_SNOOP events) |
-| Late snoop answer with the timeout logged | with SNOOP_TIMEOUT cleared in POLICY the port is not quarantined, so its timed-out snoop stays open and takes the late CR and CD as its own, which the snoop engine ignores, and no LATE_SNOOP is logged (found by reasoning, not tested) |
+| `test_late_snoop_logged` | with SNOOP_TIMEOUT cleared in POLICY the port is not quarantined, so its timed-out snoop stays open and takes the late CR and CD as its own, which the snoop engine ignores, and no LATE_SNOOP is logged although the specification requires one. The test sees no LATE_SNOOP in any of its three cases (a late CR with its CD line, a late CD line behind a CR on time, a late CR on a shared line). The rest holds: the port is not quarantined and not snooped again, the next reader gets SLVERR on the poisoned line and the current data on the shared one, and after a release the port's next snoop takes its own CR and CD |
 | Release with SNOOP_TIMEOUT 0 | owed snoop answers lapse only after SNOOP_TIMEOUT cycles of silence, so with SNOOP_TIMEOUT at 0 the release of a port whose master was reset with an answer owed waits until SNOOP_TIMEOUT is set again (tested in the port unit test) |
 | Eviction fault fields | a tracker's fault event takes its line, port and ID from the tracker when the fault picker logs it, not when it is raised. An eviction tracker with an event waiting therefore holds its next lookup, and with it the hand-over to the next victim, until the event is logged, which can take a round of the round-robin picker over every tracker with an event waiting. `tb_trk_hold.eviction_event_holds_handover` keeps a failed eviction's MEM_WRITE_ERROR waiting 43 cycles behind the write errors of 44 other trackers, where the lookup takes 7 cycles to reach its hand-over snoop (`test`), and checks the event's line, port, ID and channel and that the lookup and the hand-over come after the event is logged. A copy of the tracker without the hold fails it (M71, `dv/mutants/run.py --only`), because `a_event_line_kept` stops the simulation when the hand-over changes the line of the waiting event, and with the assertions turned off at run time the logged event names the handed-over line, and the lookup and the hand-over snoop come 40 and 33 cycles before the event is logged. The assertions `a_event_line_kept`, `a_event_port_kept` and `a_event_logged_fields` of `zci_trk_flt` check in every simulation that each waiting and logged event keeps the fields it was raised with |
 | Sampled values in generate loops | Verilator 5.052 gives `$past` and `$stable` of a signal declared inside a generate loop the value of the loop's first copy, as a small probe module shows, which made the earlier form of `a_event_line_kept` fail on the first event of every tracker but tracker 0 although no line changed. No assertion uses that form now, and a check of this kind keeps its previous values in registers of its own |
-| Degraded CleanShared requester | a CleanShared from an ACE port that misses in a degraded set names its requester, owner-unique when no snooped port kept a copy, whether or not the master holds the line, because the snoop answers cannot tell. Later requests to the line snoop that port, and a timeout of that snoop poisons the line, so a slow or faulty master can delay or poison a line it never held (the naming is checked by `DegradedMissRequesterTest`, the later timeout was found by reasoning and not tested) |
+| Degraded CleanShared requester | a CleanShared from an ACE port that misses in a degraded set names its requester, owner-unique when no snooped port kept a copy, whether or not the master holds the line, because the snoop answers cannot tell. Later requests to the line snoop that port, and a timeout of that snoop poisons the line, so a slow or faulty master can delay or poison a line it never held (the naming is checked by `DegradedMissRequesterTest`. In `test_degraded_requester_timeout` ACE port 3 sends such a CleanShared without holding the line, and the next read from another port snoops it, times out, gets SLVERR, poisons the line and quarantines port 3) |
 | ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
-| Degraded clear window | a way that breaks after the cache flush but before DEGRADED_CLEAR is written, and is allocated again before the clear walk reaches its set, still lets the flag clear while its lost line may be cached (found by reasoning, not tested) |
-| Lost poisoned way | in a set whose broken way held poison, a line whose last holder writes it back or evicts it is rebuilt poisoned by its next snooping request although memory is current, a ReadNoSnoop of a line with no entry returns memory data with OKAY, and a full-line WriteNoSnoop cannot clear such a line because it never snoops (found by reasoning) |
+| `test_degraded_clear_window` | a way that breaks after the cache flush but before DEGRADED_CLEAR is written, and is allocated again before the clear walk reaches its set, still lets the flag clear while its lost line may be cached, although the specification keeps a set degraded when a lookup finds an uncorrectable word before the walk reaches it. In the test the first miss into the set takes the broken way, STATUS.DEGRADED reads 0 after the walk, and a ReadShared from M2 of the line that M0 holds dirty is served from memory without a snoop, so M2 gets stale data and both caches hold the line |
+| Lost poisoned way | in a set whose broken way held poison, a line whose last holder writes it back or evicts it is rebuilt poisoned by its next snooping request although memory is current, a ReadNoSnoop of a line with no entry returns memory data with OKAY, and a full-line WriteNoSnoop cannot clear such a line because it never snoops. `test_lost_poisoned_set` shows each of these in both slices. The read that rebuilds such a line is answered SLVERR without a POISON_READ of its own, which the specification leaves open, and later reads of the line log POISON_READ |
 | DR-19 at the ports | the one-cycle overshoot of a lowered QUOTA cannot be seen at the ports, so `test_quota_change` checks only that no request taken after a QUOTA write finds its port above the new value |
 | Eviction reserve at the ports | an eviction takes the highest free tracker at any load, so the memory IDs cannot show whether it used the eviction reserve, and `AllocationPressureTest` shows only eviction writes finishing while a read of tracker 55 or above is open. The reserves themselves are tested in the tracker unit tests (test plan, section Deadlock rules) |
-| Quarantine in the request bins | an error answer counts once a read of the whole syndrome log finds no quarantining event of its port. An event dropped at a full log while such a read is under way, after a count below 15, is not seen, so a local answer of that port can be counted (found by reasoning, not tested) |
+| `test_quarantine_bins` | in the request bins of the functional coverage, an error answer counts once a read of the whole syndrome log finds no quarantining event of its port. An event dropped at a full log while such a read is under way, after a count below 15, is not seen, so a local answer of that port can be counted. The test drops a quarantining TYPE_NOT_ALLOWED event of ACE-Lite port 5 in this way, and the local SLVERR answer of the port's next ReadOnce is counted in the bin of a ReadOnce from an ACE-Lite port on a miss |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
 | CI time | the one `.ci/run` of this release ran on a clean clone with an empty HOME while other test runs shared the machine (load 7 to 13 on eight cores), on the RTL before the ACE-Lite input registers and the tracker's decision copies. It took 106 s for `make model`, 277 s for `make prove` and 1,607 s for `make coverage`, in which the port read unit test failed for the testbench fault corrected afterwards, and it was still in `make mutants` when this release was handed over. In that run M06 was reported as line gone, because the lookup decision register had changed its line; the row was pointed at the new line afterwards. Lint, elaboration, `make prove` (296 s), the tracker, port and read unit tests, three stress tests and the top-level latency, throughput, containment and fault tests were run again on the final RTL and passed, and M06 was killed at its new line. The half-hour aim is not met: lint, elaboration, model and prove take about 15 minutes together and coverage about 27 |
