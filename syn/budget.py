@@ -37,7 +37,7 @@ def sdc_figures(path):
     text = Path(path).read_text()
     figures = {}
     for key, pattern in (("period", r"^set clock_period\s+([\d.]+)"),
-                         ("uncertainty", r"^set_clock_uncertainty\s+([\d.]+)"),
+                         ("uncertainty", r"^set clock_uncertainty\s+([\d.]+)"),
                          ("send_share", r"^set send_share\s+([\d.]+)")):
         match = re.search(pattern, text, re.M)
         if not match:

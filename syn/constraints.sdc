@@ -3,7 +3,8 @@
 set clock_period 2222
 
 create_clock -name core_clock -period $clock_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks core_clock]
+set clock_uncertainty 50
+set_clock_uncertainty $clock_uncertainty [get_clocks core_clock]
 
 # Split each cross-unit path between the two units. The driving unit may use
 # 40 % of the period up to its output port and the receiving unit 60 % from its
@@ -19,6 +20,14 @@ set output_max [expr {$clock_period * $recv_share}]
 set hold_share 0.02
 set input_min  [expr {$clock_period * $hold_share}]
 set output_min [expr {-$clock_period * $hold_share}]
+
+# Count the clock uncertainty of a path between units once, at the receiving
+# register. A unit's output check would take it off a second time, so its
+# output budgets give it back. The ports of zci_top face the outside and keep it.
+if {$::env(DESIGN_NAME) ne "zci_top"} {
+  set output_max [expr {$output_max - $clock_uncertainty}]
+  set output_min [expr {$output_min + $clock_uncertainty}]
+}
 
 # Time the ports against the clock at one register of the unit. The chip's
 # clock tree reaches the registers of every unit at about the same time, so the
