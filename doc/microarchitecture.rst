@@ -92,6 +92,14 @@ collection, CD queue, snoop timeout and fault events, and the CD writes into
 the line buffers, are in ``zci_snp_chan``. The register file keeps the syndrome
 log with its ranking of simultaneous events in ``zci_regs_log``.
 
+Both port kinds build their read channel, write channel and barrier pairing
+from one ``zci_port_core``, which holds ``zci_port_rd``, ``zci_port_wr`` and
+``zci_port_bar``. Its ``LITE`` parameter sets the ID width, the slot and write
+buffer sizes, the buffer line kept for memory-update writes and the RRESP
+width, and on an ACE-Lite port it turns off the RACK and WACK timers. The AR register, the ACE-Lite AW register, the fault queue
+and the drained report are in ``zci_ace_port`` and ``zci_lite_port``, and the
+ACE port adds its snoop unit ``zci_ace_snoop``.
+
 The read channel of both port kinds is ``zci_port_rd``, which joins
 ``zci_port_rd_req`` (checker, read split, request presentation and ARREADY),
 ``zci_port_rd_slots`` (slot table, completions, same-ID order, RACK order and

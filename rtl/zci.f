@@ -39,6 +39,7 @@ rtl/zci_port_wr_req.sv
 rtl/zci_port_wr_resp.sv
 rtl/zci_port_wr_slots.sv
 rtl/zci_port_wr.sv
+rtl/zci_port_core.sv
 rtl/zci_regs_log.sv
 rtl/zci_rr_pick.sv
 rtl/zci_sf_ecc_dec.sv

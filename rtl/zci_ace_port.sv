@@ -147,59 +147,43 @@ module zci_ace_port
     input  logic     i_dvm_done,
     output logic     o_dvm_cpl
 );
-  // The acceptance timeouts do not wait for room, because each starts a drop that
-  // lasts until the release
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [         8:0]             flt_room;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [         1:0]             snp_flt_room;
-  logic       [         1:0]             late_flt_room;
+  logic       [8:0] flt_room;
+  logic       [1:0] snp_flt_room;
+  logic       [1:0] late_flt_room;
 
-  logic       [         3:0]             rd_flt_valid;
-  flt_t       [         3:0]             rd_flt;
-  logic       [         4:0]             wr_flt_valid;
-  flt_t       [         4:0]             wr_flt;
-  logic                                  wr_drained;
-  logic                                  rd_drained;
-  line_addr_t                            snp_line;
-  logic                                  snp_open;
-  logic                                  wpend;
-  logic                                  snp_idle;
-  logic       [         1:0]             snp_flt_valid;
-  flt_t       [         1:0]             snp_flt;
-  logic                                  drained_r;
-  logic                                  snp_hold;
-  logic                                  snp_unit_ready;
-  logic                                  snp_valid;
-  logic                                  snp_wait_r;
-
-  // Barrier pairing
-  logic       [         1:0]             bar_take;
-  logic       [         1:0]             bar_room;
-  logic       [         1:0]             bar_side_ready;
-  logic       [         1:0]             bar_side_done;
-  logic       [         1:0][RESP_W-1:0] bar_side_resp;
-  logic       [         1:0]             bar_flt_valid;
-  flt_t       [         1:0]             bar_flt;
-  logic                                  ar_local;
-  logic                                  aw_local;
+  logic       [3:0] rd_flt_valid;
+  flt_t       [3:0] rd_flt;
+  logic       [4:0] wr_flt_valid;
+  flt_t       [4:0] wr_flt;
+  logic       [1:0] bar_flt_valid;
+  flt_t       [1:0] bar_flt;
+  logic             wr_drained;
+  logic             rd_drained;
+  line_addr_t       snp_line;
+  logic             snp_open;
+  logic             wpend;
+  logic             snp_idle;
+  logic       [1:0] snp_flt_valid;
+  flt_t       [1:0] snp_flt;
+  logic             drained_r;
+  logic             snp_hold;
+  logic             snp_unit_ready;
+  logic             snp_valid;
+  logic             snp_wait_r;
 
   // AR input register
   // The read channel sees the AR one cycle after its handshake, so no path
   // runs from the AR inputs through the checker.
-  ace_ax_t                               ar_in;
-  ace_ax_t                               ar;
-  logic                                  ar_valid;
-  logic                                  ar_take;
-  logic                                  rd_arready;
+  ace_ax_t          ar_in;
+  ace_ax_t          ar;
+  logic             ar_valid;
+  logic             ar_take;
+  logic             rd_arready;
   // The read channel never looks past the AR at the head
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                  ar_skid_valid;
-  ace_ax_t                               ar_skid;
+  logic             ar_skid_valid;
+  ace_ax_t          ar_skid;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  aw_bar_take;
-  logic                                  aw_bar_sync;
-  logic       [ACE_ID_W-1:0]             aw_bar_id;
 
   assign ar_in = '{
           id: i_arid,
@@ -233,50 +217,20 @@ module zci_ace_port
 
   assign ar_take = ar_valid && rd_arready;
 
-  // Take a half when its channel takes it; a quarantined port answers it alone
-  assign bar_take[0] = ar_take && ar.bar[0] && !i_quar;
-  assign bar_take[1] = aw_bar_take;
-
-  zci_port_bar #(
-      .PORT   (PORT),
-      .ID_BITS(ACE_ID_W)
-  ) u_bar (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_quar      (i_quar),
-      .i_timeout   (i_ack_timeout),
-      .i_take      (bar_take),
-      .i_take_id   ({aw_bar_id, ar.id}),
-      .i_take_sync ({aw_bar_sync, ar.bar[1]}),
-      .i_take_fail ({aw_local, ar_local}),
-      .o_room      (bar_room),
-      .i_side_ready(bar_side_ready),
-      .o_side_done (bar_side_done),
-      .o_side_resp (bar_side_resp),
-      .o_pair_ready(o_bar_ready),
-      .i_pair_done (i_bar_done),
-      .o_flt_valid (bar_flt_valid),
-      .o_flt       (bar_flt),
-      .i_flt_room  (flt_room[8:7])
-  );
-
-  // Read channel
-  zci_port_rd #(
-      .PORT      (PORT),
-      .LITE      (1'b0),
-      .ID_BITS   (ACE_ID_W),
-      .SLOTS     (ACE_RD_SLOTS + DVM_CPL_SLOTS),
-      .RRESP_BITS(RRESP_ACE_W)
-  ) u_rd (
+  // Read and write channels
+  zci_port_core #(
+      .PORT(PORT),
+      .LITE(1'b0)
+  ) u_core (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_init_done        (i_init_done),
       .i_enable           (i_enable),
+      .i_quar             (i_quar),
+      .i_rd_interleave_off(i_rd_interleave_off),
       .i_ack_timeout      (i_ack_timeout),
       .i_resp_timeout     (i_resp_timeout),
-      .i_flt_room         (flt_room[0] && bar_room[0]),
-      .i_late_flt_room    (late_flt_room[0]),
-      .i_ack_flt_room     (flt_room[1]),
+      .i_wdata_timeout    (i_wdata_timeout),
       .i_arvalid          (ar_valid),
       .o_arready          (rd_arready),
       .i_arid             (ar.id),
@@ -297,9 +251,41 @@ module zci_ace_port
       .o_rresp            (o_rresp),
       .o_rlast            (o_rlast),
       .i_rack             (i_rack),
-      .o_req_valid        (o_ar_req_valid),
-      .o_req              (o_ar_req),
-      .i_req_ready        (i_ar_req_ready),
+      .i_awvalid          (i_awvalid),
+      .o_awready          (o_awready),
+      .i_awid             (i_awid),
+      .i_awaddr           (i_awaddr),
+      .i_awlen            (i_awlen),
+      .i_awsize           (i_awsize),
+      .i_awburst          (i_awburst),
+      .i_awlock           (i_awlock),
+      .i_awprot           (i_awprot),
+      .i_awqos            (i_awqos),
+      .i_awsnoop          (i_awsnoop),
+      .i_awdomain         (i_awdomain),
+      .i_awbar            (i_awbar),
+      .i_wvalid           (i_wvalid),
+      .o_wready           (o_wready),
+      .i_wdata            (i_wdata),
+      .i_wstrb            (i_wstrb),
+      .o_bvalid           (o_bvalid),
+      .i_bready           (i_bready),
+      .o_bid              (o_bid),
+      .o_bresp            (o_bresp),
+      .i_wack             (i_wack),
+      .o_ar_req_valid     (o_ar_req_valid),
+      .o_ar_req           (o_ar_req),
+      .i_ar_req_ready     (i_ar_req_ready),
+      .o_aw_req_valid     (o_aw_req_valid),
+      .o_aw_req           (o_aw_req),
+      .i_aw_req_ready     (i_aw_req_ready),
+      .i_wbuf_rd_valid    (i_wbuf_rd_valid),
+      .i_wbuf_rd_line     (i_wbuf_rd_line),
+      .i_wbuf_rd_beat     (i_wbuf_rd_beat),
+      .o_wbuf_rd_data     (o_wbuf_rd_data),
+      .o_wbuf_rd_strb     (o_wbuf_rd_strb),
+      .i_wbuf_free_valid  (i_wbuf_free_valid),
+      .i_wbuf_free_line   (i_wbuf_free_line),
       .i_cpl_valid        (i_cpl_valid),
       .i_cpl              (i_cpl),
       .o_lbr_valid        (o_lbr_valid),
@@ -310,17 +296,22 @@ module zci_ace_port
       .i_lbr_err          (i_lbr_err),
       .i_note_valid       (i_note_valid),
       .i_note             (i_note),
-      .i_quar             (i_quar),
-      .i_rd_interleave_off(i_rd_interleave_off),
-      .o_drained          (rd_drained),
       .o_rdone_valid      (o_rdone_valid),
       .o_rdone            (o_rdone),
+      .o_bdone_valid      (o_bdone_valid),
+      .o_bdone            (o_bdone),
       .o_rack_valid       (o_rack_valid),
       .o_rack             (o_rack),
-      .o_ar_local         (ar_local),
-      .o_bar_ready        (bar_side_ready[0]),
-      .i_bar_done         (bar_side_done[0]),
-      .i_bar_resp         (bar_side_resp[0]),
+      .o_wack_valid       (o_wack_valid),
+      .o_wack             (o_wack),
+      .o_wcancel_valid    (o_wcancel_valid),
+      .o_wcancel          (o_wcancel),
+      .o_mu_bdone_valid   (o_mu_bdone_valid),
+      .o_mu_bdone         (o_mu_bdone),
+      .o_rd_drained       (rd_drained),
+      .o_wr_drained       (wr_drained),
+      .o_bar_ready        (o_bar_ready),
+      .i_bar_done         (i_bar_done),
       .o_dvm_valid        (o_dvm_valid),
       .o_dvm              (o_dvm),
       .i_dvm_ready        (i_dvm_ready),
@@ -329,86 +320,17 @@ module zci_ace_port
       .i_snp_line         (i_snp.addr[ADDR_W-1:LINE_OFS_W]),
       .i_snp_wait         (snp_wait_r),
       .o_snp_hold         (snp_hold),
-      .o_flt_valid        (rd_flt_valid),
-      .o_flt              (rd_flt)
-  );
-
-  // Write channel
-  zci_port_wr #(
-      .PORT   (PORT),
-      .LITE   (1'b0),
-      .ID_BITS(ACE_ID_W),
-      .SLOTS  (ACE_WR_SLOTS),
-      .LINES  (ACE_WBUF_LINES),
-      .RESERVE(1)
-  ) u_wr (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_init_done      (i_init_done),
-      .i_enable         (i_enable),
-      .i_ack_timeout    (i_ack_timeout),
-      .i_resp_timeout   (i_resp_timeout),
-      .i_quar           (i_quar),
-      .i_wdata_timeout  (i_wdata_timeout),
-      .i_flt_room       (flt_room[3] && bar_room[1]),
-      .i_wdata_flt_room (flt_room[6]),
-      .i_late_flt_room  (late_flt_room[1]),
-      .i_ack_flt_room   (flt_room[4]),
-      .i_awvalid        (i_awvalid),
-      .o_awready        (o_awready),
-      .i_awid           (i_awid),
-      .i_awaddr         (i_awaddr),
-      .i_awlen          (i_awlen),
-      .i_awsize         (i_awsize),
-      .i_awburst        (i_awburst),
-      .i_awlock         (i_awlock),
-      .i_awprot         (i_awprot),
-      .i_awqos          (i_awqos),
-      .i_awsnoop        (i_awsnoop),
-      .i_awdomain       (i_awdomain),
-      .i_awbar          (i_awbar),
-      .i_wvalid         (i_wvalid),
-      .o_wready         (o_wready),
-      .i_wdata          (i_wdata),
-      .i_wstrb          (i_wstrb),
-      .o_bvalid         (o_bvalid),
-      .i_bready         (i_bready),
-      .o_bid            (o_bid),
-      .o_bresp          (o_bresp),
-      .i_wack           (i_wack),
-      .o_req_valid      (o_aw_req_valid),
-      .o_req            (o_aw_req),
-      .i_req_ready      (i_aw_req_ready),
-      .i_wbuf_rd_valid  (i_wbuf_rd_valid),
-      .i_wbuf_rd_line   (i_wbuf_rd_line),
-      .i_wbuf_rd_beat   (i_wbuf_rd_beat),
-      .o_wbuf_rd_data   (o_wbuf_rd_data),
-      .o_wbuf_rd_strb   (o_wbuf_rd_strb),
-      .i_wbuf_free_valid(i_wbuf_free_valid),
-      .i_wbuf_free_line (i_wbuf_free_line),
-      .i_cpl_valid      (i_cpl_valid),
-      .i_cpl            (i_cpl),
-      .o_bdone_valid    (o_bdone_valid),
-      .o_bdone          (o_bdone),
-      .o_wack_valid     (o_wack_valid),
-      .o_wack           (o_wack),
-      .i_snp_line       (snp_line),
-      .i_snp_open       (snp_open),
-      .o_wpend          (wpend),
-      .o_wcancel_valid  (o_wcancel_valid),
-      .o_wcancel        (o_wcancel),
-      .o_mu_bdone_valid (o_mu_bdone_valid),
-      .o_mu_bdone       (o_mu_bdone),
-      .o_drained        (wr_drained),
-      .o_aw_local       (aw_local),
-      .o_bar_take       (aw_bar_take),
-      .o_bar_take_id    (aw_bar_id),
-      .o_bar_take_sync  (aw_bar_sync),
-      .o_bar_ready      (bar_side_ready[1]),
-      .i_bar_done       (bar_side_done[1]),
-      .i_bar_resp       (bar_side_resp[1]),
-      .o_flt_valid      (wr_flt_valid),
-      .o_flt            (wr_flt)
+      .i_open_line        (snp_line),
+      .i_snp_open         (snp_open),
+      .o_wpend            (wpend),
+      .i_flt_room         (flt_room),
+      .i_late_flt_room    (late_flt_room),
+      .o_rd_flt_valid     (rd_flt_valid),
+      .o_rd_flt           (rd_flt),
+      .o_wr_flt_valid     (wr_flt_valid),
+      .o_wr_flt           (wr_flt),
+      .o_bar_flt_valid    (bar_flt_valid),
+      .o_bar_flt          (bar_flt)
   );
 
   // Snoop channels
@@ -487,9 +409,6 @@ module zci_ace_port
   );
 
 `ifndef SYNTHESIS
-  a_req_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_ar_req_valid |-> o_ar_req.port == port_t'(PORT));
   a_ready_low_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !i_init_done |=> !o_arready && !o_awready && !o_wready && !o_crready &&

@@ -109,81 +109,67 @@ module zci_lite_port
     output logic o_bar_ready,
     input  logic i_bar_done
 );
-  // Only the checker sources wait for room, because a timeout fires once per
-  // wait. The late acknowledge sources stay idle, because ACE-Lite has no RACK
-  // or WACK.
+  logic     [8:0] flt_room;
+  // The late acknowledge sources stay idle, because ACE-Lite has no RACK or WACK
   /* verilator lint_off UNUSEDSIGNAL */
-  logic     [          8:0]             flt_room;
-  logic     [          3:0]             rd_flt_valid;
-  flt_t     [          3:0]             rd_flt;
-  logic     [          4:0]             wr_flt_valid;
-  flt_t     [          4:0]             wr_flt;
+  logic     [3:0] rd_flt_valid;
+  flt_t     [3:0] rd_flt;
+  logic     [4:0] wr_flt_valid;
+  flt_t     [4:0] wr_flt;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 wr_drained;
-  logic                                 rd_drained;
+  logic     [1:0] bar_flt_valid;
+  flt_t     [1:0] bar_flt;
+  logic           wr_drained;
+  logic           rd_drained;
   // Nothing snoops an ACE-Lite port, so the write-pending compare is unused
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                 wpend;
+  logic           wpend;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 rack_valid_unused;
-  trk_ref_t                             rack_unused;
-  logic                                 wack_valid_unused;
-  trk_ref_t                             wack_unused;
-  logic                                 wcancel_valid_unused;
+  logic           rack_valid_unused;
+  trk_ref_t       rack_unused;
+  logic           wack_valid_unused;
+  trk_ref_t       wack_unused;
+  logic           wcancel_valid_unused;
   // Only memory-update writes are reported cancelled, and an ACE-Lite port has none
   /* verilator lint_off UNUSEDSIGNAL */
-  wcancel_t                             wcancel_unused;
+  wcancel_t       wcancel_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 mu_bdone_valid_unused;
+  logic           mu_bdone_valid_unused;
   // An ACE-Lite port has no memory-update writes
   /* verilator lint_off UNUSEDSIGNAL */
-  wcancel_t                             mu_bdone_unused;
+  wcancel_t       mu_bdone_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 dvm_valid_unused;
-  logic                                 dvm_cpl_unused;
-  logic                                 snp_hold_unused;
+  logic           dvm_valid_unused;
+  logic           dvm_cpl_unused;
+  logic           snp_hold_unused;
   // DVM is ACE only, so these stay low
   /* verilator lint_off UNUSEDSIGNAL */
-  dvm_req_t                             dvm_unused;
+  dvm_req_t       dvm_unused;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // Barrier pairing
-  logic     [          1:0]             bar_take;
-  logic     [          1:0]             bar_room;
-  logic     [          1:0]             bar_side_ready;
-  logic     [          1:0]             bar_side_done;
-  logic     [          1:0][RESP_W-1:0] bar_side_resp;
-  logic     [          1:0]             bar_flt_valid;
-  flt_t     [          1:0]             bar_flt;
-  logic                                 ar_local;
-  logic                                 aw_local;
-  logic                                 aw_bar_take;
-  logic                                 aw_bar_sync;
-  logic     [LITE_ID_W-1:0]             aw_bar_id;
 
   // AR and AW input registers
   // The channels see a request one cycle after its handshake, so no path runs
   // from the AR or AW inputs through the checkers, the read split or the
   // write buffer room.
-  lite_ax_t                             ar_in;
-  lite_ax_t                             ar;
-  logic                                 ar_valid;
-  logic                                 ar_take;
-  logic                                 rd_arready;
-  lite_ax_t                             aw_in;
+  lite_ax_t       ar_in;
+  lite_ax_t       ar;
+  logic           ar_valid;
+  logic           ar_take;
+  logic           rd_arready;
+  lite_ax_t       aw_in;
   // An AW has no AxSNOOP[3]
   /* verilator lint_off UNUSEDSIGNAL */
-  lite_ax_t                             aw;
+  lite_ax_t       aw;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                 aw_valid;
-  logic                                 aw_take;
-  logic                                 wr_awready;
+  logic           aw_valid;
+  logic           aw_take;
+  logic           wr_awready;
   // The channels never look past the request at the head
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                 ar_skid_valid;
-  lite_ax_t                             ar_skid;
-  logic                                 aw_skid_valid;
-  lite_ax_t                             aw_skid;
+  logic           ar_skid_valid;
+  lite_ax_t       ar_skid;
+  logic           aw_skid_valid;
+  lite_ax_t       aw_skid;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign ar_in = '{
@@ -249,50 +235,20 @@ module zci_lite_port
   assign ar_take = ar_valid && rd_arready;
   assign aw_take = aw_valid && wr_awready;
 
-  // Take a half when its channel takes it; a quarantined port answers it alone
-  assign bar_take[0] = ar_take && ar.bar[0] && !i_quar;
-  assign bar_take[1] = aw_bar_take;
-
-  zci_port_bar #(
-      .PORT   (PORT),
-      .ID_BITS(LITE_ID_W)
-  ) u_bar (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_quar      (i_quar),
-      .i_timeout   (i_ack_timeout),
-      .i_take      (bar_take),
-      .i_take_id   ({aw_bar_id, ar.id}),
-      .i_take_sync ({aw_bar_sync, ar.bar[1]}),
-      .i_take_fail ({aw_local, ar_local}),
-      .o_room      (bar_room),
-      .i_side_ready(bar_side_ready),
-      .o_side_done (bar_side_done),
-      .o_side_resp (bar_side_resp),
-      .o_pair_ready(o_bar_ready),
-      .i_pair_done (i_bar_done),
-      .o_flt_valid (bar_flt_valid),
-      .o_flt       (bar_flt),
-      .i_flt_room  (flt_room[8:7])
-  );
-
-  // Read channel
-  zci_port_rd #(
-      .PORT      (PORT),
-      .LITE      (1'b1),
-      .ID_BITS   (LITE_ID_W),
-      .SLOTS     (LITE_RD_SLOTS),
-      .RRESP_BITS(RESP_W)
-  ) u_rd (
+  // Read and write channels
+  zci_port_core #(
+      .PORT(PORT),
+      .LITE(1'b1)
+  ) u_core (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
       .i_init_done        (i_init_done),
       .i_enable           (i_enable),
-      .i_ack_timeout      ('0),
+      .i_quar             (i_quar),
+      .i_rd_interleave_off(i_rd_interleave_off),
+      .i_ack_timeout      (i_ack_timeout),
       .i_resp_timeout     (i_resp_timeout),
-      .i_flt_room         (flt_room[0] && bar_room[0]),
-      .i_late_flt_room    (1'b0),
-      .i_ack_flt_room     (1'b0),
+      .i_wdata_timeout    (i_wdata_timeout),
       .i_arvalid          (ar_valid),
       .o_arready          (rd_arready),
       .i_arid             (ar.id),
@@ -313,9 +269,41 @@ module zci_lite_port
       .o_rresp            (o_rresp),
       .o_rlast            (o_rlast),
       .i_rack             (1'b0),
-      .o_req_valid        (o_ar_req_valid),
-      .o_req              (o_ar_req),
-      .i_req_ready        (i_ar_req_ready),
+      .i_awvalid          (aw_valid),
+      .o_awready          (wr_awready),
+      .i_awid             (aw.id),
+      .i_awaddr           (aw.addr),
+      .i_awlen            (aw.len),
+      .i_awsize           (aw.size),
+      .i_awburst          (aw.burst),
+      .i_awlock           (aw.lock),
+      .i_awprot           (aw.prot),
+      .i_awqos            (aw.qos),
+      .i_awsnoop          (aw.snoop[AWSNOOP_W-1:0]),
+      .i_awdomain         (aw.domain),
+      .i_awbar            (aw.bar),
+      .i_wvalid           (i_wvalid),
+      .o_wready           (o_wready),
+      .i_wdata            (i_wdata),
+      .i_wstrb            (i_wstrb),
+      .o_bvalid           (o_bvalid),
+      .i_bready           (i_bready),
+      .o_bid              (o_bid),
+      .o_bresp            (o_bresp),
+      .i_wack             (1'b0),
+      .o_ar_req_valid     (o_ar_req_valid),
+      .o_ar_req           (o_ar_req),
+      .i_ar_req_ready     (i_ar_req_ready),
+      .o_aw_req_valid     (o_aw_req_valid),
+      .o_aw_req           (o_aw_req),
+      .i_aw_req_ready     (i_aw_req_ready),
+      .i_wbuf_rd_valid    (i_wbuf_rd_valid),
+      .i_wbuf_rd_line     (i_wbuf_rd_line),
+      .i_wbuf_rd_beat     (i_wbuf_rd_beat),
+      .o_wbuf_rd_data     (o_wbuf_rd_data),
+      .o_wbuf_rd_strb     (o_wbuf_rd_strb),
+      .i_wbuf_free_valid  (i_wbuf_free_valid),
+      .i_wbuf_free_line   (i_wbuf_free_line),
       .i_cpl_valid        (i_cpl_valid),
       .i_cpl              (i_cpl),
       .o_lbr_valid        (o_lbr_valid),
@@ -326,17 +314,22 @@ module zci_lite_port
       .i_lbr_err          (i_lbr_err),
       .i_note_valid       (i_note_valid),
       .i_note             (i_note),
-      .i_quar             (i_quar),
-      .i_rd_interleave_off(i_rd_interleave_off),
-      .o_drained          (rd_drained),
       .o_rdone_valid      (o_rdone_valid),
       .o_rdone            (o_rdone),
+      .o_bdone_valid      (o_bdone_valid),
+      .o_bdone            (o_bdone),
       .o_rack_valid       (rack_valid_unused),
       .o_rack             (rack_unused),
-      .o_ar_local         (ar_local),
-      .o_bar_ready        (bar_side_ready[0]),
-      .i_bar_done         (bar_side_done[0]),
-      .i_bar_resp         (bar_side_resp[0]),
+      .o_wack_valid       (wack_valid_unused),
+      .o_wack             (wack_unused),
+      .o_wcancel_valid    (wcancel_valid_unused),
+      .o_wcancel          (wcancel_unused),
+      .o_mu_bdone_valid   (mu_bdone_valid_unused),
+      .o_mu_bdone         (mu_bdone_unused),
+      .o_rd_drained       (rd_drained),
+      .o_wr_drained       (wr_drained),
+      .o_bar_ready        (o_bar_ready),
+      .i_bar_done         (i_bar_done),
       .o_dvm_valid        (dvm_valid_unused),
       .o_dvm              (dvm_unused),
       .i_dvm_ready        (1'b0),
@@ -345,86 +338,17 @@ module zci_lite_port
       .i_snp_line         ('0),
       .i_snp_wait         (1'b0),
       .o_snp_hold         (snp_hold_unused),
-      .o_flt_valid        (rd_flt_valid),
-      .o_flt              (rd_flt)
-  );
-
-  // Write channel
-  zci_port_wr #(
-      .PORT   (PORT),
-      .LITE   (1'b1),
-      .ID_BITS(LITE_ID_W),
-      .SLOTS  (LITE_WR_SLOTS),
-      .LINES  (LITE_WBUF_LINES),
-      .RESERVE(0)
-  ) u_wr (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_init_done      (i_init_done),
-      .i_enable         (i_enable),
-      .i_ack_timeout    ('0),
-      .i_resp_timeout   (i_resp_timeout),
-      .i_quar           (i_quar),
-      .i_wdata_timeout  (i_wdata_timeout),
-      .i_flt_room       (flt_room[3] && bar_room[1]),
-      .i_wdata_flt_room (flt_room[6]),
-      .i_late_flt_room  (1'b0),
-      .i_ack_flt_room   (1'b0),
-      .i_awvalid        (aw_valid),
-      .o_awready        (wr_awready),
-      .i_awid           (aw.id),
-      .i_awaddr         (aw.addr),
-      .i_awlen          (aw.len),
-      .i_awsize         (aw.size),
-      .i_awburst        (aw.burst),
-      .i_awlock         (aw.lock),
-      .i_awprot         (aw.prot),
-      .i_awqos          (aw.qos),
-      .i_awsnoop        (aw.snoop[AWSNOOP_W-1:0]),
-      .i_awdomain       (aw.domain),
-      .i_awbar          (aw.bar),
-      .i_wvalid         (i_wvalid),
-      .o_wready         (o_wready),
-      .i_wdata          (i_wdata),
-      .i_wstrb          (i_wstrb),
-      .o_bvalid         (o_bvalid),
-      .i_bready         (i_bready),
-      .o_bid            (o_bid),
-      .o_bresp          (o_bresp),
-      .i_wack           (1'b0),
-      .o_req_valid      (o_aw_req_valid),
-      .o_req            (o_aw_req),
-      .i_req_ready      (i_aw_req_ready),
-      .i_wbuf_rd_valid  (i_wbuf_rd_valid),
-      .i_wbuf_rd_line   (i_wbuf_rd_line),
-      .i_wbuf_rd_beat   (i_wbuf_rd_beat),
-      .o_wbuf_rd_data   (o_wbuf_rd_data),
-      .o_wbuf_rd_strb   (o_wbuf_rd_strb),
-      .i_wbuf_free_valid(i_wbuf_free_valid),
-      .i_wbuf_free_line (i_wbuf_free_line),
-      .i_cpl_valid      (i_cpl_valid),
-      .i_cpl            (i_cpl),
-      .o_bdone_valid    (o_bdone_valid),
-      .o_bdone          (o_bdone),
-      .o_wack_valid     (wack_valid_unused),
-      .o_wack           (wack_unused),
-      .i_snp_line       ('0),
-      .i_snp_open       (1'b0),
-      .o_wpend          (wpend),
-      .o_wcancel_valid  (wcancel_valid_unused),
-      .o_wcancel        (wcancel_unused),
-      .o_mu_bdone_valid (mu_bdone_valid_unused),
-      .o_mu_bdone       (mu_bdone_unused),
-      .o_drained        (wr_drained),
-      .o_aw_local       (aw_local),
-      .o_bar_take       (aw_bar_take),
-      .o_bar_take_id    (aw_bar_id),
-      .o_bar_take_sync  (aw_bar_sync),
-      .o_bar_ready      (bar_side_ready[1]),
-      .i_bar_done       (bar_side_done[1]),
-      .i_bar_resp       (bar_side_resp[1]),
-      .o_flt_valid      (wr_flt_valid),
-      .o_flt            (wr_flt)
+      .i_open_line        ('0),
+      .i_snp_open         (1'b0),
+      .o_wpend            (wpend),
+      .i_flt_room         (flt_room),
+      .i_late_flt_room    (2'b00),
+      .o_rd_flt_valid     (rd_flt_valid),
+      .o_rd_flt           (rd_flt),
+      .o_wr_flt_valid     (wr_flt_valid),
+      .o_wr_flt           (wr_flt),
+      .o_bar_flt_valid    (bar_flt_valid),
+      .o_bar_flt          (bar_flt)
   );
 
   // Report the port drained
@@ -447,9 +371,6 @@ module zci_lite_port
   );
 
 `ifndef SYNTHESIS
-  a_req_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_ar_req_valid |-> o_ar_req.port == port_t'(PORT));
   a_ready_low_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !i_init_done |=> !o_arready && !o_awready && !o_wready);
@@ -478,10 +399,6 @@ module zci_lite_port
                    aw_valid && !wr_awready |=> aw_valid && $stable(
       aw
   ));
-  a_ar_bar_from_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) bar_take[0] |-> ar_take && ar.bar[0]);
-  a_aw_bar_from_head :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) aw_bar_take |-> aw_take && aw.bar[0]);
 `endif
 
 endmodule

@@ -1351,7 +1351,7 @@ class PortEnv:
         """The write side takes a barrier AW from the AW register only while no other is pending,
         so a second one waits in the register."""
         dut = self.dut
-        if not int(dut.aw_bar_take.value) or int(dut.aw_local.value):
+        if not int(dut.u_core.aw_bar_take.value) or int(dut.u_core.aw_local.value):
             return
         waiting = [rec for rec in self.bar_aw_open if not getattr(rec, "side_taken", False)]
         if not waiting:

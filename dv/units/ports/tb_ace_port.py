@@ -1196,12 +1196,12 @@ async def test_barrier_quarantine(dut):
     if not getattr(wbar, "aw_done", False) or held.presented:
         env.error("barrier not pending or later write not held")
     # The AW half has no partner, so only the write side is ready
-    if not int(dut.u_wr.o_bar_ready.value) or int(dut.o_bar_ready.value):
+    if not int(dut.u_core.u_wr.o_bar_ready.value) or int(dut.o_bar_ready.value):
         env.error("write side not ready, or a pair ready, for a lone barrier AW half")
     env.quar = 1
     env.resp_drop = True
     await env.run(150, until_idle=False)
-    if int(dut.u_wr.o_bar_ready.value):
+    if int(dut.u_core.u_wr.o_bar_ready.value):
         env.error("write side barrier ready still high in quarantine")
     if not held.presented:
         env.error("held write with complete data did not enter the fabric after the quarantine")

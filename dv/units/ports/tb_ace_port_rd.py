@@ -288,7 +288,7 @@ async def test_quarantine_barrier_dvm(dut):
     await env.run(100, until_idle=False)
     if env.dvm_open != [opened] or parked.delivered or behind.presented or bar.delivered:
         env.error("barrier and DVM messages not pending before the quarantine")
-    if int(dut.u_rd.o_bar_ready.value) != 1:
+    if int(dut.u_core.u_rd.o_bar_ready.value) != 1:
         env.error("read side barrier ready low with the barrier at the head and earlier reads complete")
 
     env.quar = 1
@@ -304,7 +304,7 @@ async def test_quarantine_barrier_dvm(dut):
             env.error(f"{rec.txn} ID {rec.id} taken in quarantine not answered SLVERR")
     if not int(dut.o_drained.value):
         env.error("the port did not drain")
-    if int(dut.o_dvm_valid.value) or int(dut.u_rd.o_bar_ready.value):
+    if int(dut.o_dvm_valid.value) or int(dut.u_core.u_rd.o_bar_ready.value):
         env.error("DVM request or barrier level left high in quarantine")
 
     env.quar = 0

@@ -10,7 +10,7 @@ SUBMODULES = ["zci_ram_1r1w", "zci_fifo", "zci_rr_pick", "zci_port_check", "zci_
               "zci_port_rd_slots", "zci_port_rd_engine", "zci_port_rd",
               "zci_port_slice", "zci_port_wdata", "zci_port_bar", "zci_port_wr_aw", "zci_port_wr_bar", "zci_port_wr_class", "zci_port_wr_req", "zci_port_wr_resp",
               "zci_port_wr_slots",
-              "zci_port_wr"]
+              "zci_port_wr", "zci_port_core"]
 
 
 def sources(*tops):
