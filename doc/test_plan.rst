@@ -969,7 +969,7 @@ pytest. To rerun some tests with coverage, set ``COVERAGE_TESTS`` to their
 pytest paths. Their runs replace their own earlier counts, the counts of the
 other tests are kept, and their results go to ``test-results-partial.xml``,
 which decides for the tests it holds. Files that hold only instances and
-continuous assignments (``zci_top``, ``zci_lite_port`` and
+continuous assignments (``zci_top``, ``zci_lite_port``, ``zci_port_core`` and
 ``zci_trk_cam_line``) have no line or branch point, and the report names them.
 
 The functional bins are sampled at the ports by the top-level testbench. At

@@ -158,9 +158,14 @@ module zci_port_core
   logic                               aw_bar_sync;
   logic     [ID_BITS-1:0]             aw_bar_id;
 
-  // ACE-Lite has no RACK or WACK, so its acknowledge timers stay off
-  assign ack_timeout = LITE ? '0 : i_ack_timeout;
-  assign ack_flt_room = LITE ? '0 : {i_flt_room[4], i_flt_room[1]};
+  // Keep the acknowledge timers off on ACE-Lite, which has no RACK or WACK
+  if (LITE) begin : g_no_ack
+    assign ack_timeout  = '0;
+    assign ack_flt_room = '0;
+  end else begin : g_ack
+    assign ack_timeout  = i_ack_timeout;
+    assign ack_flt_room = {i_flt_room[4], i_flt_room[1]};
+  end
 
   assign ar_take = i_arvalid && o_arready;
 
