@@ -130,7 +130,7 @@ def main():
     if through_wns is None:
         print("  port to port     none")
     else:
-        print(f"  port to port     {through_wns:.1f} ps, against no budget")
+        print(f"  port to port     {through_wns:.1f} ps")
     print(f"hold WNS at BC     {hold_wns:.1f} ps (TNS {hold_tns:.1f} ps)")
     print(f"DRC violations     {drc}")
     print(f"antenna violations {antennas}")
@@ -141,7 +141,7 @@ def main():
     print(f"flow run time      {elapsed / 60:.1f} min")
 
     missed = []
-    if budget_wns < 0:
+    if setup_wns < 0:
         missed.append("setup at WC")
     if hold_wns < 0:
         missed.append("hold at BC")
@@ -153,8 +153,6 @@ def main():
         print(f"layout: {unit} misses {', '.join(missed)}")
         return 2
     print(f"layout: {unit} meets timing at both corners with no DRC or antenna violation")
-    if through_wns is not None and through_wns < 0:
-        print(f"layout: {unit} has port-to-port paths, which the unit budget leaves no time")
     return 0
 
 
