@@ -126,7 +126,7 @@ def main():
     print(f"cells              {cells} and {macros} macros")
     print(f"setup WNS at WC    {setup_wns:.1f} ps")
     print(f"setup TNS at WC    {setup_tns:.1f} ps")
-    print(f"  budgeted paths   {budget_wns:.1f} ps")
+    print(f"  register paths   {budget_wns:.1f} ps")
     if through_wns is None:
         print("  port to port     none")
     else:
