@@ -141,6 +141,16 @@ class ExclBench:
         assert self.model.check(port, ident, line) == expected, f"model disagrees with the test: {what}"
         await self.check(port, ident, line)
 
+    async def fill(self, port, first_id, lines):
+        """Set one monitor of a port per line, with IDs counting up from first_id."""
+        for index, line in enumerate(lines):
+            await self.cycle_op(set_op=(port, first_id + index, line))
+
+    async def expect_filled(self, port, first_id, lines, expected, what):
+        """Directed checks of the monitors that fill set."""
+        for index, line in enumerate(lines):
+            await self.expect(port, first_id + index, line, expected, what)
+
     async def sweep(self, extra=()):
         """Check every monitor the model holds, plus near misses of each and any extra triples."""
         triples = list(self.model.valid())
@@ -158,11 +168,16 @@ def lines_of(count, base=0x1234_5000):
     return [base + 2 * index for index in range(count)]
 
 
+async def make_bench(dut, seed):
+    bench = ExclBench(dut, seed)
+    await bench.start()
+    return bench
+
+
 @cocotb.test()
 async def set_and_check(dut):
     """A set passes the check of its own port, ID and line only, from the next cycle."""
-    bench = ExclBench(dut, 1)
-    await bench.start()
+    bench = await make_bench(dut, 1)
     line = 0x2_ABCD_EF01
 
     # Check in the cycle of the set, which still sees the old state
@@ -185,8 +200,7 @@ async def set_and_check(dut):
 @cocotb.test()
 async def reuse_same_id_and_line(dut):
     """A repeated set of the same ID and line takes no second entry."""
-    bench = ExclBench(dut, 2)
-    await bench.start()
+    bench = await make_bench(dut, 2)
     port = 2
     lines = lines_of(4)
 
@@ -214,14 +228,12 @@ async def reuse_same_id_and_line(dut):
 @cocotb.test()
 async def free_entry_first(dut):
     """A set takes a free entry before it replaces one."""
-    bench = ExclBench(dut, 3)
-    await bench.start()
+    bench = await make_bench(dut, 3)
     port = 6
     lines = lines_of(6, 0x3_0000_0100)
 
     # Fill, free one entry with a clear, then set a new line
-    for index in range(4):
-        await bench.cycle_op(set_op=(port, index, lines[index]))
+    await bench.fill(port, 0, lines[:4])
     await bench.cycle_op(clear_line=lines[2])
     await bench.expect(port, 2, lines[2], False, "cleared")
     await bench.cycle_op(set_op=(port, 9, lines[4]))
@@ -240,14 +252,12 @@ async def free_entry_first(dut):
 @cocotb.test()
 async def replacement_in_turn(dut):
     """Sets into a full table replace the port's entries in turn, oldest first."""
-    bench = ExclBench(dut, 4)
-    await bench.start()
+    bench = await make_bench(dut, 4)
     port = 4
     lines = lines_of(13, 0x1_0000_0000)
 
     # Fill four entries, then step through three rounds of replacement
-    for index in range(4):
-        await bench.cycle_op(set_op=(port, 0x80 + index, lines[index]))
+    await bench.fill(port, 0x80, lines[:4])
     for index in range(4, 13):
         await bench.cycle_op(set_op=(port, 0x80 + index, lines[index]))
         live = range(index - 3, index + 1)
@@ -260,15 +270,13 @@ async def replacement_in_turn(dut):
 @cocotb.test()
 async def replace_oldest_after_refill(dut):
     """A monitor refilled through a free entry is the newest, and a reuse makes its monitor the newest."""
-    bench = ExclBench(dut, 10)
-    await bench.start()
+    bench = await make_bench(dut, 10)
     port, other = 1, 5
     lines = lines_of(7, 0x0_7700_0000)
     ids = [0x0A, 0x0B, 0x0C, 0x0D, 0x0E, 0x0F, 0x10]
 
     # Fill the port with (a,L1) to (d,L4)
-    for index in range(4):
-        await bench.cycle_op(set_op=(port, ids[index], lines[index]))
+    await bench.fill(port, ids[0], lines[:4])
 
     # Clear L1 as a write of another port does, then refill the free monitor with (e,L5)
     await bench.cycle_op(set_op=(other, 0x55, lines[6]), clear_line=lines[0])
@@ -295,21 +303,18 @@ async def replace_oldest_after_refill(dut):
 @cocotb.test()
 async def ports_isolated(dut):
     """Sets of one port never touch the entries of another port."""
-    bench = ExclBench(dut, 5)
-    await bench.start()
+    bench = await make_bench(dut, 5)
     lines = lines_of(4, 0x0_00F0_0000)
 
     # Fill every port with the same IDs and lines
     for port in range(NUM_PORTS):
-        for index in range(4):
-            await bench.cycle_op(set_op=(port, index, lines[index]))
+        await bench.fill(port, 0, lines)
 
     # Churn port 3 through many replacements
     for index in range(20):
         await bench.cycle_op(set_op=(3, 0x40 + index, 0x0_0F00_0000 + index))
     for port in range(NUM_PORTS):
-        for index in range(4):
-            await bench.expect(port, index, lines[index], port != 3, f"port {port} after port 3 churn")
+        await bench.expect_filled(port, 0, lines, port != 3, f"port {port} after port 3 churn")
     await bench.sweep()
     bench.verdict("ports_isolated")
 
@@ -317,8 +322,7 @@ async def ports_isolated(dut):
 @cocotb.test()
 async def clear_every_port(dut):
     """A clear removes the line from every port and leaves other lines."""
-    bench = ExclBench(dut, 6)
-    await bench.start()
+    bench = await make_bench(dut, 6)
     target, other = 0x2_0000_0040, 0x2_0000_0042
     for port in range(NUM_PORTS):
         await bench.cycle_op(set_op=(port, port, target))
@@ -339,8 +343,7 @@ async def clear_every_port(dut):
 @cocotb.test()
 async def clear_before_set(dut):
     """A clear and a set of the same line in one cycle leave the set's monitor valid."""
-    bench = ExclBench(dut, 7)
-    await bench.start()
+    bench = await make_bench(dut, 7)
     line = 0x1_1111_1110
     for port in range(3):
         await bench.cycle_op(set_op=(port, 0x11, line))
@@ -367,23 +370,19 @@ async def clear_before_set(dut):
 @cocotb.test()
 async def reset_clears(dut):
     """Reset clears every monitor and restarts the replacement order."""
-    bench = ExclBench(dut, 8)
-    await bench.start()
+    bench = await make_bench(dut, 8)
     lines = lines_of(6, 0x0_5555_0000)
 
     # Fill every port and replace one monitor of port 0
     for port in range(NUM_PORTS):
-        for index in range(4):
-            await bench.cycle_op(set_op=(port, index, lines[index]))
+        await bench.fill(port, 0, lines[:4])
     await bench.cycle_op(set_op=(0, 9, lines[4]))
     await bench.reset()
     for port in range(NUM_PORTS):
-        for index in range(4):
-            await bench.expect(port, index, lines[index], False, "after reset")
+        await bench.expect_filled(port, 0, lines[:4], False, "after reset")
 
     # Replace from the oldest again after reset
-    for index in range(5):
-        await bench.cycle_op(set_op=(0, index, lines[index]))
+    await bench.fill(0, 0, lines[:5])
     await bench.expect(0, 0, lines[0], False, "oldest replaced after reset")
     for index in range(1, 5):
         await bench.expect(0, index, lines[index], True, "kept after reset")
@@ -393,8 +392,7 @@ async def reset_clears(dut):
 @cocotb.test()
 async def random_operations(dut):
     """Random sets, clears and checks on a few IDs and lines, compared in every cycle."""
-    bench = ExclBench(dut, 9)
-    await bench.start()
+    bench = await make_bench(dut, 9)
     rng = bench.rng
     lines = [rng.randrange(1 << LINE_ADDR_W) for _ in range(6)]
     ids = [0, 1, 0x80, 0xFF]
@@ -421,12 +419,10 @@ async def random_operations(dut):
 @cocotb.test()
 async def two_clears_one_cycle(dut):
     """The bypass clear port clears its line in the same cycle as the decision clear."""
-    bench = ExclBench(dut, 10)
-    await bench.start()
+    bench = await make_bench(dut, 10)
     lines = lines_of(4)
     for port in (0, 3, 6):
-        for index, line in enumerate(lines):
-            await bench.cycle_op(set_op=(port, 0x10 + index, line))
+        await bench.fill(port, 0x10, lines)
 
     # Clear two lines on the two ports together, then one line on both
     await bench.cycle_op(clear_line=lines[0], bypass_line=lines[1])
