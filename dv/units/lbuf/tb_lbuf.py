@@ -252,6 +252,17 @@ class Bench:
         await ReadOnly()
         self.sample()
 
+    async def fill_lines(self, rng, count):
+        """Write every beat of trackers 0 to count - 1 in full through the mover, then flush."""
+        for trk in range(count):
+            for beat in range(LINE_BEATS):
+                self.wr_req["mov"] = (trk, beat, rng.getrandbits(DATA_W), FULL_STRB)
+                await self.cycle()
+        await self.flush()
+
+    def verdict(self):
+        assert self.errors == 0, f"{self.errors} mismatches"
+
     async def flush(self):
         while any(self.wr_req.values()) or any(self.rd_req.values()) or self.clear is not None:
             await self.cycle()
@@ -259,6 +270,12 @@ class Bench:
         await FallingEdge(self.dut.i_clk)
         self.check_outputs()
         self.idle()
+
+
+async def make_bench(dut):
+    bench = Bench(dut)
+    await bench.start()
+    return bench
 
 
 def random_write(rng, trks, full=False):
@@ -271,8 +288,7 @@ def random_write(rng, trks, full=False):
 @cocotb.test()
 async def test_merge_and_clear(dut):
     """Partial writes merge by byte, strobes OR, and a clear drops a line."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     dut._log.info("writing three partial beats into tracker 5, beat 2")
 
     bench.wr_req["mem"] = (5, 2, 0x11111111_11111111_11111111_11111111, 0x000F)
@@ -291,21 +307,16 @@ async def test_merge_and_clear(dut):
     await bench.cycle()
     bench.rd_req["mem"] = (5, 2)
     await bench.flush()
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
     assert bench.reads_checked == 3
 
 
 @cocotb.test()
 async def test_read_during_write(dut):
     """A read and a write of one beat in one cycle return the old beat."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     rng = random.Random(11)
-    for trk in range(8):
-        for beat in range(LINE_BEATS):
-            bench.wr_req["mov"] = (trk, beat, rng.getrandbits(DATA_W), FULL_STRB)
-            await bench.cycle()
-    await bench.flush()
+    await bench.fill_lines(rng, 8)
 
     dut._log.info("reading and rewriting the same beats together")
     for trk in range(8):
@@ -317,15 +328,14 @@ async def test_read_during_write(dut):
                 bench.read_rsp(trk, beat)
             await bench.cycle()
             await bench.flush()
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
     assert bench.reads_checked == 32
 
 
 @cocotb.test()
 async def test_clear_with_write(dut):
     """A write to a line in the cycle of its clear stays valid."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     for beat in range(LINE_BEATS):
         bench.wr_req["mem"] = (9, beat, beat + 1, FULL_STRB)
         await bench.cycle()
@@ -339,7 +349,7 @@ async def test_clear_with_write(dut):
     assert not bench.model.valid[9 * LINE_BEATS + 0]
     bench.rd_req["mem"] = (9, 1)
     await bench.flush()
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
 
 
 async def random_traffic(bench, seed, cycles, load, clear_rate, trks):
@@ -367,31 +377,28 @@ async def random_traffic(bench, seed, cycles, load, clear_rate, trks):
 @cocotb.test()
 async def test_random_busy(dut):
     """Every source busy, few lines, so reads and writes meet on one beat."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     await random_traffic(bench, seed=1, cycles=6000, load=0.9, clear_rate=0.05, trks=[3, 17, 40, 63])
     dut._log.info(f"{bench.writes_done} writes, {bench.reads_checked} reads checked")
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
     assert bench.reads_checked > 3000
 
 
 @cocotb.test()
 async def test_random_sparse(dut):
     """Light random traffic over every tracker."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     for seed in (2, 3):
         await random_traffic(bench, seed=seed, cycles=4000, load=0.3, clear_rate=0.02, trks=list(range(NUM_TRK)))
     dut._log.info(f"{bench.writes_done} writes, {bench.reads_checked} reads checked")
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
     assert bench.reads_checked > 1000
 
 
 @cocotb.test()
 async def test_reset_in_traffic(dut):
     """A reset in mid-traffic drops every beat, and the first access after it works."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     await random_traffic(bench, seed=4, cycles=500, load=0.8, clear_rate=0.0, trks=list(range(8)))
     rng = random.Random(5)
     for name in WRITERS:
@@ -409,20 +416,15 @@ async def test_reset_in_traffic(dut):
     bench.rd_req["mem"] = (2, 3)
     bench.read_rsp(2, 3)
     await bench.flush()
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
 
 
 @cocotb.test()
 async def test_two_banks(dut):
     """Two writes and two reads land in one cycle when their beats sit in different banks."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     rng = random.Random(31)
-    for trk in range(4):
-        for beat in range(LINE_BEATS):
-            bench.wr_req["mov"] = (trk, beat, rng.getrandbits(DATA_W), FULL_STRB)
-            await bench.cycle()
-    await bench.flush()
+    await bench.fill_lines(rng, 4)
 
     dut._log.info("two writes in different banks in one cycle")
     bench.dual_writes = 0
@@ -468,15 +470,14 @@ async def test_two_banks(dut):
     await bench.cycle()
     assert bench.rd_req["mem"] is None and bench.rd_req["rsp0"] is not None, "memory read waited twice"
     await bench.flush()
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
     assert bench.reads_checked == 7
 
 
 @cocotb.test()
 async def test_fill(dut):
     """A fill write keeps the bytes already written and fills the rest."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     w_data = 0xAAAAAAAA_AAAAAAAA_AAAAAAAA_AAAAAAAA
     cd_data = 0x55555555_55555555_55555555_55555555
 
@@ -515,15 +516,14 @@ async def test_fill(dut):
     await bench.flush()
     data, strb, _ = bench.model.read(13 * LINE_BEATS)
     assert strb == 0x00FF and data & 0xFFFFFFFF_FFFFFFFF == cd_data & 0xFFFFFFFF_FFFFFFFF
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
     assert bench.reads_checked == 4
 
 
 @cocotb.test()
 async def test_beat_error(dut):
     """Each beat keeps its own error flag until the line is cleared."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     rng = random.Random(41)
 
     dut._log.info("memory beats of tracker 20 with an error on beat 2 only")
@@ -550,5 +550,5 @@ async def test_beat_error(dut):
     bench.read_rsp(20, 2)
     await bench.flush()
     assert not bench.model.err[20 * LINE_BEATS + 2]
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
     assert bench.reads_checked == 6
