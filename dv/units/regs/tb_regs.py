@@ -215,6 +215,10 @@ class Bench:
         await FallingEdge(self.dut.i_clk)
         self.dut.i_flt_valid.value = 0
 
+    async def inject_random(self, rng, sources=range(FLT_SRCS)):
+        """Drive one random event from each of the given sources in one cycle."""
+        await self.inject({source: random_event(rng) for source in sources})
+
     async def transfer_by_hand(self, addr, write, events=None, wait=True, data=0):
         """Run one APB transfer without the bus master and return PRDATA and PSLVERR.
 
@@ -265,6 +269,10 @@ class Bench:
         for _ in range(3):
             await RisingEdge(self.dut.i_clk)
 
+    async def settle_and_count(self):
+        await self.settle()
+        await self.check_counters()
+
     async def pop_entry(self, expected):
         info = await self.read(REGS["SYN_INFO"])
         low = await self.read(REGS["SYN_ADDR_LO"])
@@ -294,12 +302,20 @@ class Bench:
         await self.expect(REGS["ECC_CORRECTED"], self.model.ecc[SYN_ECC_CORRECTED], "ECC_CORRECTED")
         await self.expect(REGS["ECC_UNCORRECTABLE"], self.model.ecc[SYN_ECC_UNCORRECTABLE], "ECC_UNCORRECTABLE")
 
+    def verdict(self):
+        assert self.errors == 0, f"{self.errors} mismatches"
+
+
+async def make_bench(dut):
+    bench = Bench(dut)
+    await bench.start()
+    return bench
+
 
 @cocotb.test()
 async def test_reset_values(dut):
     """Every register reads its reset value from the header."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     dut._log.info("checking reset values")
     await bench.expect(REGS["VERSION"], REGS["VERSION_RESET"], "VERSION")
     await bench.expect(REGS["STATUS"], 0, "STATUS before init")
@@ -336,14 +352,13 @@ async def test_reset_values(dut):
     for signal, value in bench.reset_pulses.items():
         if value:
             bench.fail(f"{signal} is {value:#x} in reset, expected 0")
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
 
 
 @cocotb.test()
 async def test_read_write(dut):
     """Writable registers keep strobed bytes, and bad accesses take PSLVERR."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     rng = random.Random(21)
     shadow = {name: reset for name, (reset, _) in RW.items()}
 
@@ -398,26 +413,25 @@ async def test_read_write(dut):
         await bench.expect(REGS[name], 0, name)
     await bench.write(REGS["ECC_CORRECTED"], 1)
     await bench.expect(REGS["ECC_CORRECTED"], 0, "ECC_CORRECTED")
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
 
 
 @cocotb.test()
 async def test_log_fill_and_overflow(dut):
     """Events of one cycle are logged in turn, and a full log drops fairly."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     rng = random.Random(31)
     await bench.write(REGS["IRQ_ENABLE"], IRQ_SYNDROME | IRQ_OVERFLOW)
 
     dut._log.info("one event from every source in one cycle")
-    await bench.inject({source: random_event(rng) for source in range(FLT_SRCS)})
+    await bench.inject_random(rng)
     await bench.settle()
     await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME | bench.model.sticky, "IRQ_STATUS")
     if int(dut.o_irq.value) != 1:
         bench.fail("interrupt not raised for a syndrome")
 
     dut._log.info("filling past the end")
-    await bench.inject({source: random_event(rng) for source in range(FLT_SRCS)})
+    await bench.inject_random(rng)
     await bench.settle()
     await bench.expect(REGS["SYN_COUNT"], LOG_DEPTH, "full log count")
     await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME | IRQ_OVERFLOW | bench.model.sticky, "IRQ_STATUS")
@@ -425,7 +439,7 @@ async def test_log_fill_and_overflow(dut):
     dut._log.info("sources dropped last are first once room is made")
     for _ in range(3):
         await bench.pop_entry(bench.model.log.pop(0))
-    await bench.inject({source: random_event(rng) for source in range(FLT_SRCS)})
+    await bench.inject_random(rng)
     await bench.settle()
     await bench.drain()
 
@@ -442,7 +456,7 @@ async def test_log_fill_and_overflow(dut):
     dut._log.info("random bursts against the model")
     for _ in range(30):
         sources = rng.sample(range(FLT_SRCS), rng.randrange(1, FLT_SRCS + 1))
-        await bench.inject({source: random_event(rng) for source in sources})
+        await bench.inject_random(rng, sources)
         if rng.random() < 0.3:
             await bench.settle()
             for _ in range(rng.randrange(len(bench.model.log) + 1)):
@@ -450,21 +464,20 @@ async def test_log_fill_and_overflow(dut):
     await bench.settle()
     await bench.drain()
     await bench.check_counters()
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
 
 
 @cocotb.test()
 async def test_log_with_traffic(dut):
     """Sparse events keep their order while software pops the log."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     rng = random.Random(41)
     popped = []
 
     async def producer():
         for _ in range(150):
             sources = rng.sample(range(FLT_SRCS), rng.randrange(1, 3))
-            await bench.inject({source: random_event(rng) for source in sources})
+            await bench.inject_random(rng, sources)
             for _ in range(rng.randrange(20, 40)):
                 await RisingEdge(dut.i_clk)
 
@@ -477,15 +490,14 @@ async def test_log_with_traffic(dut):
     dut._log.info(f"{len(popped)} syndromes checked")
     await bench.expect(REGS["IRQ_STATUS"], bench.model.sticky, "IRQ_STATUS")
     await bench.check_counters()
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
     assert len(popped) > 150
 
 
 @cocotb.test()
 async def test_counters(dut):
     """Per-port counters saturate, and a write clears without losing an event."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     rng = random.Random(51)
 
     dut._log.info("driving port 3 to saturation")
@@ -493,38 +505,33 @@ async def test_counters(dut):
     event["port"] = 3
     for _ in range(COUNTER_MAX // SF_SRC + 2):
         await bench.inject({source: event for source in range(FLT_SRCS)})
-    await bench.settle()
-    await bench.check_counters()
+    await bench.settle_and_count()
 
     dut._log.info("clearing while events arrive")
     bench.model.log.clear()
     await bench.write(port_faults(3), 0)
     bench.model.counters[3] = 0
-    await bench.settle()
-    await bench.check_counters()
+    await bench.settle_and_count()
 
     event["port"] = 5
     for n in range(4):
         await bench.inject({n: event})
-    await bench.settle()
-    await bench.check_counters()
+    await bench.settle_and_count()
 
     dut._log.info("an event in the cycle of the clear is kept")
     await bench.write_with_events(port_faults(5), {7: event, 9: event})
     bench.model.counters[5] = 2
-    await bench.settle()
-    await bench.check_counters()
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    await bench.settle_and_count()
+    bench.verdict()
 
 
 @cocotb.test()
 async def test_pop_when_full(dut):
     """A pop frees its entry for an event in the same cycle."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     rng = random.Random(71)
     for _ in range(2):
-        await bench.inject({source: random_event(rng) for source in range(8)})
+        await bench.inject_random(rng, range(8))
     await bench.settle()
     await bench.expect(REGS["SYN_COUNT"], LOG_DEPTH, "full log count")
 
@@ -535,18 +542,17 @@ async def test_pop_when_full(dut):
     await bench.settle()
     await bench.expect(REGS["IRQ_STATUS"], IRQ_SYNDROME | bench.model.sticky, "IRQ_STATUS without overflow")
     await bench.drain()
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
 
 
 @cocotb.test()
 async def test_reset_in_traffic(dut):
     """A reset during events and accesses restores every reset value."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     rng = random.Random(61)
     await bench.write(REGS["QUOTA"], 5)
     for _ in range(5):
-        await bench.inject({source: random_event(rng) for source in range(FLT_SRCS)})
+        await bench.inject_random(rng)
 
     dut._log.info("reset with events in flight")
     dut.i_flt_valid.value = (1 << FLT_SRCS) - 1
@@ -571,7 +577,7 @@ async def test_reset_in_traffic(dut):
     await ReadOnly()
     if int(dut.o_irq.value) != 0:
         bench.fail("interrupt raised after reset")
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
 
 
 def port_event(code, port, rng):
@@ -590,8 +596,7 @@ async def sample(dut):
 @cocotb.test()
 async def test_policy_quarantine(dut):
     """A port event whose code is set in POLICY quarantines its port from the next cycle."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     rng = random.Random(81)
     policy = REGS["POLICY_RESET"]
     await bench.write(REGS["IRQ_ENABLE"], IRQ_QUARANTINE)
@@ -649,14 +654,13 @@ async def test_policy_quarantine(dut):
     await bench.expect(REGS["QUARANTINE"], expected, "QUARANTINE with policy 0")
     await bench.drain()
     await bench.check_counters()
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
 
 
 @cocotb.test()
 async def test_software_quarantine_and_release(dut):
     """QUARANTINE is write-one-to-set, and RELEASE waits for drained ports and idle walks."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
 
     dut._log.info("software quarantines ports 1 and 6")
     await bench.write(REGS["QUARANTINE"], 0x42)
@@ -749,14 +753,13 @@ async def test_software_quarantine_and_release(dut):
     await sample(dut)
     if int(dut.o_quar.value) & 1:
         bench.fail("port 0 not released once the fault had passed")
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
 
 
 @cocotb.test()
 async def test_ecc_events(dut):
     """Filter events count, an uncorrectable one is logged and interrupts, neither touches a port."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     rng = random.Random(91)
     await bench.write(REGS["IRQ_ENABLE"], IRQ_ECC_UNCORRECTABLE)
 
@@ -811,16 +814,14 @@ async def test_ecc_events(dut):
     await FallingEdge(dut.i_clk)
     dut.i_flt_valid.value = 0
     bench.model.ecc[SYN_ECC_CORRECTED] = COUNTER_MAX
-    await bench.settle()
-    await bench.check_counters()
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    await bench.settle_and_count()
+    bench.verdict()
 
 
 @cocotb.test()
 async def test_status_and_degraded_clear(dut):
     """STATUS shows the filter state, and DEGRADED_CLEAR pulses once per write of 1."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     pulses = []
 
     async def count_pulses():
@@ -849,14 +850,13 @@ async def test_status_and_degraded_clear(dut):
     await bench.settle()
     if len(pulses) != 1:
         bench.fail("pulse on a write with bit 0 unstrobed")
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
 
 
 @cocotb.test()
 async def test_apb_wait_state(dut):
     """Every access waits one cycle, and the response comes from registers."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
 
     dut._log.info("read, write and refused accesses by hand")
     data, error = await bench.transfer_by_hand(REGS["VERSION"], False)
@@ -908,14 +908,13 @@ async def test_apb_wait_state(dut):
     await FallingEdge(dut.i_clk)
     dut.i_psel.value = 0
     dut.i_penable.value = 0
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
 
 
 @cocotb.test()
 async def test_log_outrun_by_stream(dut):
     """A stream faster than the APB drain drops only the events that find the log full, and counts every one."""
-    bench = Bench(dut)
-    await bench.start()
+    bench = await make_bench(dut)
     rng = random.Random(97)
     source = NUM_PORTS + 2
     stream = []
@@ -985,4 +984,4 @@ async def test_log_outrun_by_stream(dut):
             bench.fail(f"syndrome {info:#x} {addr:#x}, expected {want:#x} {event['addr']:#x}")
     await bench.expect(REGS["IRQ_STATUS"], IRQ_OVERFLOW, "IRQ_STATUS after the stream")
     await bench.check_counters()
-    assert bench.errors == 0, f"{bench.errors} mismatches"
+    bench.verdict()
