@@ -1,11 +1,16 @@
 """Unit testbench of the request arbiter and its write data movers."""
 
 import random
+import sys
 from collections import Counter, deque
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge, Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+from zci_packing import Packed, pack_array, field  # noqa: E402
 
 NUM_ACE = 4
 NUM_PORTS = 8
@@ -43,39 +48,11 @@ EVICT = 21
 WRITE_BARRIER = 23
 
 
-class Packed:
-    """Packed struct with fields listed from the most significant."""
-
-    def __init__(self, *fields):
-        self.fields = fields
-        self.width = sum(w for _, w in fields)
-
-    def pack(self, **values):
-        word = 0
-        for name, width in self.fields:
-            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-        return word
-
-    def unpack(self, word):
-        values = {}
-        for name, width in reversed(self.fields):
-            values[name] = word & ((1 << width) - 1)
-            word >>= width
-        return values
-
-
 REQ = Packed(
     ("txn", 5), ("addr", 40), ("port", 3), ("slot", 5), ("id", 8), ("qos", 4),
     ("prot", 3), ("excl", 1), ("full_line", 1), ("wbuf_line", WBUF_W),
 )
 LBW = Packed(("trk", 6), ("beat", 2), ("data", DATA_W), ("strb", STRB_W), ("fill", 1), ("err", 1))
-
-
-def pack_array(width, items):
-    word = 0
-    for i, item in enumerate(items):
-        word |= item << (i * width)
-    return word
 
 
 def all_kinds(bit):
@@ -84,10 +61,6 @@ def all_kinds(bit):
 
 
 ALL_KINDS_BOTH_SLICES = (all_kinds(1) << ALLOC_KINDS) | all_kinds(1)
-
-
-def field(word, width, index):
-    return (word >> (index * width)) & ((1 << width) - 1)
 
 
 def moves_data(source, txn):

@@ -1,11 +1,16 @@
 """Unit testbench of the barrier and DVM unit against a Python model"""
 
 import random
+import sys
 from collections import deque
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+from zci_packing import Packed, bit  # noqa: E402
 
 NUM_ACE = 4
 ALL_PORTS = (1 << NUM_ACE) - 1
@@ -29,34 +34,9 @@ COMPLETE_LIMIT = 12
 DRAIN_LIMIT = 20000
 
 
-class Packed:
-    """Packed struct with fields listed from the most significant."""
-
-    def __init__(self, *fields):
-        self.fields = fields
-        self.width = sum(w for _, w in fields)
-
-    def pack(self, **values):
-        word = 0
-        for name, width in self.fields:
-            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-        return word
-
-    def unpack(self, word):
-        values = {}
-        for name, width in reversed(self.fields):
-            values[name] = word & ((1 << width) - 1)
-            word >>= width
-        return values
-
-
 DVM_REQ = Packed(("addr", ADDR_W), ("addr2", ADDR_W), ("two_part", 1), ("prot", 3))
 DVM_SNP = Packed(("addr", ADDR_W), ("addr2", ADDR_W), ("two_part", 1), ("snoop", 4), ("targets", 4), ("prot", 3))
 FLT = Packed(("code", 5), ("port", 3), ("id", 8), ("addr", ADDR_W), ("chan", 3))
-
-
-def bit(value, index):
-    return (value >> index) & 1
 
 
 def ports_of(mask):

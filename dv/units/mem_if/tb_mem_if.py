@@ -2,12 +2,17 @@
 
 import itertools
 import random
+import sys
 from collections import deque
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 from cocotbext.axi import AxiBus, AxiRam
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+from zci_packing import Packed  # noqa: E402
 
 NUM_TRK = 64
 LINE_BEATS = 4
@@ -25,27 +30,6 @@ AXI_SIGNALS = [
     "awprot", "awqos", "wvalid", "wready", "wdata", "wstrb", "wlast",
     "bvalid", "bready", "bid", "bresp",
 ]
-
-
-class Packed:
-    """Packed struct with fields listed from the most significant."""
-
-    def __init__(self, *fields):
-        self.fields = fields
-        self.width = sum(w for _, w in fields)
-
-    def pack(self, **values):
-        word = 0
-        for name, width in self.fields:
-            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-        return word
-
-    def unpack(self, word):
-        values = {}
-        for name, width in reversed(self.fields):
-            values[name] = word & ((1 << width) - 1)
-            word >>= width
-        return values
 
 
 MEM_REQ = Packed(("trk", 6), ("line", 34), ("prot", 3))

@@ -1,11 +1,16 @@
 """Master and fabric models shared by the ACE and ACE-Lite port testbenches."""
 
 import random
+import sys
 from collections import deque
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, Timer
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+from zci_packing import Packed  # noqa: E402
 
 # Decoded transaction types
 RNS, RO, RC, RNSD, RS, RU, CU, MU, CS, CI, MI, DVMC, DVMM, RBAR = range(14)
@@ -65,27 +70,6 @@ SYN_LATE_ACK = 27
 SYN_LATE_SNOOP = 28
 CHAN_AR, CHAN_AW, CHAN_W, CHAN_R, CHAN_B = 0, 1, 2, 3, 4
 CHAN_CR, CHAN_CD = 6, 7
-
-
-class Packed:
-    """Packed struct with fields listed from the most significant."""
-
-    def __init__(self, *fields):
-        self.fields = fields
-        self.width = sum(w for _, w in fields)
-
-    def pack(self, **values):
-        word = 0
-        for name, width in self.fields:
-            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-        return word
-
-    def unpack(self, word):
-        values = {}
-        for name, width in reversed(self.fields):
-            values[name] = word & ((1 << width) - 1)
-            word >>= width
-        return values
 
 
 REQ = Packed(("txn", 5), ("addr", 40), ("port", 3), ("slot", 5), ("id", 8), ("qos", 4),

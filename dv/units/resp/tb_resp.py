@@ -1,10 +1,15 @@
 """Unit testbench of response return: completion routing and line buffer beat reads."""
 
 import random
+import sys
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+from zci_packing import pack_array, field  # noqa: E402
 
 NUM_PORTS = 8
 NUM_SLICES = 2
@@ -21,17 +26,6 @@ READ_BOUND = NUM_PORTS
 CPL_W = 20
 LBR_W = 9
 LB_RD_W = 8
-
-
-def pack_array(width, items):
-    word = 0
-    for i, item in enumerate(items):
-        word |= item << (i * width)
-    return word
-
-
-def field(word, width, index):
-    return (word >> (index * width)) & ((1 << width) - 1)
 
 
 def cpl_port(word):

@@ -1,11 +1,16 @@
 """Unit testbench of the snoop engine against Python ACE port models."""
 
 import random
+import sys
 from collections import Counter, deque
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+from zci_packing import Packed, pack_array, field, bit  # noqa: E402
 
 NUM_ACE = 4
 NUM_SLICES = 2
@@ -30,27 +35,6 @@ SNOOPS = [0b0000, 0b0001, 0b0010, 0b0011, 0b0111, 0b1000, 0b1001, 0b1101]
 MASK_FIELDS = ["kept", "was_unique", "pass_dirty", "data", "wpend", "error", "timeout"]
 
 
-class Packed:
-    """Packed struct with fields listed from the most significant."""
-
-    def __init__(self, *fields):
-        self.fields = fields
-        self.width = sum(w for _, w in fields)
-
-    def pack(self, **values):
-        word = 0
-        for name, width in self.fields:
-            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-        return word
-
-    def unpack(self, word):
-        values = {}
-        for name, width in reversed(self.fields):
-            values[name] = word & ((1 << width) - 1)
-            word >>= width
-        return values
-
-
 SNP_REQ = Packed(("trk", 6), ("addr", 40), ("snoop", 4), ("targets", 4), ("prot", 3))
 SNP_RSP = Packed(("trk", 6), *[(name, 4) for name in MASK_FIELDS])
 AC = Packed(("addr", 40), ("snoop", 4), ("prot", 3))
@@ -58,21 +42,6 @@ CR = Packed(("resp", 5), ("wpend", 1))
 CD = Packed(("data", DATA_W), ("last", 1))
 LBW = Packed(("trk", 6), ("beat", 2), ("data", DATA_W), ("strb", 16), ("fill", 1), ("err", 1))
 FLT = Packed(("code", 5), ("port", 3), ("id", 8), ("addr", 40), ("chan", 3))
-
-
-def pack_array(width, items):
-    word = 0
-    for i, item in enumerate(items):
-        word |= item << (i * width)
-    return word
-
-
-def field(word, width, index):
-    return (word >> (index * width)) & ((1 << width) - 1)
-
-
-def bit(value, index):
-    return (value >> index) & 1
 
 
 def beat_data(uid, beat):
