@@ -495,8 +495,9 @@ class SnpBench:
         assert not self.errors, self.errors[0]
 
 
-async def start(dut, **kwargs):
-    bench = SnpBench(dut, **kwargs)
+async def start(dut, bench_class=None, **kwargs):
+    """Build a bench, SnpBench unless told otherwise, hold reset with the clock running and leave it."""
+    bench = (bench_class or SnpBench)(dut, **kwargs)
     dut.i_rst_n.value = 0
     bench.idle_inputs()
     cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())

@@ -4,10 +4,10 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.clock import Clock
 
 from tb_snp import (CR, DATA_TRANSFER, ERROR, LINE_BEATS, NUM_ACE, SYN_SNOOP_TIMEOUT, CHAN_CD,
                    CHAN_CR, Packed, PortModel, SnpBench, beat_data, bit)
+from tb_snp import start as start_bench
 
 SNP_DVM_COMPLETE = 0b1110
 SNP_DVM_MESSAGE = 0b1111
@@ -226,12 +226,7 @@ class DvmBench(SnpBench):
 
 
 async def start(dut, **kwargs):
-    bench = DvmBench(dut, **kwargs)
-    dut.i_rst_n.value = 0
-    bench.idle_inputs()
-    cocotb.start_soon(Clock(dut.i_clk, 2, unit="ns").start())
-    await bench.reset()
-    return bench
+    return await start_bench(dut, DvmBench, **kwargs)
 
 
 @cocotb.test()
