@@ -221,6 +221,19 @@ class PortRdEnv:
         return (int(dut.o_lbr_valid.value), int(dut.o_lbr.value), int(dut.o_req_valid.value),
                 int(dut.o_req.value), int(dut.o_rvalid.value), int(dut.o_arready.value))
 
+    async def steps(self, count):
+        for _ in range(count):
+            await self.step()
+
+    async def wait_offer(self, limit=200):
+        """Step until the port offers an R beat, and return that beat."""
+        for _ in range(limit):
+            await self.step()
+            if self.r_offer is not None:
+                break
+        assert self.r_offer is not None, "no beat offered"
+        return self.r_offer[0]
+
     async def step(self):
         """Change inputs at the falling edge; registered outputs may move only at the rising edge."""
         await FallingEdge(self.dut.i_clk)
@@ -694,8 +707,7 @@ async def test_quarantine(dut):
     rng = random.Random(13)
     for _ in range(30):
         random_read(env, rng, ids=[1, 2, 3])
-    for _ in range(60):
-        await env.step()
+    await env.steps(60)
     fabric_reads = [r for r in env.reads if r.accept_cycle is not None and r.done_cycle is None]
     dut._log.info("quarantine at cycle %d with %d reads open", env.cycle, len(fabric_reads))
     assert fabric_reads, "no read open at quarantine"
@@ -704,8 +716,7 @@ async def test_quarantine(dut):
     for read in fabric_reads:
         read.dropped = True
     held = [r for r in env.reads if r.accept_cycle is None]
-    for _ in range(6):
-        await env.step()
+    await env.steps(6)
 
     # Responses of the open reads never reach the master
     for queue in env.open_by_id.values():
@@ -724,8 +735,7 @@ async def test_quarantine(dut):
     env.quar = False
     env.withhold_rack = False
     env.rack_due.clear()
-    for _ in range(4):
-        await env.step()
+    await env.steps(4)
     for _ in range(40):
         random_read(env, rng, ids=[1, 2])
     await env.run(20000)
@@ -759,8 +769,7 @@ async def test_r_accept_timeout(dut):
     reads = [env.read(TXN_READ_ONCE, 1 + k, random_line(env.rng), length=3) for k in range(4)]
     for read in reads:
         read.dropped = True
-    for _ in range(300):
-        await env.step()
+    await env.steps(300)
     for queue in env.open_by_id.values():
         queue.clear()
     await env.run(2000)
@@ -786,16 +795,14 @@ async def test_quarantine_held_beat(dut):
             break
     assert env.r_offer is not None, "no beat offered"
     offered = env.r_offer[0]
-    for _ in range(5):
-        await env.step()
+    await env.steps(5)
 
     # Quarantine with RREADY low
     env.quar = True
     env.withhold_rack = True
     for read in reads:
         read.dropped = True
-    for _ in range(80):
-        await env.step()
+    await env.steps(80)
     dut._log.info("held beat of ID %d, trackers open %d, drained %d", offered[0], len(env.trackers),
                   int(dut.o_drained.value))
     assert not env.trackers, f"trackers wait behind the held beat: {sorted(env.trackers)}"
@@ -806,16 +813,14 @@ async def test_quarantine_held_beat(dut):
         queue.clear()
     env.rready_share = 1.0
     mark = len(env.beat_log)
-    for _ in range(30):
-        await env.step()
+    await env.steps(30)
     taken = [beat for _, beat in env.beat_log[mark:]]
     assert taken == [offered] and len(env.held_log) == 1, f"beats taken {taken}, expected {offered}"
 
     # Release and run ordinary traffic again
     env.quar = False
     env.withhold_rack = False
-    for _ in range(4):
-        await env.step()
+    await env.steps(4)
     rng = random.Random(32)
     for _ in range(30):
         random_read(env, rng, ids=[1, 2, 3])
@@ -830,16 +835,10 @@ async def test_r_accept_timeout_release(dut):
     await env.start()
     dut.i_resp_timeout.value = 40
     first = env.read(TXN_READ_NO_SNOOP, 3, random_line(env.rng), length=0)
-    for _ in range(200):
-        await env.step()
-        if env.r_offer is not None:
-            break
-    assert env.r_offer is not None, "no beat offered"
-    offered = env.r_offer[0]
+    offered = await env.wait_offer()
     behind = env.read(TXN_READ_SHARED, 4, random_line(env.rng))
     first.dropped = behind.dropped = True
-    for _ in range(150):
-        await env.step()
+    await env.steps(150)
     assert [code for _, code in env.faults] == [SYN_R_ACCEPT_TIMEOUT], f"faults {env.faults}"
     assert not env.trackers and behind.accept_cycle is not None
     for queue in env.open_by_id.values():
@@ -847,11 +846,9 @@ async def test_r_accept_timeout_release(dut):
 
     # Release with the beat still held
     env.quar = True
-    for _ in range(5):
-        await env.step()
+    await env.steps(5)
     env.quar = False
-    for _ in range(4):
-        await env.step()
+    await env.steps(4)
     assert int(dut.o_rvalid.value), "held beat withdrawn at the release"
     mark = len(env.beat_log)
     env.rready_share = 0.9
@@ -875,29 +872,21 @@ async def test_held_beat_timed_after_release(dut):
     await env.start()
     dut.i_resp_timeout.value = 40
     held = env.read(TXN_READ_NO_SNOOP, 3, random_line(env.rng), length=0)
-    for _ in range(200):
-        await env.step()
-        if env.r_offer is not None:
-            break
-    assert env.r_offer is not None, "no beat offered"
-    offered = env.r_offer[0]
+    offered = await env.wait_offer()
 
     # Quarantine and release with the beat held, then leave the master idle with RREADY low
     env.quar = True
     held.dropped = True
-    for _ in range(10):
-        await env.step()
+    await env.steps(10)
     env.open_by_id[3].clear()
     env.quar = False
-    for _ in range(200):
-        await env.step()
+    await env.steps(200)
     assert not env.faults, f"idle master with a held beat caught: {env.faults}"
 
     # A read queued behind the held beat starts the acceptance timer
     behind = env.read(TXN_READ_SHARED, 4, random_line(env.rng))
     behind.dropped = True
-    for _ in range(150):
-        await env.step()
+    await env.steps(150)
     dut._log.info("faults after the release %s, trackers open %d", env.fault_words, len(env.trackers))
     assert [f[1:] for f in env.fault_words] == [(SYN_R_ACCEPT_TIMEOUT, 3, held.addr)]
     assert not env.trackers and behind.accept_cycle is not None and int(dut.o_rvalid.value)
@@ -905,11 +894,9 @@ async def test_held_beat_timed_after_release(dut):
 
     # A second release ends the drop, and the master finally takes the held beat
     env.quar = True
-    for _ in range(5):
-        await env.step()
+    await env.steps(5)
     env.quar = False
-    for _ in range(4):
-        await env.step()
+    await env.steps(4)
     mark = len(env.beat_log)
     env.rready_share = 0.9
     rng = random.Random(36)
