@@ -72,6 +72,11 @@ CHAN_AR, CHAN_AW, CHAN_W, CHAN_R, CHAN_B = 0, 1, 2, 3, 4
 CHAN_CR, CHAN_CD = 6, 7
 
 
+def addr_in(slice_, line, offset=0):
+    """Address of a line in the given slice."""
+    return (line << 7) | (slice_ << 6) | offset
+
+
 REQ = Packed(("txn", 5), ("addr", 40), ("port", 3), ("slot", 5), ("id", 8), ("qos", 4),
              ("prot", 3), ("excl", 1), ("full_line", 1), ("wbuf_line", 4))
 CPL = Packed(("port", 3), ("slot", 5), ("trk", 6), ("is_write", 1), ("has_data", 1), ("resp", 4))
@@ -550,6 +555,28 @@ class PortEnv:
             if count > limit:
                 self.error("traffic did not finish")
                 break
+
+    def quarantine(self):
+        """Quarantine the port, with the master no longer taking responses in time."""
+        self.quar = 1
+        self.resp_drop = True
+
+    async def release(self):
+        self.quar = 0
+        self.resp_drop = False
+        await self.step()
+
+    def withdraw_w(self, rec):
+        """Drop the W beats that the master still owes for a write."""
+        self.w_queue = type(self.w_queue)(item for item in self.w_queue if item[0] is not rec)
+
+    def random_backpressure(self):
+        """Hold off the responses and the fabric's request and beat readies at random."""
+        self.p_rready = 0.6
+        self.p_bready = 0.6
+        self.p_ar_req_ready = 0.5
+        self.p_aw_req_ready = 0.5
+        self.p_lbr_ready = 0.6
 
     def finish(self):
         self.check_dvm_cpl()
@@ -1589,6 +1616,23 @@ class PortEnv:
             dut.i_cdlast.value = int(n == 3)
             if int(dut.o_cdready.value):
                 o["cd_sent"] += 1
+
+
+async def reset_mid_traffic(env, read_txn, write_txn, ident):
+    """Reset the port 120 cycles into its queued traffic, then check that a read and a write complete."""
+    await env.run(120, until_idle=False)
+    busy = sum(len(q) for q in list(env.rd_by_id.values()) + list(env.wr_by_id.values()))
+    assert not env.errors, "\n".join(env.errors[:20])
+    env = await env.restart(init_delay=30)
+    env.p_ar_gap = 0.0
+    env.read(read_txn, addr=addr_in(1, 150), rid=ident)
+    env.write(write_txn, addr=addr_in(0, 151), wid=ident)
+    await env.run()
+    if len(env.rd_done) != 1 or len(env.wr_done) != 1:
+        env.error("accesses after the reset did not finish")
+    env.dut._log.info("reset in mid-traffic: %d transactions open at reset, "
+                      "first accesses after it done", busy)
+    env.finish()
 
 
 async def clock_task(dut):

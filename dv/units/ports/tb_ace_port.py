@@ -6,12 +6,8 @@ from port_env import (CHAN_AW, CHAN_B, CHAN_CR, CHAN_R, CHAN_W, CI, CS, CU, DECE
                       EXOKAY, FIXED, INCR, MI, MU, OKAY, RC, RNS, RNSD, RO, RS, RU, SLVERR,
                       SYN_B_ACCEPT_TIMEOUT, SYN_LATE_ACK, SYN_LATE_SNOOP, SYN_NOT_SUPPORTED,
                       SYN_R_ACCEPT_TIMEOUT, SYN_RACK_TIMEOUT, SYN_WACK_TIMEOUT,
-                      SYN_WDATA_TIMEOUT, WB, WC, WE, WLU, WNS, WRAP, WU, PortEnv)
-
-
-def addr_in(slice_, line, offset=0):
-    """Address of a line in the given slice."""
-    return (line << 7) | (slice_ << 6) | offset
+                      SYN_WDATA_TIMEOUT, WB, WC, WE, WLU, WNS, WRAP, WU, PortEnv, addr_in,
+                      reset_mid_traffic)
 
 
 async def make_env(dut, seed=1, init_delay=20):
@@ -430,9 +426,7 @@ async def test_timeouts(dut):
     # A release ends the drop mode
     env.quar = 1
     await env.run(5, until_idle=False)
-    env.quar = 0
-    env.resp_drop = False
-    await env.step()
+    await env.release()
     wr4 = env.write(WNS, addr=addr_in(0, 125), wid=4, length=0)
     await env.run()
     if not wr4.delivered or wr4 in env.dropped:
@@ -440,6 +434,12 @@ async def test_timeouts(dut):
     dut._log.info("timeouts: fault events seen %s, %d responses dropped",
                   [f[0] for f in env.seen_flt], len(env.dropped))
     env.finish()
+
+
+def expect_ack_timeouts(env, rd, wr):
+    """Expect the RACK timeout of a read and the WACK timeout of a write."""
+    env.expect_flt.append((SYN_RACK_TIMEOUT, 0, rd.id, rd.addr, CHAN_R))
+    env.expect_flt.append((SYN_WACK_TIMEOUT, 0, wr.id, wr.addr, CHAN_B))
 
 
 @cocotb.test()
@@ -456,8 +456,7 @@ async def test_late_ack_burst(dut):
     for n in range(count):
         rd = env.read(RS, addr=addr_in(0, 200 + n), rid=n)
         wr = env.write(WB, addr=addr_in(1, 220 + n), wid=n)
-        env.expect_flt.append((SYN_RACK_TIMEOUT, 0, rd.id, rd.addr, CHAN_R))
-        env.expect_flt.append((SYN_WACK_TIMEOUT, 0, wr.id, wr.addr, CHAN_B))
+        expect_ack_timeouts(env, rd, wr)
     await env.run()
     timeouts = (SYN_RACK_TIMEOUT, SYN_WACK_TIMEOUT)
     for _ in range(40 * count):
@@ -508,13 +507,11 @@ async def test_ack_timeout_burst(dut):
     for n in range(12):
         rd = env.read(RS, addr=addr_in(0, 300 + n), rid=n)
         wr = env.write(WB, addr=addr_in(1, 330 + n), wid=n)
-        env.expect_flt.append((SYN_RACK_TIMEOUT, 0, rd.id, rd.addr, CHAN_R))
-        env.expect_flt.append((SYN_WACK_TIMEOUT, 0, wr.id, wr.addr, CHAN_B))
+        expect_ack_timeouts(env, rd, wr)
     for n in range(36):
         rd = env.read(snoop=0b0100, domain=0b01, addr=addr_in(0, 360 + n), rid=16 + n % 4)
         wr = env.write(snoop=0b110, domain=0b01, addr=addr_in(1, 420 + n), wid=16 + n % 4)
-        env.expect_flt.append((SYN_RACK_TIMEOUT, 0, rd.id, rd.addr, CHAN_R))
-        env.expect_flt.append((SYN_WACK_TIMEOUT, 0, wr.id, wr.addr, CHAN_B))
+        expect_ack_timeouts(env, rd, wr)
     await env.run()
     await env.run(100, until_idle=False)
     for code, name in ((SYN_RACK_TIMEOUT, "RACK"), (SYN_WACK_TIMEOUT, "WACK")):
@@ -528,11 +525,7 @@ async def test_random_traffic(dut):
     """Random reads, writes and snoops with backpressure on every channel."""
     env = await make_env(dut, seed=14)
     rng = env.rng
-    env.p_rready = 0.6
-    env.p_bready = 0.6
-    env.p_ar_req_ready = 0.5
-    env.p_aw_req_ready = 0.5
-    env.p_lbr_ready = 0.6
+    env.random_backpressure()
     for n in range(400):
         slice_ = rng.randrange(2)
         line = rng.randrange(8)
@@ -587,19 +580,7 @@ async def test_reset_mid_traffic(dut):
         env.write(env.rng.choice([WB, WNS]), addr=addr_in((i + 1) % 2, 140 + i % 5), wid=i % 4)
         if i % 8 == 0:
             env.snoop(addr_in(0, 140 + i % 5), crresp=0b00001)
-    await env.run(120, until_idle=False)
-    busy = sum(len(q) for q in list(env.rd_by_id.values()) + list(env.wr_by_id.values()))
-    assert not env.errors, "\n".join(env.errors[:20])
-    env = await env.restart(init_delay=30)
-    env.p_ar_gap = 0.0
-    env.read(RS, addr=addr_in(1, 150), rid=2)
-    env.write(WB, addr=addr_in(0, 151), wid=2)
-    await env.run()
-    if len(env.rd_done) != 1 or len(env.wr_done) != 1:
-        env.error("accesses after the reset did not finish")
-    dut._log.info("reset in mid-traffic: %d transactions open at reset, "
-                  "first accesses after it done", busy)
-    env.finish()
+    await reset_mid_traffic(env, RS, WB, 2)
 
 
 @cocotb.test()
@@ -802,7 +783,7 @@ async def test_wdata_timeout(dut):
     env.snoop(wb.addr, snoop=0b0001, crresp=0b01000)
     await env.run(70, until_idle=False)
     # The master gives up the held W beats
-    env.w_queue = type(env.w_queue)(item for item in env.w_queue if item[0] is not wb)
+    env.withdraw_w(wb)
     if wb in env.wr_unpresented:
         env.wr_unpresented.remove(wb)
     env.snoop(wb.addr, snoop=0b0001, crresp=0b00000)
@@ -854,10 +835,9 @@ async def test_quarantine(dut):
 
     # Quarantine: the master gives up the held W data and stops taking responses in time.
     # The snoop's CR comes after the quarantine and is logged as late.
-    env.quar = 1
+    env.quarantine()
     env.expect_flt.append((SYN_LATE_SNOOP, 0, 0, 0, CHAN_CR))
-    env.resp_drop = True
-    env.w_queue = type(env.w_queue)(item for item in env.w_queue if item[0] is not held)
+    env.withdraw_w(held)
     env.wr_by_id[held.id].remove(held)
     env.wr_unpresented.remove(held)
     await env.step()
@@ -879,9 +859,7 @@ async def test_quarantine(dut):
             env.error(f"request ID {rec.id} in quarantine was not answered locally")
 
     # Release, after the master has been reset
-    env.quar = 0
-    env.resp_drop = False
-    await env.step()
+    await env.release()
     after_wr = env.write(WB, addr=addr_in(1, 257), wid=5)
     after_rd = env.read(RS, addr=addr_in(0, 258), rid=6)
     await env.run()
@@ -905,6 +883,52 @@ async def wait_offer(env, name, recs, limit=400):
     return None
 
 
+HELD = {
+    "r": dict(ready="p_rready", valid="o_rvalid", log="r_beat_log", held_log="held_r_log",
+              kind="read", what="a beat", taken="beats", title="R"),
+    "b": dict(ready="p_bready", valid="o_bvalid", log="b_beat_log", held_log="held_b_log",
+              kind="write", what="a B", taken="B", title="B"),
+}
+
+
+async def check_held_response(env, name, recs, send_after):
+    """Quarantine with an R beat or a B offered, and check that exactly it is taken afterwards."""
+    dut = env.dut
+    chan = HELD[name]
+    offered = await wait_offer(env, name, recs)
+    await env.run(8, until_idle=False)
+
+    # Quarantine with the ready low: the offered response stays while the trackers retire
+    env.quarantine()
+    await env.run(60, until_idle=False)
+    for rec in recs:
+        if rec not in env.dropped:
+            env.error(f"{chan['kind']} ID {rec.id} not dropped while {chan['what']} was held")
+    valid = int(getattr(dut, chan["valid"]).value)
+    if not valid or not int(dut.o_drained.value):
+        env.error(f"{chan['title']}VALID {valid} and drained {int(dut.o_drained.value)} "
+                  f"with {chan['what']} held, expected both high")
+
+    # The master takes exactly the offered response and nothing more
+    setattr(env, chan["ready"], 1.0)
+    log = getattr(env, chan["log"])
+    mark = len(log)
+    await env.run(40, until_idle=False)
+    taken = [item for _, item in log[mark:]]
+    if taken != [offered] or len(getattr(env, chan["held_log"])) != 1:
+        env.error(f"{chan['taken']} taken after the quarantine {taken}, expected only {offered}")
+
+    # Release, then an ordinary request
+    await env.release()
+    after = send_after()
+    await env.run()
+    if not after.delivered or after in env.dropped:
+        env.error(f"{chan['kind']} after the release not delivered")
+    dut._log.info("held %s: offered %s, taken %s, %d %ss dropped", chan["title"], offered, taken,
+                  len(env.dropped), chan["kind"])
+    env.finish()
+
+
 @cocotb.test()
 async def test_quarantine_held_r(dut):
     """An R beat offered at the quarantine stays until taken, and no dropped beat follows it."""
@@ -912,39 +936,8 @@ async def test_quarantine_held_r(dut):
     env.p_rready = 0.0
     first = env.read(RS, addr=addr_in(0, 400), rid=2)
     second = env.read(RO, addr=addr_in(1, 401), rid=5, length=3)
-    offered = await wait_offer(env, "r", (first, second))
-    await env.run(8, until_idle=False)
-
-    # Quarantine with RREADY low: the offered beat stays while the trackers retire
-    env.quar = 1
-    env.resp_drop = True
-    await env.run(60, until_idle=False)
-    for rec in (first, second):
-        if rec not in env.dropped:
-            env.error(f"read ID {rec.id} not dropped while a beat was held")
-    if not int(dut.o_rvalid.value) or not int(dut.o_drained.value):
-        env.error(f"RVALID {int(dut.o_rvalid.value)} and drained {int(dut.o_drained.value)} "
-                  "with a beat held, expected both high")
-
-    # The master takes exactly the offered beat and nothing more
-    env.p_rready = 1.0
-    mark = len(env.r_beat_log)
-    await env.run(40, until_idle=False)
-    taken = [beat for _, beat in env.r_beat_log[mark:]]
-    if taken != [offered] or len(env.held_r_log) != 1:
-        env.error(f"beats taken after the quarantine {taken}, expected only {offered}")
-
-    # Release, then ordinary reads
-    env.quar = 0
-    env.resp_drop = False
-    await env.step()
-    after = env.read(RS, addr=addr_in(1, 402), rid=2)
-    await env.run()
-    if not after.delivered or after in env.dropped:
-        env.error("read after the release not delivered")
-    dut._log.info("held R: offered %s, taken %s, %d reads dropped", offered, taken,
-                  len(env.dropped))
-    env.finish()
+    await check_held_response(env, "r", (first, second),
+                              lambda: env.read(RS, addr=addr_in(1, 402), rid=2))
 
 
 @cocotb.test()
@@ -954,36 +947,8 @@ async def test_quarantine_held_b(dut):
     env.p_bready = 0.0
     first = env.write(WNS, addr=addr_in(0, 410), wid=4, length=0)
     second = env.write(WNS, addr=addr_in(1, 411), wid=6, length=0)
-    offered = await wait_offer(env, "b", (first, second))
-    await env.run(8, until_idle=False)
-
-    env.quar = 1
-    env.resp_drop = True
-    await env.run(60, until_idle=False)
-    for rec in (first, second):
-        if rec not in env.dropped:
-            env.error(f"write ID {rec.id} not dropped while a B was held")
-    if not int(dut.o_bvalid.value) or not int(dut.o_drained.value):
-        env.error(f"BVALID {int(dut.o_bvalid.value)} and drained {int(dut.o_drained.value)} "
-                  "with a B held, expected both high")
-
-    env.p_bready = 1.0
-    mark = len(env.b_beat_log)
-    await env.run(40, until_idle=False)
-    taken = [resp for _, resp in env.b_beat_log[mark:]]
-    if taken != [offered] or len(env.held_b_log) != 1:
-        env.error(f"B taken after the quarantine {taken}, expected only {offered}")
-
-    env.quar = 0
-    env.resp_drop = False
-    await env.step()
-    after = env.write(WNS, addr=addr_in(1, 412), wid=4, length=0)
-    await env.run()
-    if not after.delivered or after in env.dropped:
-        env.error("write after the release not delivered")
-    dut._log.info("held B: offered %s, taken %s, %d writes dropped", offered, taken,
-                  len(env.dropped))
-    env.finish()
+    await check_held_response(env, "b", (first, second),
+                              lambda: env.write(WNS, addr=addr_in(1, 412), wid=4, length=0))
 
 
 @cocotb.test()
@@ -1039,9 +1004,8 @@ async def test_quarantine_aw_register(dut):
 
     # Quarantine in the cycle the write side looks at the AW. The write is then new to the
     # write side, so it is answered locally with SLVERR instead of having its B dropped.
-    env.quar = 1
-    env.resp_drop = True
-    env.w_queue = type(env.w_queue)(item for item in env.w_queue if item[0] is not pre)
+    env.quarantine()
+    env.withdraw_w(pre)
     env.wr_unpresented.remove(pre)
     await env.step()
     late = env.write(WB, addr=addr_in(1, 261), wid=2)
@@ -1054,9 +1018,7 @@ async def test_quarantine_aw_register(dut):
         if not rec.delivered or rec.presented:
             env.error(f"WriteBack ID {rec.id} was not answered locally")
     drained = int(dut.o_drained.value)
-    env.quar = 0
-    env.resp_drop = False
-    await env.step()
+    await env.release()
     after = env.write(WB, addr=addr_in(0, 262), wid=1)
     await env.run()
     if not drained or not after.presented:
@@ -1198,8 +1160,7 @@ async def test_barrier_quarantine(dut):
     # The AW half has no partner, so only the write side is ready
     if not int(dut.u_wr.o_bar_ready.value) or int(dut.o_bar_ready.value):
         env.error("write side not ready, or a pair ready, for a lone barrier AW half")
-    env.quar = 1
-    env.resp_drop = True
+    env.quarantine()
     await env.run(150, until_idle=False)
     if int(dut.u_wr.o_bar_ready.value):
         env.error("write side barrier ready still high in quarantine")
@@ -1210,9 +1171,7 @@ async def test_barrier_quarantine(dut):
     drained = int(dut.o_drained.value)
     if not drained:
         env.error("port not drained after the quarantine")
-    env.quar = 0
-    env.resp_drop = False
-    await env.step()
+    await env.release()
     after = env.write(WNS, addr=addr_in(1, 351), wid=1, length=0)
     await env.run()
     if not after.presented or not after.delivered:

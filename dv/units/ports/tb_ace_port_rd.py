@@ -3,14 +3,9 @@
 import cocotb
 
 from port_env import (CU, DECERR, DVMC, DVMM, INCR, RC, RNS, RO, RS, SLVERR, SYN_NOT_SUPPORTED,
-                      WB, WNS, WRAP, PortEnv)
+                      WB, WNS, WRAP, PortEnv, addr_in)
 
 DVM_SYNC = 0b100 << 12
-
-
-def addr_in(slice_, line, offset=0):
-    """Address of a line in the given slice."""
-    return (line << 7) | (slice_ << 6) | offset
 
 
 async def make_env(dut, seed):
@@ -291,8 +286,7 @@ async def test_quarantine_barrier_dvm(dut):
     if int(dut.u_rd.o_bar_ready.value) != 1:
         env.error("read side barrier ready low with the barrier at the head and earlier reads complete")
 
-    env.quar = 1
-    env.resp_drop = True
+    env.quarantine()
     await env.step()
     new = [read_barrier(env, rid=8), env.read(DVMC, rid=9, length=0), dvm(env, rid=10, addr=0)]
     await env.run(300)

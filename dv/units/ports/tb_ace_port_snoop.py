@@ -213,6 +213,26 @@ def expect_late(env, chan, count=1):
         env.expect_flt.append((SYN_LATE_SNOOP, env.port, 0, 0, chan))
 
 
+async def answer_after_second_ac(env, script, crresp):
+    """Snoop whose CR and CD the master holds until the port has taken a second AC."""
+    own = script.snoop(Answer(env.rng, crresp, cr_ok=False, cd_ok=0))
+    await wait_for(env, lambda: len(script.taken) == 2, what="second AC")
+    own.cr_ok = True
+    own.cd_ok = 4
+    return own
+
+
+async def settle_answers(env, script):
+    await wait_for(env, script.answered, what="answers")
+    await env.run(20, until_idle=False)
+
+
+async def check_own_answer(env, script, own):
+    """Wait for every answer, then check that the port passed on only its own snoop's."""
+    await settle_answers(env, script)
+    check_passed(env, script, [own])
+
+
 def check_passed(env, script, answers):
     """The port passed on exactly the answers of its own snoops."""
     want_cr = [a.crresp for a in answers]
@@ -274,9 +294,7 @@ async def test_lapse_before_release(dut):
     await wait_for(env, lambda: len(script.taken) == 2, what="second AC")
     await env.run(10, until_idle=False)
     own.cr_ok = True
-    await wait_for(env, script.answered, what="answers")
-    await env.run(20, until_idle=False)
-    check_passed(env, script, [own])
+    await check_own_answer(env, script, own)
     if dropped.cr_sent:
         env.error("CR of the lost answer sent")
     dut._log.info("lapse before release: passed on %s", script.cr_out)
@@ -311,9 +329,7 @@ async def test_lapse_boundary(dut):
 
     # Neither CR was passed on, and the next snoop gets its own
     own = script.snoop(Answer(env.rng, 0b00000))
-    await wait_for(env, script.answered, what="answers")
-    await env.run(20, until_idle=False)
-    check_passed(env, script, [own])
+    await check_own_answer(env, script, own)
     env.finish()
 
 
@@ -342,13 +358,8 @@ async def test_late_cr_with_data(dut):
     await wait_for(env, lambda: script.released_at is not None, what="release")
     check_release(env, script, dropped.cd_cycles[-1] + 1, dropped.cd_cycles[-1] + 8)
 
-    own = script.snoop(Answer(env.rng, 0b00001, cr_ok=False, cd_ok=0))
-    await wait_for(env, lambda: len(script.taken) == 2, what="second AC")
-    own.cr_ok = True
-    own.cd_ok = 4
-    await wait_for(env, script.answered, what="answers")
-    await env.run(20, until_idle=False)
-    check_passed(env, script, [own])
+    own = await answer_after_second_ac(env, script, 0b00001)
+    await check_own_answer(env, script, own)
     dut._log.info("late CR with data: answer over %d cycles, released at %d",
                   dropped.cd_cycles[-1] - dropped.taken_at, script.released_at)
     env.finish()
@@ -390,13 +401,8 @@ async def test_ac_taken_in_quarantine(dut):
         env.error("release took effect before the owed answer arrived")
     check_release(env, script, dropped.cd_cycles[-1] + 1, dropped.cd_cycles[-1] + 8)
 
-    own = script.snoop(Answer(env.rng, 0b01001, cr_ok=False, cd_ok=0))
-    await wait_for(env, lambda: len(script.taken) == 2, what="second AC")
-    own.cr_ok = True
-    own.cd_ok = 4
-    await wait_for(env, script.answered, what="answers")
-    await env.run(20, until_idle=False)
-    check_passed(env, script, [own])
+    own = await answer_after_second_ac(env, script, 0b01001)
+    await check_own_answer(env, script, own)
     dut._log.info("AC taken in quarantine: released at %d, passed on %s", script.released_at,
                   script.cr_out)
     env.finish()
@@ -420,12 +426,8 @@ async def test_late_cd_after_on_time_cr(dut):
     await wait_for(env, lambda: script.released_at is not None, what="release")
     check_release(env, script, dropped.cd_cycles[-1] + 1, dropped.cd_cycles[-1] + 8)
 
-    own = script.snoop(Answer(env.rng, 0b00001, cr_ok=False, cd_ok=0))
-    await wait_for(env, lambda: len(script.taken) == 2, what="second AC")
-    own.cr_ok = True
-    own.cd_ok = 4
-    await wait_for(env, script.answered, what="answers")
-    await env.run(20, until_idle=False)
+    own = await answer_after_second_ac(env, script, 0b00001)
+    await settle_answers(env, script)
     script.cr_out = script.cr_out[len(passed_before):]
     script.cd_out = script.cd_out[1:] if script.cd_out[:1] == dropped.data[:1] else script.cd_out
     check_passed(env, script, [own])
@@ -487,9 +489,7 @@ async def test_cd_offered_at_quarantine(dut):
     await release(env, script, limit=20)
     script.cr_out = []
     own = script.snoop(Answer(env.rng, 0b00001))
-    await wait_for(env, script.answered, what="answers")
-    await env.run(20, until_idle=False)
-    check_passed(env, script, [own])
+    await check_own_answer(env, script, own)
     env.finish()
 
 
@@ -506,9 +506,7 @@ async def test_next_snoop_data_first(dut):
     own = script.snoop(Answer(env.rng, 0b00101, cd_first=4))
     await wait_for(env, lambda: len(script.taken) == 2, what="second AC")
     await wait_for(env, lambda: own.cd_sent == 4, limit=20, what="data ahead of the CR")
-    await wait_for(env, script.answered, what="answers")
-    await env.run(20, until_idle=False)
-    check_passed(env, script, [own])
+    await check_own_answer(env, script, own)
     dut._log.info("next snoop data first: %d CD beats passed on", len(script.cd_out))
     env.finish()
 

@@ -3,12 +3,8 @@
 import cocotb
 
 from port_env import (CHAN_W, CI, CS, CU, DECERR, DVMC, DVMM, EV, EXOKAY, FIXED, INCR, MI, MU, OKAY, RC, RNS, RO, RS,
-                      RU, SLVERR, SYN_WDATA_TIMEOUT, WB, WLU, WNS, WRAP, WU, PortEnv)
-
-
-def addr_in(slice_, line, offset=0):
-    """Address of a line in the given slice."""
-    return (line << 7) | (slice_ << 6) | offset
+                      RU, SLVERR, SYN_WDATA_TIMEOUT, WB, WLU, WNS, WRAP, WU, PortEnv, addr_in,
+                      reset_mid_traffic)
 
 
 async def make_env(dut, seed=1, init_delay=20):
@@ -127,11 +123,7 @@ async def test_random_traffic(dut):
     """Random reads and writes with backpressure on every channel."""
     env = await make_env(dut, seed=26)
     rng = env.rng
-    env.p_rready = 0.6
-    env.p_bready = 0.6
-    env.p_ar_req_ready = 0.5
-    env.p_aw_req_ready = 0.5
-    env.p_lbr_ready = 0.6
+    env.random_backpressure()
     for _ in range(400):
         slice_ = rng.randrange(2)
         line = rng.randrange(6)
@@ -163,19 +155,7 @@ async def test_reset_mid_traffic(dut):
     for i in range(40):
         env.read(RNS, addr=addr_in(i % 2, 130 + i % 5), rid=0xF0 + i % 4)
         env.write(WNS, addr=addr_in((i + 1) % 2, 140 + i % 5), wid=0x0F + i % 4)
-    await env.run(120, until_idle=False)
-    busy = sum(len(q) for q in list(env.rd_by_id.values()) + list(env.wr_by_id.values()))
-    assert not env.errors, "\n".join(env.errors[:20])
-    env = await env.restart(init_delay=30)
-    env.p_ar_gap = 0.0
-    env.read(RNS, addr=addr_in(1, 150), rid=0x99)
-    env.write(WNS, addr=addr_in(0, 151), wid=0x99)
-    await env.run()
-    if len(env.rd_done) != 1 or len(env.wr_done) != 1:
-        env.error("accesses after the reset did not finish")
-    dut._log.info("reset in mid-traffic: %d transactions open at reset, "
-                  "first accesses after it done", busy)
-    env.finish()
+    await reset_mid_traffic(env, RNS, WNS, 0x99)
 
 
 async def stream(env, ids, count):
@@ -277,7 +257,7 @@ async def test_wdata_timeout(dut):
     cut.cancel_expected = True
     env.expect_flt.append((SYN_WDATA_TIMEOUT, 0, 0x44, cut.addr, CHAN_W))
     await env.run(100, until_idle=False)
-    env.w_queue = type(env.w_queue)(item for item in env.w_queue if item[0] is not cut)
+    env.withdraw_w(cut)
     env.wr_unpresented.remove(cut)
     after = env.write(WNS, addr=0x8100, wid=0x44, length=3)
     await env.run()
@@ -301,9 +281,8 @@ async def test_quarantine(dut):
     cut.cancel_expected = True
     await env.run(30, until_idle=False)
     busy_drained = int(dut.o_drained.value)
-    env.quar = 1
-    env.resp_drop = True
-    env.w_queue = type(env.w_queue)(item for item in env.w_queue if item[0] is not cut)
+    env.quarantine()
+    env.withdraw_w(cut)
     env.wr_by_id[cut.id].remove(cut)
     env.wr_unpresented.remove(cut)
     await env.step()
@@ -318,9 +297,7 @@ async def test_quarantine(dut):
     for rec in (new_wr, new_rd):
         if not rec.delivered or rec.presented:
             env.error(f"request ID {rec.id:#x} in quarantine was not answered locally")
-    env.quar = 0
-    env.resp_drop = False
-    await env.step()
+    await env.release()
     after = env.write(WNS, addr=0x9400, wid=0x50, length=9)
     await env.run()
     if not after.delivered or busy_drained or not quar_drained:
@@ -348,8 +325,7 @@ async def test_quarantine_input_registers(dut):
 
     # Quarantine in the cycle the channels look at the requests. Both are then new to
     # their channels, so they are answered locally with SLVERR and never presented.
-    env.quar = 1
-    env.resp_drop = True
+    env.quarantine()
     for rec in (rd, wr):
         rec.carried, rec.resp, rec.syn, rec.quar_local = False, SLVERR, 0, True
     env.rd_unpresented.remove(rd)
@@ -360,9 +336,7 @@ async def test_quarantine_input_registers(dut):
         if not rec.delivered or rec.presented:
             env.error(f"ID {rec.id:#x} caught in its input register was not answered locally")
     drained = int(dut.o_drained.value)
-    env.quar = 0
-    env.resp_drop = False
-    await env.step()
+    await env.release()
     after = env.read(RNS, addr=addr_in(0, 322), rid=0x70, length=1)
     await env.run()
     if not drained or not after.presented:
@@ -391,8 +365,7 @@ async def test_quarantine_held_r_and_b(dut):
     r_offered, b_offered = env.r_offer[0], env.b_offer[0]
     await env.run(5, until_idle=False)
 
-    env.quar = 1
-    env.resp_drop = True
+    env.quarantine()
     await env.run(60, until_idle=False)
     for rec in (rd, wr):
         if rec not in env.dropped:
@@ -409,9 +382,7 @@ async def test_quarantine_held_r_and_b(dut):
     if r_taken != [r_offered] or b_taken != [b_offered]:
         env.error(f"taken after the quarantine R {r_taken} and B {b_taken}, expected only the held ones")
 
-    env.quar = 0
-    env.resp_drop = False
-    await env.step()
+    await env.release()
     after_rd = env.read(RNS, addr=0x9900, rid=0x60, length=1)
     after_wr = env.write(WNS, addr=0x9940, wid=0x61, length=0)
     await env.run()
