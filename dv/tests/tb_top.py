@@ -34,9 +34,10 @@ class ZciTest(uvm_test):
     mem_latency = 20
     cache_lines = 64
     timeout_us = 2000
+    env_class = ZciEnv
 
     def build_phase(self):
-        self.env = ZciEnv("env", self)
+        self.env = self.env_class("env", self)
         self.env.seed = self.seed
         self.env.mem_latency = self.mem_latency
         self.env.cache_lines = self.cache_lines

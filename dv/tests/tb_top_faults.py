@@ -218,13 +218,7 @@ class FaultTest(ZciTest):
     timeout_cycles = 400
     snoop_timeout = 400
     lifetime_limit = 60000
-
-    def build_phase(self):
-        self.env = FaultEnv("env", self)
-        self.env.seed = self.seed
-        self.env.mem_latency = self.mem_latency
-        self.env.cache_lines = self.cache_lines
-        self.rng = random.Random(self.seed)
+    env_class = FaultEnv
 
     @property
     def ref(self):
