@@ -63,6 +63,17 @@ class ZciTest(uvm_test):
         if not condition:
             self.env.scoreboard.error(text)
 
+    def randomize(self, rng, port_busy, memory_busy, keep_on_share):
+        """Random backpressure on every port and on memory, and random snoop answers and delays in every ACE master."""
+        env = self.env
+        for agent in env.ace + env.lite:
+            agent.backpressure(rng, busy=port_busy)
+        env.mem.backpressure(rng, busy=memory_busy)
+        for master in self.masters:
+            master.cache.policy = SnoopPolicy(keep_on_share=keep_on_share, pass_dirty=0.5, clean_data=0.5)
+            master.wrap_fills = 0.5
+            random_delays(master, random.Random(rng.random()))
+
     @property
     def masters(self):
         return self.env.masters
@@ -490,13 +501,7 @@ class RandomTest(ZciTest):
         rng = self.rng
         coherent = [line_address(s, 0x11 + (t % 2), 0x40 + t) for s in range(2) for t in range(4)]
         private = [line_address(s, 0x600, 0x80 + t) for s in range(2) for t in range(2)]
-        for agent in env.ace + env.lite:
-            agent.backpressure(rng, busy=0.25)
-        env.mem.backpressure(rng, busy=0.2)
-        for master in self.masters:
-            master.cache.policy = SnoopPolicy(keep_on_share=0.6, pass_dirty=0.5, clean_data=0.5)
-            master.wrap_fills = 0.5
-            random_delays(master, random.Random(rng.random()))
+        self.randomize(rng, port_busy=0.25, memory_busy=0.2, keep_on_share=0.6)
         traffic = RandomTraffic(self, coherent, private, rng)
         tasks = [cocotb.start_soon(traffic.ace(master, 150)) for master in self.masters]
         tasks += [cocotb.start_soon(traffic.lite(lite, 80)) for lite in env.lite]
@@ -520,13 +525,8 @@ class FixedWriteIdTest(ZciTest):
         env.scoreboard.lifetime_limit = 10000
         coherent = [line_address(s, 0x11 + t % 2, 0x40 + t) for s in range(2) for t in range(4)]
         private = [line_address(s, 0x600, 0x80 + t) for s in range(2) for t in range(2)]
-        for agent in env.ace + env.lite:
-            agent.backpressure(rng, busy=0.3)
-        env.mem.backpressure(rng, busy=0.3)
+        self.randomize(rng, port_busy=0.3, memory_busy=0.3, keep_on_share=0.5)
         for master in self.masters:
-            master.cache.policy = SnoopPolicy(keep_on_share=0.5, pass_dirty=0.5, clean_data=0.5)
-            master.wrap_fills = 0.5
-            random_delays(master, random.Random(rng.random()))
             master.write_ids = 1
         traffic = RandomTraffic(self, coherent, private, rng)
         tasks = [cocotb.start_soon(traffic.ace(master, 120)) for master in self.masters for _ in range(6)]

@@ -23,7 +23,7 @@ from ace_defs import (  # noqa: E402
     line_address, line_of, set_of, slice_of,
 )
 from ref_model import FilterEntry, Version  # noqa: E402
-from tb_top import FULL_STRB, RandomTraffic, ZciTest, random_delays  # noqa: E402
+from tb_top import FULL_STRB, RandomTraffic, ZciTest  # noqa: E402
 from tb_top_more import filler, wait_until  # noqa: E402
 from zci_env import now  # noqa: E402
 
@@ -1027,19 +1027,13 @@ class RandomFlowBase(FlowTest):
     timeout_us = 12000
 
     def configure(self):
-        env = self.env
         rng = self.rng
         self.coherent = [line_address(s, 0x0A1 + t % 2, 0x70 + t) for s in range(2) for t in range(3)]
         self.private = [line_address(0, 0x0A8, 0xB0 + 2 * t) for t in range(3)]
-        for agent in env.ace + env.lite:
-            agent.backpressure(rng, busy=0.25)
-        env.mem.backpressure(rng, busy=0.2)
+        self.randomize(rng, port_busy=0.25, memory_busy=0.2, keep_on_share=0.6)
         for master in self.masters:
-            master.cache.policy = SnoopPolicy(keep_on_share=0.6, pass_dirty=0.5, clean_data=0.5)
-            master.wrap_fills = 0.5
             master.clean_unique = 0.6
             master.make_unique = 0.6
-            random_delays(master, random.Random(rng.random()))
 
     def report(self, traffic):
         self.log(f"random traffic done: {traffic.counts}")
