@@ -418,15 +418,18 @@ class RandomTraffic:
         self.count(f"exclusive pair {'EXOKAY' if resp == RESP_EXOKAY else 'OKAY'}")
         return True
 
-    async def ace(self, master, operations):
+    async def ace_steps(self, master, operations):
+        """Steps of an ACE master's random run that mixed() left over, each with the run's rng, a line and a roll."""
         rng = random.Random(self.rng.random())
         for _ in range(operations):
             if self.stop:
                 return
             if await self.mixed(master, rng):
                 continue
-            addr = rng.choice(self.coherent)
-            action = rng.random()
+            yield rng, rng.choice(self.coherent), rng.random()
+
+    async def ace(self, master, operations):
+        async for rng, addr, action in self.ace_steps(master, operations):
             if action < 0.4:
                 await master.load(addr, rng.choice([Txn.READ_SHARED, Txn.READ_SHARED, Txn.READ_CLEAN,
                                                     Txn.READ_NOT_SHARED_DIRTY]))

@@ -891,14 +891,7 @@ class FlowTraffic(RandomTraffic):
     """Random traffic of every carried type on a few shared lines."""
 
     async def ace(self, master, operations):
-        rng = random.Random(self.rng.random())
-        for _ in range(operations):
-            if self.stop:
-                return
-            if await self.mixed(master, rng):
-                continue
-            addr = rng.choice(self.coherent)
-            action = rng.random()
+        async for rng, addr, action in self.ace_steps(master, operations):
             if action < 0.3:
                 await master.load(addr, rng.choice([Txn.READ_SHARED, Txn.READ_CLEAN, Txn.READ_NOT_SHARED_DIRTY]))
                 self.count("load")
