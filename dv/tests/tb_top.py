@@ -15,8 +15,8 @@ sys.path.insert(0, str(DV / "tb"))
 
 from ace_cache import SnoopPolicy, State  # noqa: E402
 from ace_defs import (  # noqa: E402
-    CARRIED, CHAN_AR, CHAN_AW, CR_IS_SHARED, LINE_BYTES, READ_ENCODING, RESP_DECERR, RESP_EXOKAY, RESP_OKAY,
-    RESP_SLVERR, SYN_BAD_SIZE_LEN, SYN_FIXED_BURST, SYN_ILLEGAL_ENCODING, SYN_LINE_CROSS, SYN_NOT_SUPPORTED,
+    CARRIED, CHAN_AR, CHAN_AW, CR_IS_SHARED, LINE_BYTES, READ_ENCODING, REG_QUARANTINE, REG_RELEASE, RESP_DECERR,
+    RESP_EXOKAY, RESP_OKAY, RESP_SLVERR, SYN_BAD_SIZE_LEN, SYN_FIXED_BURST, SYN_ILLEGAL_ENCODING, SYN_LINE_CROSS, SYN_NOT_SUPPORTED,
     SYN_TYPE_NOT_ALLOWED, Txn, line_address,
 )
 from ace_master import BURST_FIXED, BURST_INCR  # noqa: E402
@@ -73,6 +73,27 @@ class ZciTest(uvm_test):
             master.cache.policy = SnoopPolicy(keep_on_share=keep_on_share, pass_dirty=0.5, clean_data=0.5)
             master.wrap_fills = 0.5
             random_delays(master, random.Random(rng.random()))
+
+    async def quarantine_ports(self, mask, limit):
+        """Write QUARANTINE and wait until every port of the mask is quarantined."""
+        await self.env.regs.write(REG_QUARANTINE, mask)
+        start = now()
+        while await self.env.regs.read(REG_QUARANTINE) & mask != mask:
+            if now() - start > limit:
+                self.expect(False, f"QUARANTINE did not take 0x{mask:02x} within {limit} cycles")
+                return
+            await ClockCycles(self.env.dut.clk, 8)
+
+    async def release_ports(self, mask, limit):
+        """Write RELEASE and wait until no port of the mask is quarantined; return the cycles it took."""
+        await self.env.regs.write(REG_RELEASE, mask)
+        start = now()
+        while await self.env.regs.read(REG_QUARANTINE) & mask:
+            if now() - start > limit:
+                self.expect(False, f"ports 0x{mask:02x} still quarantined {limit} cycles after RELEASE")
+                return None
+            await ClockCycles(self.env.dut.clk, 32)
+        return now() - start
 
     @property
     def masters(self):

@@ -16,7 +16,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 from ace_cache import State  # noqa: E402
 from ace_defs import (  # noqa: E402
     BEAT_BYTES, CHAN_AR, CHAN_AW, LINE_BYTES, READ_ENCODING, RESP_DECERR, RESP_EXOKAY, RESP_OKAY, RESP_SLVERR,
-    REG_QUARANTINE, SYN_LOCK_NOT_ALLOWED, SYN_NOT_SUPPORTED, SYN_POISON_READ, Snoop, Txn, line_of,
+    SYN_LOCK_NOT_ALLOWED, SYN_NOT_SUPPORTED, SYN_POISON_READ, Snoop, Txn, line_of,
 )
 from ace_master import BURST_INCR, BURST_WRAP  # noqa: E402
 from ref_model import merge, random_line  # noqa: E402
@@ -26,7 +26,6 @@ from zci_env import now  # noqa: E402
 # Keep ACE-Lite exclusive IDs at 0x80 and above, because the port's AXI master takes only lower read IDs
 # once raw reads are in use
 EXCL_ID = 0x80
-REG_RELEASE = 0x048
 RELEASE_LIMIT = 40000
 
 
@@ -610,25 +609,6 @@ class QuarantineMonitorTest(ExclusiveTest):
 
     timeout_us = 4000
 
-    async def quarantine(self, mask, limit=200):
-        await self.env.regs.write(REG_QUARANTINE, mask)
-        start = now()
-        while await self.env.regs.read(REG_QUARANTINE) & mask != mask:
-            if now() - start > limit:
-                self.expect(False, f"QUARANTINE did not take 0x{mask:02x} within {limit} cycles")
-                return
-            await ClockCycles(self.env.dut.clk, 8)
-
-    async def release(self, mask):
-        await self.env.regs.write(REG_RELEASE, mask)
-        start = now()
-        while await self.env.regs.read(REG_QUARANTINE) & mask:
-            if now() - start > RELEASE_LIMIT:
-                self.expect(False, f"ports 0x{mask:02x} still quarantined {RELEASE_LIMIT} cycles after RELEASE")
-                return
-            await ClockCycles(self.env.dut.clk, 32)
-        self.log(f"ports 0x{mask:02x} released after {now() - start} cycles")
-
     async def body(self):
         env = self.env
         cluster, reader, keeper = self.masters[0], env.lite[0], env.lite[1]
@@ -641,7 +621,7 @@ class QuarantineMonitorTest(ExclusiveTest):
 
         # Quarantine the cluster and the monitor's port, then reset the cluster
         mask = 1 << cluster.port | 1 << keeper.port
-        await self.quarantine(mask)
+        await self.quarantine_ports(mask, 200)
         cluster.flush()
 
         # Read the poisoned line exclusive, which fails and still sets the monitor
@@ -666,7 +646,9 @@ class QuarantineMonitorTest(ExclusiveTest):
         self.expect_memory(kept, memory, "exclusive write from the quarantined port")
 
         # Release both ports, then finish the kept pair
-        await self.release(mask)
+        taken = await self.release_ports(mask, RELEASE_LIMIT)
+        if taken is not None:
+            self.log(f"ports 0x{mask:02x} released after {taken} cycles")
         for entry in env.ref.filter.values():
             entry.presence.discard(cluster.port)
         late = self.rng.randbytes(LINE_BYTES)

@@ -14,7 +14,7 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 from ace_cache import State  # noqa: E402
 from ace_defs import (  # noqa: E402
-    LINE_BYTES, REG_QUARANTINE, REG_RELEASE, RESP_OKAY, RESP_SLVERR, RRESP_IS_SHARED, SYN_POISON_READ, Snoop, Txn,
+    LINE_BYTES, RESP_OKAY, RESP_SLVERR, RRESP_IS_SHARED, SYN_POISON_READ, Snoop, Txn,
     line_address, line_of,
 )
 from tb_top_flows import RELEASE_LIMIT, FlowTest  # noqa: E402
@@ -36,24 +36,6 @@ class WriteCleanReadOnceTest(FlowTest):
 
     timeout_us = 8000
     cache_lines = 96
-
-    async def quarantine(self, mask):
-        await self.env.regs.write(REG_QUARANTINE, mask)
-        start = now()
-        while await self.env.regs.read(REG_QUARANTINE) & mask != mask:
-            if now() - start > QUARANTINE_LIMIT:
-                self.expect(False, f"QUARANTINE did not take 0x{mask:02x} within {QUARANTINE_LIMIT} cycles")
-                return
-            await ClockCycles(self.env.dut.clk, 8)
-
-    async def release(self, mask):
-        await self.env.regs.write(REG_RELEASE, mask)
-        start = now()
-        while await self.env.regs.read(REG_QUARANTINE) & mask:
-            if now() - start > RELEASE_LIMIT:
-                self.expect(False, f"ports 0x{mask:02x} still quarantined {RELEASE_LIMIT} cycles after RELEASE")
-                return
-            await ClockCycles(self.env.dut.clk, 32)
 
     async def request(self, reader, x, txn):
         """Issue the snooping request and return (resp, data, IsShared)."""
@@ -114,7 +96,7 @@ class WriteCleanReadOnceTest(FlowTest):
 
         # Quarantine the writer's port, whose owner-unique line must then read as poisoned
         mask = 1 << writer.port
-        await self.quarantine(mask)
+        await self.quarantine_ports(mask, QUARANTINE_LIMIT)
         writer.flush()
         probe = env.lite[(reader.port + 1) % len(env.lite)]
         resp, _, _, _ = await probe.read(x, LINE_BYTES, Txn.READ_ONCE)
@@ -128,7 +110,7 @@ class WriteCleanReadOnceTest(FlowTest):
         payload = self.rng.randbytes(LINE_BYTES)
         resp = await self.lite_unique_write(probe, x, payload, Txn.WRITE_LINE_UNIQUE)
         self.expect(resp == RESP_OKAY, f"{what}: clearing WriteLineUnique BRESP {resp}")
-        await self.release(mask)
+        await self.release_ports(mask, RELEASE_LIMIT)
         for line in env.ref.filter.values():
             line.presence.discard(writer.port)
         resp, data, _, _ = await probe.read(x, LINE_BYTES, Txn.READ_ONCE)
