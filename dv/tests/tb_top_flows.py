@@ -72,6 +72,14 @@ class FlowTest(ZciTest):
     def what(self, port):
         return f"M{port}" if port < 4 else f"port {port}"
 
+    def model_bytes(self, addr, length):
+        """Bytes from addr on that the reference model holds, across lines."""
+        data = b""
+        for key in range(line_of(addr), addr + length, LINE_BYTES):
+            data += self.env.ref.value(key)
+        offset = addr - line_of(addr)
+        return data[offset:offset + length]
+
     async def take_syndromes(self, allowed):
         """Pop the log and flag any code outside allowed."""
         entries = await self.env.regs.syndromes()
@@ -715,13 +723,6 @@ class NoSnoopBurstTest(FlowTest):
 
     timeout_us = 6000
 
-    def expected(self, addr, length):
-        data = b""
-        for key in range(line_of(addr), addr + length, LINE_BYTES):
-            data += self.env.ref.value(key)
-        offset = addr - line_of(addr)
-        return data[offset:offset + length]
-
     async def lite_round(self, lite, base, offset):
         env = self.env
         addr = base + offset
@@ -733,9 +734,9 @@ class NoSnoopBurstTest(FlowTest):
         third = cocotb.start_soon(lite.read(base + 0x440, 32, Txn.READ_NO_SNOOP, arid=6))
         for task, start, length in ((first, addr, 256), (second, base + 0x400, 64), (third, base + 0x440, 32)):
             resp, data, _, _ = await task
-            self.expect(resp == RESP_OKAY and data == self.expected(start, length),
+            self.expect(resp == RESP_OKAY and data == self.model_bytes(start, length),
                         f"{what}: read of {length} bytes at 0x{start:x} RRESP {resp}, data "
-                        f"{'correct' if data == self.expected(start, length) else 'wrong'}")
+                        f"{'correct' if data == self.model_bytes(start, length) else 'wrong'}")
 
         # Write 16 beats and check every line in memory
         payload = self.rng.randbytes(256)
@@ -758,9 +759,9 @@ class NoSnoopBurstTest(FlowTest):
         op = await master.read(base, Txn.READ_NO_SNOOP, length=15)
         got = op.data()
         data = bytes(got.get(base + index, 0) for index in range(256))
-        self.expect(op.resp == RESP_OKAY and len(op.beats) == 16 and data == self.expected(base, 256),
+        self.expect(op.resp == RESP_OKAY and len(op.beats) == 16 and data == self.model_bytes(base, 256),
                     f"{what}: ReadNoSnoop RRESP {op.resp}, {len(op.beats)} beats, data "
-                    f"{'correct' if data == self.expected(base, 256) else 'wrong'}")
+                    f"{'correct' if data == self.model_bytes(base, 256) else 'wrong'}")
         payload = self.rng.randbytes(256)
         start = now()
         op = await master.write(base, Txn.WRITE_NO_SNOOP, payload, length=15)

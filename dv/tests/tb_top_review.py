@@ -394,13 +394,6 @@ class PoisonedPieceTest(ReviewTest):
 
     timeout_us = 10000
 
-    def expected(self, addr, length):
-        data = b""
-        for key in range(line_of(addr), addr + length, LINE_BYTES):
-            data += self.env.ref.value(key)
-        offset = addr - line_of(addr)
-        return data[offset:offset + length]
-
     def check_beats(self, what, base, beats, poisoned):
         """Each beat of a 16-beat read from base: SLVERR on a poisoned piece, else OKAY with the line's data."""
         self.expect(len(beats) == 16, f"{what}: {len(beats)} R beats, expected 16")
@@ -410,7 +403,7 @@ class PoisonedPieceTest(ReviewTest):
                 self.expect(resp & 3 == RESP_SLVERR, f"{what}: beat {index} of poisoned 0x{key:x} RRESP {resp & 3}")
                 continue
             data = value.to_bytes(16, "little")
-            good = data == self.expected(base + 16 * index, 16)
+            good = data == self.model_bytes(base + 16 * index, 16)
             self.expect(resp & 3 == RESP_OKAY and good, f"{what}: beat {index} of 0x{key:x} RRESP {resp & 3}, data "
                         f"{'correct' if good else 'wrong'}")
 
