@@ -92,6 +92,23 @@ class BinsTest(FlowTest):
                     f"{what}: no CR_ERROR naming M{owner.port}, log {entries}")
         self.lose_line(x)
 
+    async def break_word(self, z, what):
+        """Flip two bits of the filter word of z and let M1 load it, which counts one uncorrectable error."""
+        env = self.env
+        await env.quiesce()
+        before = await env.regs.read(REG_ECC_UNCORRECTABLE)
+        env.flip_filter_bits(z, [2, 10])
+        await self.masters[1].load(z)
+        await env.quiesce()
+        await self.expect_uncorrectable(before, what)
+
+    async def expect_uncorrectable(self, before, what):
+        """ECC_UNCORRECTABLE counted one more error since it read before, and the log holds its syndrome."""
+        after = await self.env.regs.read(REG_ECC_UNCORRECTABLE)
+        self.expect(after == before + 1, f"{what}: ECC_UNCORRECTABLE went from {before} to {after}")
+        entries = await self.take_syndromes({SYN_ECC_UNCORRECTABLE})
+        self.expect(any(e["code"] == SYN_ECC_UNCORRECTABLE for e in entries), f"{what}: log {entries}")
+
     async def ace_no_snoop_write(self, master, x, data, strb=FULL_STRB):
         start = now()
         op = await master.write(x, Txn.WRITE_NO_SNOOP, data, strb=None if strb == FULL_STRB else strb)
@@ -379,15 +396,7 @@ class DegradedSetBinsTest(BinsTest):
         await m1.load(y)
         await m2.load(y)
         await m3.store(w, rng.randbytes(LINE_BYTES))
-        await env.quiesce()
-        before = await env.regs.read(REG_ECC_UNCORRECTABLE)
-        env.flip_filter_bits(z, [2, 10])
-        await m1.load(z)
-        await env.quiesce()
-        after = await env.regs.read(REG_ECC_UNCORRECTABLE)
-        self.expect(after == before + 1, f"{what}: ECC_UNCORRECTABLE went from {before} to {after}")
-        entries = await self.take_syndromes({SYN_ECC_UNCORRECTABLE})
-        self.expect(any(e["code"] == SYN_ECC_UNCORRECTABLE for e in entries), f"{what}: log {entries}")
+        await self.break_word(z, what)
         self.expect(m0.cache.state(z) == State.SD and m1.cache.state(z) == State.SC,
                     f"{what}: rebuilt z held M0 {m0.cache.state(z).value}, M1 {m1.cache.state(z).value}")
         self.expect_bin(no_snoop, "degraded set", what)

@@ -155,20 +155,9 @@ class DegradedTest(BinsTest):
     """Common step: make a set degraded by a double-bit error in the word of a dirty line."""
 
     async def degrade(self, z, what):
-        env = self.env
-        m0, m1 = self.masters[0], self.masters[1]
-
         # Break the word of the line: its presence bit and a tag bit
-        await m0.store(z, self.rng.randbytes(LINE_BYTES))
-        await env.quiesce()
-        before = await env.regs.read(REG_ECC_UNCORRECTABLE)
-        env.flip_filter_bits(z, [2, 10])
-        await m1.load(z)
-        await env.quiesce()
-        after = await env.regs.read(REG_ECC_UNCORRECTABLE)
-        self.expect(after == before + 1, f"{what}: ECC_UNCORRECTABLE went from {before} to {after}")
-        entries = await self.take_syndromes({SYN_ECC_UNCORRECTABLE})
-        self.expect(any(e["code"] == SYN_ECC_UNCORRECTABLE for e in entries), f"{what}: log {entries}")
+        await self.masters[0].store(z, self.rng.randbytes(LINE_BYTES))
+        await self.break_word(z, what)
 
 
 @pyuvm.test()
@@ -248,10 +237,7 @@ class DegradedMissRequesterTest(DegradedTest):
         op = await m0.maintain(u, Txn.CLEAN_SHARED)
         self.expect(op.resp == RESP_OKAY, f"{what}: RRESP {op.resp}")
         await env.quiesce()
-        after = await env.regs.read(REG_ECC_UNCORRECTABLE)
-        self.expect(after == before + 1, f"{what}: ECC_UNCORRECTABLE went from {before} to {after}")
-        entries = await self.take_syndromes({SYN_ECC_UNCORRECTABLE})
-        self.expect(any(e["code"] == SYN_ECC_UNCORRECTABLE for e in entries), f"{what}: log {entries}")
+        await self.expect_uncorrectable(before, what)
         self.expect(m0.cache.state(u) == State.UC, f"{what}: M0 holds {m0.cache.state(u).value} after it")
         await env.check_quiescent([u])
 
