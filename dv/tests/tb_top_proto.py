@@ -37,6 +37,13 @@ def port_prefix(port):
     return f"ace{port}" if port < 4 else f"lite{port - 4}"
 
 
+def resume(channel):
+    """Step that lets a paused channel take its handshakes again."""
+    async def take():
+        channel.pause = False
+    return take
+
+
 class ResponseLog:
     """R and B handshakes of every port with their cycle and payload, and what each port offers now."""
 
@@ -136,6 +143,15 @@ class HeldResponseTest(ProtoFaultTest):
         entered = await self.wait_quarantine(port, 200)
         self.expect(entered is not None, f"writing QUARANTINE bit {port} did not quarantine the port")
 
+    async def held_by_software(self, log, master, channel, what, tasks, take):
+        """Hold a response through a software quarantine, then reset the master and release its port."""
+        port = master.port
+        await self.held_case(log, port, channel, what, lambda: self.software_quarantine(port), take)
+        master.master_reset()
+        for task in tasks:
+            await task
+        await self.release(port)
+
     async def ace_cases(self, log, victim, lines):
         port = victim.port
 
@@ -144,30 +160,14 @@ class HeldResponseTest(ProtoFaultTest):
         victim.r.pause = True
         reads = [cocotb.start_soon(victim.read(addr, Txn.READ_ONCE, arid=1 + index))
                  for index, addr in enumerate(read_lines)]
-
-        async def take_r():
-            victim.r.pause = False
-        await self.held_case(log, port, "R", "ACE software quarantine",
-                             lambda: self.software_quarantine(port), take_r)
-        victim.master_reset()
-        for task in reads:
-            await task
-        await self.release(port)
+        await self.held_by_software(log, victim, "R", "ACE software quarantine", reads, resume(victim.r))
 
         # Offer the first B of two writes with BREADY low
         victim.b.pause = True
         write_lines = [line_address(index, 0x3D1, 0x4C2 + index) for index in range(2)]
         writes = [cocotb.start_soon(victim.write(addr, Txn.WRITE_NO_SNOOP, self.rng.randbytes(LINE_BYTES),
                                                  awid=1 + index)) for index, addr in enumerate(write_lines)]
-
-        async def take_b():
-            victim.b.pause = False
-        await self.held_case(log, port, "B", "ACE software quarantine",
-                             lambda: self.software_quarantine(port), take_b)
-        victim.master_reset()
-        for task in writes:
-            await task
-        await self.release(port)
+        await self.held_by_software(log, victim, "B", "ACE software quarantine", writes, resume(victim.b))
 
         # Time out R acceptance, then let the reset master take the held beat
         probe = line_address(0, 0x3D2, 0x4C4)
@@ -210,30 +210,16 @@ class HeldResponseTest(ProtoFaultTest):
         read_if.r_channel.pause = True
         reads = [cocotb.start_soon(agent.read(line_address(index, 0x3E0, 0x4D0 + index), LINE_BYTES,
                                               Txn.READ_NO_SNOOP, arid=1 + index)) for index in range(2)]
-
-        async def take_r():
-            read_if.r_channel.pause = False
-        await self.held_case(log, port, "R", "ACE-Lite software quarantine",
-                             lambda: self.software_quarantine(port), take_r)
-        faulty.master_reset()
-        for task in reads:
-            await task
-        await self.release(port)
+        await self.held_by_software(log, faulty, "R", "ACE-Lite software quarantine", reads,
+                                    resume(read_if.r_channel))
 
         # Offer the first B of two writes with BREADY low
         write_if.b_channel.pause = True
         writes = [cocotb.start_soon(agent.write(line_address(index, 0x3E1, 0x4D2 + index),
                                                 self.rng.randbytes(LINE_BYTES), Txn.WRITE_NO_SNOOP, awid=1 + index))
                   for index in range(2)]
-
-        async def take_b():
-            write_if.b_channel.pause = False
-        await self.held_case(log, port, "B", "ACE-Lite software quarantine",
-                             lambda: self.software_quarantine(port), take_b)
-        faulty.master_reset()
-        for task in writes:
-            await task
-        await self.release(port)
+        await self.held_by_software(log, faulty, "B", "ACE-Lite software quarantine", writes,
+                                    resume(write_if.b_channel))
 
         # Time out R acceptance, then let the reset master take the held beat
         probe = line_address(1, 0x3E2, 0x4D4)
