@@ -829,6 +829,16 @@ async def test_timer_pause(dut):
     bench.finish()
 
 
+def expect_model_timeout(bench, port, delay):
+    """Check that the model expects one timeout of the port, delay cycles after the last CR of the first Sync."""
+    sync = bench.syncs[0]
+    want = [w for w in bench.faults_expected if w["port"] == port]
+    if len(want) != 1 or want[0]["cycle"] != sync.t_cr + delay:
+        bench.fail(f"model timeout {want} does not fall at the last CR {sync.t_cr} + {delay}")
+        return None
+    return want[0]
+
+
 @cocotb.test()
 async def test_timer_pause_cap(dut):
     """A target that always waits on another port is still caught after DVM_TIMEOUT + SNOOP_TIMEOUT."""
@@ -839,11 +849,9 @@ async def test_timer_pause_cap(dut):
     bench.sync(1)
     await bench.drain(3000)
     sync = bench.syncs[0]
-    want = [w for w in bench.faults_expected if w["port"] == 2]
-    if len(want) != 1 or want[0]["cycle"] != sync.t_cr + 250:
-        bench.fail(f"model timeout {want} does not fall at the last CR {sync.t_cr} + 250")
-    else:
-        bench.log(f"DVM_TIMEOUT of port 2 seen at {want[0]['seen']}, last CR at {sync.t_cr}, "
+    timeout = expect_model_timeout(bench, 2, 250)
+    if timeout is not None:
+        bench.log(f"DVM_TIMEOUT of port 2 seen at {timeout['seen']}, last CR at {sync.t_cr}, "
                   f"bound {sync.t_cr + 250}")
     bench.finish()
 
@@ -878,10 +886,7 @@ async def test_timer_pause_zero(dut):
     await bench.start()
     bench.sync(0)
     await bench.drain(2000)
-    sync = bench.syncs[0]
-    want = [w for w in bench.faults_expected if w["port"] == 3]
-    if len(want) != 1 or want[0]["cycle"] != sync.t_cr + 80:
-        bench.fail(f"model timeout {want} does not fall at the last CR {sync.t_cr} + 80")
+    expect_model_timeout(bench, 3, 80)
     bench.finish()
 
 
