@@ -746,6 +746,12 @@ class Harness:
         for _ in range(count):
             await FallingEdge(self.dut.i_clk)
 
+    async def run_one(self, port, txn, line, **kwargs):
+        """Issue one request and wait until it retires and the slice is idle."""
+        tx = self.issue(port, txn, line, **kwargs)
+        await self.wait_for([tx])
+        return tx
+
     async def wait_for(self, txs, limit=3000):
         for _ in range(limit):
             if all(tx.retired is not None for tx in txs) and self.idle():
@@ -875,8 +881,7 @@ async def read_shared_miss(dut):
     """A ReadShared miss reads memory, returns IsShared = 0 and enters the requester unique."""
     h = await start(dut)
     dut._log.info("ReadShared miss from port 0")
-    tx = h.issue(0, READ_SHARED, LINE_A)
-    await h.wait_for([tx])
+    tx = await h.run_one(0, READ_SHARED, LINE_A)
     expect(h, tx.cpl["resp"] == 0 and tx.cpl["has_data"] == 1, f"response {tx.cpl}")
     expect(h, h.cache_state(0, LINE_A) == "UC", "requester not UniqueClean")
     _, entry = h.filter.find(LINE_A)
@@ -893,8 +898,7 @@ async def read_shared_hit(dut):
     h = await start(dut)
     dut._log.info("ReadShared hit on a clean shared copy")
     h.preload({1: "SC", 3: "SC"}, LINE_A)
-    tx = h.issue(0, READ_SHARED, LINE_A)
-    await h.wait_for([tx])
+    tx = await h.run_one(0, READ_SHARED, LINE_A)
     expect(h, len(h.snoops) == 1 and h.snoops[0][4] == 0b1010, f"snoops {h.snoops}")
     _, entry = h.filter.find(LINE_A)
     kept = sum(1 for p in (1, 3) if h.cache_state(p, LINE_A) != "I")
@@ -904,8 +908,7 @@ async def read_shared_hit(dut):
 
     dut._log.info("ReadShared hit on a dirty unique copy")
     h.preload({2: "UD"}, LINE_B)
-    tx = h.issue(0, READ_SHARED, LINE_B)
-    await h.wait_for([tx])
+    tx = await h.run_one(0, READ_SHARED, LINE_B)
     expect(h, tx.cpl["resp"] >> 2 & 1 == 0, "PassDirty returned to a ReadShared")
     expect(h, h.mem_value(LINE_B) == h.history.latest(LINE_B), "dirty data not written to memory")
     h.finish()
@@ -917,8 +920,7 @@ async def read_unique(dut):
     h = await start(dut)
     dut._log.info("ReadUnique with two clean holders")
     h.preload({1: "SC", 2: "SC"}, LINE_A)
-    tx = h.issue(0, READ_UNIQUE, LINE_A)
-    await h.wait_for([tx])
+    tx = await h.run_one(0, READ_UNIQUE, LINE_A)
     expect(h, h.cache_state(1, LINE_A) == "I" and h.cache_state(2, LINE_A) == "I",
            "holders kept their copies")
     expect(h, h.cache_state(0, LINE_A) == "UC", f"requester {h.cache_state(0, LINE_A)}")
@@ -928,8 +930,7 @@ async def read_unique(dut):
     dut._log.info("ReadUnique with a dirty owner")
     h.preload({3: "UD"}, LINE_B)
     writes = len(h.mem_writes)
-    tx = h.issue(0, READ_UNIQUE, LINE_B)
-    await h.wait_for([tx])
+    tx = await h.run_one(0, READ_UNIQUE, LINE_B)
     expect(h, tx.cpl["resp"] >> 2 & 1 == 1, "PassDirty not passed on")
     expect(h, h.cache_state(0, LINE_B) == "UD", "requester not UniqueDirty")
     expect(h, len(h.mem_writes) == writes, "ReadUnique wrote memory")
@@ -942,8 +943,7 @@ async def write_back_flows(dut):
     h = await start(dut)
     dut._log.info("WriteBack of a dirty line")
     h.preload({1: "UD"}, LINE_A)
-    tx = h.issue(1, WRITE_BACK, LINE_A)
-    await h.wait_for([tx])
+    tx = await h.run_one(1, WRITE_BACK, LINE_A)
     _, entry = h.filter.find(LINE_A)
     expect(h, entry is None, f"writer still in the filter: {entry}")
     expect(h, h.mem_value(LINE_A) == h.history.latest(LINE_A), "memory not written")
@@ -951,22 +951,19 @@ async def write_back_flows(dut):
 
     dut._log.info("WriteClean keeps the writer")
     h.preload({2: "UD"}, LINE_B)
-    tx = h.issue(2, WRITE_CLEAN, LINE_B)
-    await h.wait_for([tx])
+    tx = await h.run_one(2, WRITE_CLEAN, LINE_B)
     _, entry = h.filter.find(LINE_B)
     expect(h, entry is not None and entry["presence"] == 0b100, f"filter entry {entry}")
     expect(h, h.cache_state(2, LINE_B) == "UC", "writer not left clean")
 
     dut._log.info("WriteEvict and Evict remove the writer, and WriteEvict writes no memory")
     writes = len(h.mem_writes)
-    tx = h.issue(2, WRITE_EVICT, LINE_B)
-    await h.wait_for([tx])
+    tx = await h.run_one(2, WRITE_EVICT, LINE_B)
     expect(h, h.filter.find(LINE_B)[1] is None, "WriteEvict left the writer present")
     expect(h, len(h.mem_writes) == writes, "WriteEvict wrote memory")
     expect(h, tx.cpl["resp"] == OKAY, f"WriteEvict B response {tx.cpl}")
     h.preload({1: "SC", 3: "SC"}, LINE_C)
-    tx = h.issue(1, EVICT, LINE_C)
-    await h.wait_for([tx])
+    tx = await h.run_one(1, EVICT, LINE_C)
     _, entry = h.filter.find(LINE_C)
     expect(h, entry is not None and entry["presence"] == 0b1000, f"filter entry {entry}")
     h.finish()
@@ -981,8 +978,7 @@ async def non_coherent_flows(dut):
     h.history.store(LINE_A, h.cycle, tx.value)
     await h.wait_for([tx])
     expect(h, h.mem_value(LINE_A) == tx.value, "memory not written")
-    rd = h.issue(5, READ_NO_SNOOP, LINE_A)
-    await h.wait_for([rd])
+    rd = await h.run_one(5, READ_NO_SNOOP, LINE_A)
     expect(h, rd.data == tx.value, "ReadNoSnoop returned stale data")
     expect(h, not h.snoops, "non-snooping access sent a snoop")
 
@@ -996,23 +992,20 @@ async def non_coherent_flows(dut):
 
     dut._log.info("ReadOnce from an ACE-Lite port hits a dirty line")
     h.preload({1: "UD"}, LINE_B)
-    rd = h.issue(6, READ_ONCE, LINE_B)
-    await h.wait_for([rd])
+    rd = await h.run_one(6, READ_ONCE, LINE_B)
     expect(h, h.snoops[-1][3] == SNP_READ_ONCE, "ReadOnce snoop type")
     expect(h, rd.data == h.history.latest(LINE_B), "ReadOnce data")
 
     dut._log.info("Poisoned line: reads get SLVERR until a full-line write")
     h.preload({}, LINE_C, poison=1)
-    rd = h.issue(0, READ_SHARED, LINE_C)
-    await h.wait_for([rd])
+    rd = await h.run_one(0, READ_SHARED, LINE_C)
     expect(h, rd.cpl["resp"] & 3 == SLVERR and rd.cpl["has_data"] == 0, f"response {rd.cpl}")
     expect(h, any(f["code"] == SYN_POISON_READ for f in h.faults), "no poison syndrome")
     wr = h.issue(4, WRITE_NO_SNOOP, LINE_C)
     h.history.store(LINE_C, h.cycle, wr.value)
     await h.wait_for([wr])
     expect(h, h.filter.find(LINE_C)[1] is None, "full-line write left the line poisoned")
-    rd = h.issue(4, READ_NO_SNOOP, LINE_C)
-    await h.wait_for([rd])
+    rd = await h.run_one(4, READ_NO_SNOOP, LINE_C)
     expect(h, rd.cpl["resp"] & 3 == OKAY and rd.data == wr.value, "read after clear")
     h.finish()
 
@@ -1023,8 +1016,7 @@ async def memory_errors(dut):
     h = await start(dut)
     dut._log.info("Memory read error")
     h.read_error_lines.add(LINE_A)
-    rd = h.issue(4, READ_NO_SNOOP, LINE_A)
-    await h.wait_for([rd])
+    rd = await h.run_one(4, READ_NO_SNOOP, LINE_A)
     expect(h, rd.cpl["resp"] & 3 == OKAY and rd.cpl["has_data"] == 1,
            f"completion of a read whose beats failed is not OKAY with data: {rd.cpl}")
     expect(h, any(f["code"] == SYN_MEM_READ_ERROR for f in h.faults), "no read error syndrome")
@@ -1032,8 +1024,7 @@ async def memory_errors(dut):
     dut._log.info("Memory write error on a WriteBack")
     h.preload({1: "UD"}, LINE_B)
     h.write_error_lines.add(LINE_B)
-    wb = h.issue(1, WRITE_BACK, LINE_B)
-    await h.wait_for([wb])
+    wb = await h.run_one(1, WRITE_BACK, LINE_B)
     _, entry = h.filter.find(LINE_B)
     expect(h, entry is not None and entry["poison"] == 1, f"line not poisoned: {entry}")
     expect(h, wb.cpl["resp"] & 3 == SLVERR, "B not SLVERR")
@@ -1050,8 +1041,7 @@ async def read_error_beat_only(dut):
         h.preload({1: "SC"}, line)
         h.error_data_ports.add(1)
         h.first_beat_error_lines.add(line)
-        rd = h.issue(0, txn, line)
-        await h.wait_for([rd])
+        rd = await h.run_one(0, txn, line)
         h.error_data_ports.clear()
         h.first_beat_error_lines.clear()
         dut._log.info(f"  completion {rd.cpl}")
@@ -1106,21 +1096,27 @@ async def same_line_chain(dut):
     h.finish()
 
 
-async def write_pending(dut, early, reader=(0, READ_SHARED), clock=True):
-    h = await start(dut, clock=clock)
+async def write_race(h, writer, reader, early):
+    """A read of LINE_A against a write of its dirty owner on port 1, sent early or held past the snoop."""
     h.preload({1: "UD"}, LINE_A)
     dirty = h.history.latest(LINE_A)
     rd = h.issue(reader[0], reader[1], LINE_A)
     if early:
         await h.cycles(1)
-        wb = h.issue(1, WRITE_BACK, LINE_A)
+        wr = h.issue(1, writer, LINE_A)
     else:
-        wb = h.issue(1, WRITE_BACK, LINE_A, hold=True)
+        wr = h.issue(1, writer, LINE_A, hold=True)
         while h.snoop_results_sent == 0:
             await h.cycles(1)
         await h.cycles(4)
-        wb.hold = False
-    await h.wait_for([rd, wb])
+        wr.hold = False
+    await h.wait_for([rd, wr])
+    return dirty, rd, wr
+
+
+async def write_pending(dut, early, reader=(0, READ_SHARED), clock=True):
+    h = await start(dut, clock=clock)
+    dirty, rd, wb = await write_race(h, WRITE_BACK, reader, early)
     expect(h, rd.data == dirty, "reader did not see the write-back data")
     expect(h, rd.cpl["resp"] & 3 == OKAY, f"reader response {rd.cpl}")
     reads = [c for c, trk, line in h.mem_reads if line == LINE_A]
@@ -1165,19 +1161,7 @@ async def write_clean_ahead(dut):
 
 async def write_clean_pending(dut, early, reader, clock=True):
     h = await start(dut, clock=clock)
-    h.preload({1: "UD"}, LINE_A)
-    dirty = h.history.latest(LINE_A)
-    rd = h.issue(reader[0], reader[1], LINE_A)
-    if early:
-        await h.cycles(1)
-        wc = h.issue(1, WRITE_CLEAN, LINE_A)
-    else:
-        wc = h.issue(1, WRITE_CLEAN, LINE_A, hold=True)
-        while h.snoop_results_sent == 0:
-            await h.cycles(1)
-        await h.cycles(4)
-        wc.hold = False
-    await h.wait_for([rd, wc])
+    dirty, rd, wc = await write_race(h, WRITE_CLEAN, reader, early)
     expect(h, h.wpend_results > 0, "the snoop never found the write pending")
     expect(h, rd.cpl["resp"] & 3 == OKAY, f"reader response {rd.cpl}")
     writes = [c for c, trk, line in h.mem_writes if line == LINE_A and trk == wc.trk]
@@ -1229,17 +1213,23 @@ async def write_clean_ahead_read_once(dut):
     h.finish()
 
 
-@cocotb.test()
-async def bypass_behind_second_reader(dut):
-    """A second reader that meets a finished bypassing WriteClean with its B still open."""
-    h = await start(dut, b_delay=(200, 200))
-    dut._log.info("ReadOnce, ReadShared and WriteClean of one line, the WriteClean B held")
+async def readers_and_write_clean(h):
+    """ReadOnce, ReadShared and WriteClean of LINE_A, one cycle apart, with port 3 the dirty owner."""
     h.preload({3: "UD"}, LINE_A)
     once = h.issue(4, READ_ONCE, LINE_A)
     await h.cycles(1)
     shared = h.issue(2, READ_SHARED, LINE_A)
     await h.cycles(1)
     wc = h.issue(3, WRITE_CLEAN, LINE_A)
+    return once, shared, wc
+
+
+@cocotb.test()
+async def bypass_behind_second_reader(dut):
+    """A second reader that meets a finished bypassing WriteClean with its B still open."""
+    h = await start(dut, b_delay=(200, 200))
+    dut._log.info("ReadOnce, ReadShared and WriteClean of one line, the WriteClean B held")
+    once, shared, wc = await readers_and_write_clean(h)
     await h.wait_for([once, shared, wc], limit=1000)
     expect(h, h.wpend_results >= 2, f"{h.wpend_results} write-pending results, expected two")
     expect(h, shared.data == h.history.latest(LINE_A), "ReadShared data")
@@ -1253,12 +1243,7 @@ async def bypass_done_after_b(dut):
     """A reader behind a finished bypassing WriteClean waits for the writer's next WriteBack."""
     h = await start(dut, mem_latency=(40, 40))
     dut._log.info("ReadOnce, ReadShared and WriteClean of one line, the WriteClean B taken early")
-    h.preload({3: "UD"}, LINE_A)
-    once = h.issue(4, READ_ONCE, LINE_A)
-    await h.cycles(1)
-    shared = h.issue(2, READ_SHARED, LINE_A)
-    await h.cycles(1)
-    wc = h.issue(3, WRITE_CLEAN, LINE_A)
+    once, shared, wc = await readers_and_write_clean(h)
 
     # Wait for the WACK of the WriteClean, which still waits for the ReadShared in the chain
     for _ in range(1000):
@@ -1329,8 +1314,7 @@ async def back_invalidation(dut):
     lines = fill_set(h, 5)
     victim = lines[0]
     new = line_of(5, 0x777)
-    rd = h.issue(0, READ_SHARED, new)
-    await h.wait_for([rd])
+    rd = await h.run_one(0, READ_SHARED, new)
     way, entry = h.filter.find(new)
     expect(h, way == 0 and entry["presence"] == 1, f"new line in way {way}: {entry}")
     expect(h, h.cache_state(1, victim) == "I", "victim holder kept its copy")
@@ -1343,8 +1327,7 @@ async def back_invalidation(dut):
     lines = fill_set(h, 9, dirty_way=None)
     victim = lines[0]
     reads = len(h.mem_reads)
-    rd = h.issue(0, READ_SHARED, line_of(9, 0x777))
-    await h.wait_for([rd])
+    rd = await h.run_one(0, READ_SHARED, line_of(9, 0x777))
     expect(h, h.cache_state(1, victim) == "I", "clean victim holder kept its copy")
     expect(h, [line for _, _, line in h.mem_reads[reads:]] == [line_of(9, 0x777)],
            f"memory reads {h.mem_reads[reads:]}, expected only the miss")
@@ -1395,8 +1378,7 @@ async def all_ways_poisoned(dut):
     dut._log.info("Miss in a set where every way is poisoned")
     for way in range(16):
         h.preload({}, line_of(13, 0x500 + way), way=way, poison=1)
-    rd = h.issue(0, READ_SHARED, line_of(13, 0x5FF))
-    await h.wait_for([rd])
+    rd = await h.run_one(0, READ_SHARED, line_of(13, 0x5FF))
     expect(h, rd.cpl["resp"] & 3 == SLVERR, f"response {rd.cpl}")
     expect(h, any(f["code"] == SYN_ALL_WAYS_POISONED for f in h.faults), "no syndrome")
     h.finish()
@@ -1409,24 +1391,21 @@ async def snoop_faults(dut):
     dut._log.info("Snoop timeout on the owner of a dirty line")
     h.preload({1: "UD"}, LINE_A)
     h.timeout_ports.add(1)
-    rd = h.issue(0, READ_SHARED, LINE_A)
-    await h.wait_for([rd])
+    rd = await h.run_one(0, READ_SHARED, LINE_A)
     h.timeout_ports.clear()
     _, entry = h.filter.find(LINE_A)
     expect(h, entry is not None and entry["poison"] == 1, f"line not poisoned: {entry}")
     expect(h, rd.cpl["resp"] & 3 == SLVERR, f"response {rd.cpl}")
     dut._log.info("WriteBack from the timed-out port is answered without a memory write")
     writes = len(h.mem_writes)
-    wb = h.issue(1, WRITE_BACK, LINE_A)
-    await h.wait_for([wb])
+    wb = await h.run_one(1, WRITE_BACK, LINE_A)
     expect(h, len(h.mem_writes) == writes, "stale write-back reached memory")
     expect(h, wb.cpl["resp"] & 3 == OKAY, f"B response {wb.cpl}")
 
     dut._log.info("CRRESP error from a clean holder uses memory data")
     h.preload({2: "SC"}, LINE_B)
     h.error_ports.add(2)
-    rd = h.issue(0, READ_SHARED, LINE_B)
-    await h.wait_for([rd])
+    rd = await h.run_one(0, READ_SHARED, LINE_B)
     h.error_ports.clear()
     expect(h, rd.cpl["resp"] & 3 == OKAY and rd.data == h.history.latest(LINE_B),
            f"response {rd.cpl}")
@@ -1435,8 +1414,7 @@ async def snoop_faults(dut):
     dut._log.info("IsShared answer to a ReadUnique with no write pending")
     h.preload({3: "SC"}, LINE_C)
     h.rogue_ports.add(3)
-    ru = h.issue(0, READ_UNIQUE, LINE_C)
-    await h.wait_for([ru])
+    ru = await h.run_one(0, READ_UNIQUE, LINE_C)
     h.rogue_ports.clear()
     expect(h, any(f["code"] == SYN_SNOOP_PROTOCOL and f["port"] == 3 and f["id"] == ru.trk
                   for f in h.faults),
@@ -1451,15 +1429,13 @@ async def latency(dut):
     """Tracker share of the miss and dirty-hit latency on an idle slice."""
     h = await start(dut, mem_latency=(10, 10), snoop_delay=(6, 6))
     dut._log.info("ReadShared miss with a 10-cycle memory")
-    tx = h.issue(0, READ_SHARED, LINE_A)
-    await h.wait_for([tx])
+    tx = await h.run_one(0, READ_SHARED, LINE_A)
     miss = tx.cpl_cycle - tx.alloc_cycle
     dut._log.info(f"  allocation to completion: {miss} cycles")
     expect(h, miss <= 6 + 10, f"miss took {miss} cycles")
     dut._log.info("ReadShared hit on a dirty line with a 6-cycle snoop")
     h.preload({2: "UD"}, LINE_B)
-    tx = h.issue(0, READ_SHARED, LINE_B)
-    await h.wait_for([tx])
+    tx = await h.run_one(0, READ_SHARED, LINE_B)
     hit = tx.cpl_cycle - tx.alloc_cycle
     dut._log.info(f"  allocation to completion: {hit} cycles")
     expect(h, hit <= 7 + 6, f"dirty hit took {hit} cycles")

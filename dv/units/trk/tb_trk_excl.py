@@ -40,8 +40,7 @@ def entry_of(h, line):
 async def exclusive_write(h, port, txn, line, ident, expect_pass, text):
     """Issue an exclusive write and check its response and whether memory took it."""
     before = h.mem_value(line)
-    wr = h.issue(port, txn, line, excl=True, ident=ident)
-    await h.wait_for([wr])
+    wr = await h.run_one(port, txn, line, excl=True, ident=ident)
     expected = EXOKAY if expect_pass else OKAY
     h.dut._log.info(f"  {text}: BRESP {resp_of(wr)}, expected {expected}")
     expect(h, resp_of(wr) == expected, f"{text}: BRESP {resp_of(wr)}, expected {expected}")
@@ -54,8 +53,7 @@ async def exclusive_write(h, port, txn, line, ident, expect_pass, text):
 
 
 async def exclusive_read(h, port, txn, line, ident, expected=EXOKAY, text="exclusive read"):
-    rd = h.issue(port, txn, line, excl=True, ident=ident)
-    await h.wait_for([rd])
+    rd = await h.run_one(port, txn, line, excl=True, ident=ident)
     expect(h, resp_of(rd) == expected, f"{text}: RRESP {resp_of(rd)}, expected {expected}")
     return rd
 
@@ -156,8 +154,7 @@ async def monitor_clear_rules(dut):
     await exclusive_read(h, 4, READ_NO_SNOOP, line, 9)
     await exclusive_write(h, 5, WRITE_NO_SNOOP, line, 2, False, "failing write of another port")
     h.cache[2][line] = ["UD", line_data(line, h.new_version())]
-    wb = h.issue(2, WRITE_BACK, line)
-    await h.wait_for([wb])
+    wb = await h.run_one(2, WRITE_BACK, line)
     expect(h, not writes_by(h, wb), "a WriteBack of a writer gone from the filter was written")
     await exclusive_write(h, 4, WRITE_NO_SNOOP, line, 9, True, "write after both")
     h.finish()
@@ -169,8 +166,7 @@ async def exclusive_read_once(dut):
     h = await start(dut, seed=3)
     dut._log.info("Plain ReadOnce of a UniqueClean line snoops with ReadOnce")
     h.preload({1: "UC"}, LINE_C)
-    ro = h.issue(4, READ_ONCE, LINE_C)
-    await h.wait_for([ro])
+    ro = await h.run_one(4, READ_ONCE, LINE_C)
     expect(h, snoops_of(h, LINE_C) == [(SNP_READ_ONCE, 0b10)], f"snoops {snoops_of(h, LINE_C)}")
     expect(h, resp_of(ro) == OKAY, f"plain ReadOnce answered {resp_of(ro)}")
 
@@ -196,8 +192,7 @@ async def exclusive_read_once(dut):
             continue
 
         dut._log.info("  the holder upgrades before its store, which breaks the pair")
-        cu = h.issue(1, CLEAN_UNIQUE, line)
-        await h.wait_for([cu])
+        cu = await h.run_one(1, CLEAN_UNIQUE, line)
         expect(h, h.cache_state(1, line) == "UD", f"holder after its upgrade {h.cache_state(1, line)}")
         await exclusive_write(h, 4, WRITE_UNIQUE, line, 5, False, "write after the upgrade")
     h.finish()
@@ -210,8 +205,7 @@ async def exclusive_clean_unique(dut):
     dut._log.info("Exclusive CleanUnique of a present requester")
     h.preload({1: "SC", 2: "SC"}, LINE_A)
     await exclusive_read(h, 5, READ_NO_SNOOP, LINE_A, 1)
-    cu = h.issue(1, CLEAN_UNIQUE, LINE_A, excl=True)
-    await h.wait_for([cu])
+    cu = await h.run_one(1, CLEAN_UNIQUE, LINE_A, excl=True)
     expect(h, resp_of(cu) == EXOKAY and cu.cpl["has_data"] == 0, f"completion {cu.cpl}")
     expect(h, snoops_of(h, LINE_A) == [(SNP_CLEAN_INVALID, 0b100)], f"snoops {snoops_of(h, LINE_A)}")
     expect(h, entry_of(h, LINE_A) == {"tag": LINE_A >> 12, "presence": 0b10, "owner_unique": 1,
@@ -235,8 +229,7 @@ async def exclusive_clean_unique(dut):
            f"the failing CleanUnique changed the entry: {entry_of(h, LINE_B)}")
 
     dut._log.info("Exclusive CleanUnique of a line with no entry")
-    cu = h.issue(3, CLEAN_UNIQUE, LINE_C, excl=True)
-    await h.wait_for([cu])
+    cu = await h.run_one(3, CLEAN_UNIQUE, LINE_C, excl=True)
     expect(h, resp_of(cu) == OKAY, f"completion {cu.cpl}")
     expect(h, entry_of(h, LINE_C) is None, f"a failing CleanUnique made an entry {entry_of(h, LINE_C)}")
     expect(h, not snoops_of(h, LINE_C), "a failing CleanUnique snooped")
@@ -244,8 +237,7 @@ async def exclusive_clean_unique(dut):
     dut._log.info("Exclusive CleanUnique of a poisoned line")
     line = line_of(40, 0x11)
     h.preload({1: "SC"}, line, poison=1)
-    cu = h.issue(1, CLEAN_UNIQUE, line, excl=True)
-    await h.wait_for([cu])
+    cu = await h.run_one(1, CLEAN_UNIQUE, line, excl=True)
     expect(h, resp_of(cu) == SLVERR, f"completion {cu.cpl}")
     expect(h, any(f["code"] == SYN_POISON_READ and f["id"] == cu.id for f in h.faults),
            "no POISON_READ syndrome")
@@ -330,8 +322,7 @@ async def memory_update_retire(dut):
                              (WRITE_EVICT, "UC", LINE_C), (EVICT, "SC", line_of(33, 0x44))):
         dut._log.info(f"Type {txn} from port 2 with its B held for 300 cycles")
         h.preload({2: state}, line)
-        wr = h.issue(2, txn, line)
-        await h.wait_for([wr])
+        wr = await h.run_one(2, txn, line)
         held = wr.retired - wr.cpl_cycle
         dut._log.info(f"  completion at {wr.cpl_cycle}, retired {held} cycles later")
         expect(h, 0 < held <= 4, f"retired {held} cycles after its completion")
@@ -398,8 +389,7 @@ async def retired_write_clean_snooped(dut):
 
     dut._log.info("The writer of the retired WriteClean stores and writes back again")
     h.preload({1: "UD"}, LINE_B)
-    wc = h.issue(1, WRITE_CLEAN, LINE_B)
-    await h.wait_for([wc])
+    wc = await h.run_one(1, WRITE_CLEAN, LINE_B)
     h.store(1, LINE_B)
     wb = h.issue(1, WRITE_BACK, LINE_B, hold=True)
     rd = h.issue(0, READ_SHARED, LINE_B)

@@ -42,6 +42,14 @@ def writes_of(h, line):
     return [cycle for cycle, _, written in h.mem_writes if written == line]
 
 
+def expect_entry(h, line, presence, owner_unique):
+    """Check the filter entry of a line for its presence bits and owner-unique flag, and return it."""
+    entry = entry_of(h, line)
+    expect(h, entry is not None and entry["presence"] == presence and entry["owner_unique"] == owner_unique,
+           f"entry {entry}")
+    return entry
+
+
 def dataless_ok(h, tx):
     expect(h, tx.cpl is not None and tx.cpl["resp"] & 3 == OKAY and tx.cpl["has_data"] == 0,
            f"{tx} completion {tx.cpl}")
@@ -60,8 +68,7 @@ async def clean_unique_flows(dut):
     h = await start(dut)
     dut._log.info("CleanUnique with a clean sharer")
     h.preload({0: "SC", 1: "SC"}, LINE_A)
-    cu = h.issue(0, CLEAN_UNIQUE, LINE_A)
-    await h.wait_for([cu])
+    cu = await h.run_one(0, CLEAN_UNIQUE, LINE_A)
     dataless_ok(h, cu)
     expect(h, snoops_of(h, LINE_A) == [(SNP_CLEAN_INVALID, 0b0010)], f"snoops {snoops_of(h, LINE_A)}")
     expect(h, h.cache_state(1, LINE_A) == "I", "sharer kept its copy")
@@ -72,25 +79,19 @@ async def clean_unique_flows(dut):
     dut._log.info("CleanUnique with a dirty sharer")
     h.preload({2: "SC", 3: "SD"}, LINE_B)
     dirty = make_dirty(h, LINE_B, (2, 3))
-    cu = h.issue(2, CLEAN_UNIQUE, LINE_B)
-    await h.wait_for([cu])
+    cu = await h.run_one(2, CLEAN_UNIQUE, LINE_B)
     dataless_ok(h, cu)
     expect(h, h.mem_value(LINE_B) == dirty, "dirty data not written to memory")
     answered_after_b(h, cu)
     expect(h, h.cache_state(3, LINE_B) == "I", "dirty sharer kept its copy")
-    entry = entry_of(h, LINE_B)
-    expect(h, entry is not None and entry["presence"] == 0b100 and entry["owner_unique"] == 1,
-           f"entry {entry}")
+    expect_entry(h, LINE_B, 0b100, 1)
 
     dut._log.info("CleanUnique from the only holder sends no snoop")
     h.preload({1: "SC"}, LINE_C)
-    cu = h.issue(1, CLEAN_UNIQUE, LINE_C)
-    await h.wait_for([cu])
+    cu = await h.run_one(1, CLEAN_UNIQUE, LINE_C)
     dataless_ok(h, cu)
     expect(h, not snoops_of(h, LINE_C), f"snoops {snoops_of(h, LINE_C)}")
-    entry = entry_of(h, LINE_C)
-    expect(h, entry is not None and entry["presence"] == 0b10 and entry["owner_unique"] == 1,
-           f"entry {entry}")
+    expect_entry(h, LINE_C, 0b10, 1)
     h.finish()
 
 
@@ -116,18 +117,14 @@ async def clean_unique_race(dut):
            and entry["owner_unique"] == 1, f"entry {entry}")
 
     dut._log.info("The loser reissues ReadUnique and sees the winner's store")
-    ru = h.issue(loser.port, READ_UNIQUE, LINE_A)
-    await h.wait_for([ru])
+    ru = await h.run_one(loser.port, READ_UNIQUE, LINE_A)
     expect(h, ru.data == h.history.latest(LINE_A), "ReadUnique after the race returned stale data")
     expect(h, h.cache_state(loser.port, LINE_A) == "UC", f"loser {h.cache_state(loser.port, LINE_A)}")
 
     dut._log.info("CleanUnique whose requester lost the line and whose entry is gone")
-    cu = h.issue(3, CLEAN_UNIQUE, LINE_B)
-    await h.wait_for([cu])
+    cu = await h.run_one(3, CLEAN_UNIQUE, LINE_B)
     dataless_ok(h, cu)
-    entry = entry_of(h, LINE_B)
-    expect(h, entry is not None and entry["presence"] == 0b1000 and entry["owner_unique"] == 1,
-           f"entry {entry}")
+    expect_entry(h, LINE_B, 0b1000, 1)
     expect(h, h.cache_state(3, LINE_B) == "I", "requester without a copy made a store")
     h.finish()
 
@@ -138,8 +135,7 @@ async def make_unique_flows(dut):
     h = await start(dut)
     dut._log.info("MakeUnique against a dirty owner")
     h.preload({2: "UD"}, LINE_A)
-    mu = h.issue(0, MAKE_UNIQUE, LINE_A)
-    await h.wait_for([mu])
+    mu = await h.run_one(0, MAKE_UNIQUE, LINE_A)
     dataless_ok(h, mu)
     expect(h, snoops_of(h, LINE_A) == [(SNP_MAKE_INVALID, 0b0100)], f"snoops {snoops_of(h, LINE_A)}")
     expect(h, not writes_of(h, LINE_A), "MakeUnique wrote the dropped dirty data")
@@ -150,21 +146,18 @@ async def make_unique_flows(dut):
 
     dut._log.info("MakeUnique of a poisoned line")
     h.preload({}, LINE_B, poison=1)
-    mu = h.issue(1, MAKE_UNIQUE, LINE_B)
-    await h.wait_for([mu])
+    mu = await h.run_one(1, MAKE_UNIQUE, LINE_B)
     dataless_ok(h, mu)
     expect(h, entry_of(h, LINE_B) == {"tag": LINE_B >> 12, "presence": 2, "owner_unique": 1,
                                      "poison": 0}, f"entry {entry_of(h, LINE_B)}")
-    rd = h.issue(3, READ_SHARED, LINE_B)
-    await h.wait_for([rd])
+    rd = await h.run_one(3, READ_SHARED, LINE_B)
     expect(h, rd.cpl["resp"] & 3 == OKAY and rd.data == h.history.latest(LINE_B),
            f"read after MakeUnique {rd.cpl}")
 
     dut._log.info("MakeUnique miss in a full set evicts a way")
     lines = fill_set(h, 5)
     new = line_of(5, 0x777)
-    mu = h.issue(0, MAKE_UNIQUE, new)
-    await h.wait_for([mu])
+    mu = await h.run_one(0, MAKE_UNIQUE, new)
     dataless_ok(h, mu)
     way, entry = h.filter.find(new)
     expect(h, entry is not None and entry["presence"] == 1 and entry["owner_unique"] == 1,
@@ -181,29 +174,24 @@ async def clean_shared_flows(dut):
     dut._log.info("ACE-Lite CleanShared of a dirty line")
     h.preload({1: "UD"}, LINE_A)
     dirty = h.history.latest(LINE_A)
-    cs = h.issue(5, CLEAN_SHARED, LINE_A)
-    await h.wait_for([cs])
+    cs = await h.run_one(5, CLEAN_SHARED, LINE_A)
     dataless_ok(h, cs)
     expect(h, snoops_of(h, LINE_A) == [(SNP_CLEAN_SHARED, 0b0010)], f"snoops {snoops_of(h, LINE_A)}")
     expect(h, h.mem_value(LINE_A) == dirty, "dirty data not written")
     answered_after_b(h, cs)
     expect(h, h.cache_state(1, LINE_A) == "UC", f"holder {h.cache_state(1, LINE_A)}")
-    entry = entry_of(h, LINE_A)
-    expect(h, entry is not None and entry["presence"] == 0b10 and entry["owner_unique"] == 1,
-           f"entry {entry}")
+    expect_entry(h, LINE_A, 0b10, 1)
 
     dut._log.info("ACE CleanShared from a sharer answers IsShared")
     h.preload({0: "SC", 3: "SC"}, LINE_B)
-    cs = h.issue(0, CLEAN_SHARED, LINE_B)
-    await h.wait_for([cs])
+    cs = await h.run_one(0, CLEAN_SHARED, LINE_B)
     expect(h, cs.cpl["resp"] == 0b1000 and cs.cpl["has_data"] == 0, f"completion {cs.cpl}")
     expect(h, snoops_of(h, LINE_B) == [(SNP_CLEAN_SHARED, 0b1000)], f"snoops {snoops_of(h, LINE_B)}")
     entry = entry_of(h, LINE_B)
     expect(h, entry is not None and entry["presence"] == 0b1001, f"entry {entry}")
 
     dut._log.info("CleanShared of a line nobody holds")
-    cs = h.issue(6, CLEAN_SHARED, LINE_C)
-    await h.wait_for([cs])
+    cs = await h.run_one(6, CLEAN_SHARED, LINE_C)
     dataless_ok(h, cs)
     expect(h, not snoops_of(h, LINE_C) and not writes_of(h, LINE_C), "work for an uncached line")
     h.finish()
@@ -216,8 +204,7 @@ async def invalidate_flows(dut):
     dut._log.info("ACE-Lite CleanInvalid of a line with a dirty and a clean sharer")
     h.preload({1: "SD", 2: "SC"}, LINE_A)
     dirty = make_dirty(h, LINE_A, (1, 2))
-    ci = h.issue(4, CLEAN_INVALID, LINE_A)
-    await h.wait_for([ci])
+    ci = await h.run_one(4, CLEAN_INVALID, LINE_A)
     dataless_ok(h, ci)
     expect(h, snoops_of(h, LINE_A) == [(SNP_CLEAN_INVALID, 0b0110)], f"snoops {snoops_of(h, LINE_A)}")
     expect(h, h.mem_value(LINE_A) == dirty, "dirty data not written")
@@ -226,8 +213,7 @@ async def invalidate_flows(dut):
 
     dut._log.info("ACE-Lite MakeInvalid of a dirty line")
     h.preload({3: "UD"}, LINE_B)
-    mi = h.issue(5, MAKE_INVALID, LINE_B)
-    await h.wait_for([mi])
+    mi = await h.run_one(5, MAKE_INVALID, LINE_B)
     dataless_ok(h, mi)
     expect(h, snoops_of(h, LINE_B) == [(SNP_MAKE_INVALID, 0b1000)], f"snoops {snoops_of(h, LINE_B)}")
     expect(h, not writes_of(h, LINE_B), "MakeInvalid wrote the dropped dirty data")
@@ -237,12 +223,9 @@ async def invalidate_flows(dut):
     dut._log.info("ACE CleanInvalid and MakeInvalid keep the requester")
     for txn, line in ((CLEAN_INVALID, LINE_C), (MAKE_INVALID, LINE_D)):
         h.preload({0: "SC", 1: "SC"}, line)
-        tx = h.issue(0, txn, line)
-        await h.wait_for([tx])
+        tx = await h.run_one(0, txn, line)
         dataless_ok(h, tx)
-        entry = entry_of(h, line)
-        expect(h, entry is not None and entry["presence"] == 1 and entry["owner_unique"] == 0,
-               f"entry {entry}")
+        expect_entry(h, line, 1, 0)
         expect(h, h.cache_state(1, line) == "I", "sharer kept its copy")
     h.finish()
 
@@ -258,8 +241,7 @@ async def write_unique_merge(dut):
         dut._log.info(f"Partial WriteUnique from port {port} over a dirty line, try {index}")
         h.preload({2: "UD"}, line)
         dirty = h.history.latest(line)
-        wu = h.issue(port, WRITE_UNIQUE, line, strobes=strobes)
-        await h.wait_for([wu])
+        wu = await h.run_one(port, WRITE_UNIQUE, line, strobes=strobes)
         expected = tuple(merge(dirty[b], wu.value[b], strobes[b]) for b in range(4))
         expect(h, wu.cpl["resp"] & 3 == OKAY, f"B response {wu.cpl}")
         expect(h, snoops_of(h, line) == [(SNP_CLEAN_INVALID, 0b0100)], f"snoops {snoops_of(h, line)}")
@@ -277,12 +259,10 @@ async def write_unique_merge(dut):
 
     dut._log.info("Partial WriteUnique to a poisoned line keeps the poison, a full one clears it")
     h.preload({}, LINE_B, poison=1)
-    wu = h.issue(6, WRITE_UNIQUE, LINE_B, strobes=strobes)
-    await h.wait_for([wu])
+    wu = await h.run_one(6, WRITE_UNIQUE, LINE_B, strobes=strobes)
     entry = entry_of(h, LINE_B)
     expect(h, entry is not None and entry["poison"] == 1, f"poison lost: {entry}")
-    wu = h.issue(6, WRITE_UNIQUE, LINE_B)
-    await h.wait_for([wu])
+    wu = await h.run_one(6, WRITE_UNIQUE, LINE_B)
     expect(h, entry_of(h, LINE_B) is None, f"full write left {entry_of(h, LINE_B)}")
     h.finish()
 
@@ -293,18 +273,15 @@ async def write_line_unique_flows(dut):
     h = await start(dut)
     dut._log.info("WriteLineUnique of a poisoned line")
     h.preload({}, LINE_A, poison=1)
-    wlu = h.issue(4, WRITE_LINE_UNIQUE, LINE_A)
-    await h.wait_for([wlu])
+    wlu = await h.run_one(4, WRITE_LINE_UNIQUE, LINE_A)
     expect(h, wlu.cpl["resp"] & 3 == OKAY, f"B response {wlu.cpl}")
     expect(h, entry_of(h, LINE_A) is None, f"poison not cleared: {entry_of(h, LINE_A)}")
-    rd = h.issue(4, READ_NO_SNOOP, LINE_A)
-    await h.wait_for([rd])
+    rd = await h.run_one(4, READ_NO_SNOOP, LINE_A)
     expect(h, rd.cpl["resp"] & 3 == OKAY and rd.data == wlu.value, f"read after the write {rd.cpl}")
 
     dut._log.info("ACE WriteLineUnique over a dirty owner")
     h.preload({2: "UD"}, LINE_B)
-    wlu = h.issue(0, WRITE_LINE_UNIQUE, LINE_B)
-    await h.wait_for([wlu])
+    wlu = await h.run_one(0, WRITE_LINE_UNIQUE, LINE_B)
     expect(h, snoops_of(h, LINE_B) == [(SNP_MAKE_INVALID, 0b0100)], f"snoops {snoops_of(h, LINE_B)}")
     expect(h, h.mem_value(LINE_B) == wlu.value, "memory is not the written line")
     expect(h, len(writes_of(h, LINE_B)) == 1, f"memory writes {writes_of(h, LINE_B)}")
@@ -344,8 +321,7 @@ async def failed_eviction_handover(dut):
     h.timeout_ports.add(1)
     dut._log.info("Miss in a full set whose victim owner times out")
     new = line_of(5, 0x777)
-    rd = h.issue(0, READ_SHARED, new)
-    await h.wait_for([rd])
+    rd = await h.run_one(0, READ_SHARED, new)
     h.timeout_ports.clear()
     entry = entry_of(h, victim)
     expect(h, entry is not None and entry["poison"] == 1 and entry["presence"] == 0,
@@ -360,8 +336,7 @@ async def failed_eviction_handover(dut):
     h.cache[1].pop(victim)
 
     dut._log.info("A read of the failed victim line is answered SLVERR")
-    rd = h.issue(2, READ_SHARED, victim)
-    await h.wait_for([rd])
+    rd = await h.run_one(2, READ_SHARED, victim)
     expect(h, rd.cpl["resp"] & 3 == SLVERR, f"read of the poisoned victim {rd.cpl}")
     h.finish()
 
@@ -374,8 +349,7 @@ async def failed_eviction_write_error(dut):
     victim = lines[0]
     h.write_error_lines.add(victim)
     dut._log.info("Miss in a full set whose dirty victim gets a memory write error")
-    rd = h.issue(0, READ_SHARED, line_of(5, 0x777))
-    await h.wait_for([rd])
+    rd = await h.run_one(0, READ_SHARED, line_of(5, 0x777))
     entry = entry_of(h, victim)
     expect(h, entry is not None and entry["poison"] == 1 and entry["presence"] == 0,
            f"victim entry {entry}")
@@ -510,8 +484,7 @@ async def four_failed_evictions(dut):
         dut._log.info(f"  set {set_index}: {poisoned} lines poisoned")
         expect(h, poisoned == 16, f"set {set_index}: {poisoned} of 16 failed lines poisoned")
     dut._log.info("Reads of a line in a set of poisoned ways are answered SLVERR")
-    rd = h.issue(2, READ_SHARED, line_of(5, 0x778))
-    await h.wait_for([rd])
+    rd = await h.run_one(2, READ_SHARED, line_of(5, 0x778))
     expect(h, rd.cpl["resp"] & 3 == SLVERR, f"read {rd.cpl}")
     h.error_ports.clear()
     h.finish()
@@ -524,8 +497,7 @@ async def degraded_rebuild(dut):
     dut._log.info("ReadShared miss in a degraded set, two clean sharers")
     h.preload({1: "SC", 2: "SC"}, LINE_A)
     h.filter.lose(LINE_A)
-    rd = h.issue(0, READ_SHARED, LINE_A)
-    await h.wait_for([rd])
+    rd = await h.run_one(0, READ_SHARED, LINE_A)
     expect(h, rd.cpl["resp"] & 3 == OKAY and rd.data == h.history.latest(LINE_A), f"read {rd.cpl}")
     expect(h, snoops_of(h, LINE_A) == [(1, 0b1110)], f"snoops {snoops_of(h, LINE_A)}")
     kept = sum(1 << p for p in (1, 2) if h.cache_state(p, LINE_A) != "I")
@@ -536,8 +508,7 @@ async def degraded_rebuild(dut):
     dut._log.info("Miss in a degraded set whose lost way was poisoned")
     h.preload({3: "UD"}, LINE_C)
     h.filter.lose(LINE_C, lost_poison=1)
-    rd = h.issue(0, READ_SHARED, LINE_C)
-    await h.wait_for([rd])
+    rd = await h.run_one(0, READ_SHARED, LINE_C)
     expect(h, rd.cpl["resp"] & 3 == SLVERR, f"read {rd.cpl}")
     entry = entry_of(h, LINE_C)
     expect(h, entry is not None and entry["poison"] == 1, f"rebuilt entry {entry}")
@@ -547,8 +518,7 @@ async def degraded_rebuild(dut):
     h.preload({2: "SC"}, line)
     h.filter.lose(line, lost_poison=0)
     h.timeout_ports.add(3)
-    rd = h.issue(4, READ_ONCE, line)
-    await h.wait_for([rd])
+    rd = await h.run_one(4, READ_ONCE, line)
     h.timeout_ports.clear()
     expect(h, rd.cpl["resp"] & 3 == SLVERR, f"read {rd.cpl}")
     entry = entry_of(h, line)
@@ -562,8 +532,7 @@ async def degraded_rebuild(dut):
     h.preload({3: "SC"}, lost, way=15)
     h.filter.lose(lost)
     h.preload({1: "SC"}, line_of(11, 0x998), way=15)
-    rd = h.issue(0, READ_UNIQUE, lost)
-    await h.wait_for([rd])
+    rd = await h.run_one(0, READ_UNIQUE, lost)
     expect(h, rd.cpl["resp"] & 3 == OKAY and rd.data == h.history.latest(lost), f"read {rd.cpl}")
     expect(h, h.cache_state(3, lost) == "I", "lost holder kept its copy after ReadUnique")
     entry = entry_of(h, lost)
@@ -575,15 +544,13 @@ async def degraded_rebuild(dut):
     line = line_of(set_of(LINE_A), 0x5555)
     h.preload({2: "UD"}, line)
     h.filter.lose(line)
-    wb = h.issue(2, WRITE_BACK, line)
-    await h.wait_for([wb])
+    wb = await h.run_one(2, WRITE_BACK, line)
     expect(h, wb.cpl["resp"] & 3 == OKAY and h.mem_value(line) == h.history.latest(line),
            f"WriteBack in a degraded set {wb.cpl}")
 
     dut._log.info("WriteUnique miss in a degraded set with no holder")
     h.filter.lose(LINE_D)
-    wu = h.issue(5, WRITE_UNIQUE, LINE_D)
-    await h.wait_for([wu])
+    wu = await h.run_one(5, WRITE_UNIQUE, LINE_D)
     expect(h, wu.cpl["resp"] & 3 == OKAY and h.mem_value(LINE_D) == wu.value, f"write {wu.cpl}")
     expect(h, snoops_of(h, LINE_D) == [(SNP_CLEAN_INVALID, 0b1111)], f"snoops {snoops_of(h, LINE_D)}")
     h.finish()
@@ -593,8 +560,7 @@ async def degraded_miss(h, port, txn, line, holders=None, lost_poison=0):
     """Lose the line's entry with the given holders, then send one request that misses and rebuilds it."""
     h.preload(holders or {}, line)
     h.filter.lose(line, lost_poison=lost_poison)
-    tx = h.issue(port, txn, line)
-    await h.wait_for([tx])
+    tx = await h.run_one(port, txn, line)
     expect(h, tx.cpl is not None and tx.cpl["resp"] & 3 == OKAY, f"{tx} in a degraded set: {tx.cpl}")
     snooped = [targets for kind, targets in snoops_of(h, line)]
     expect(h, snooped and snooped[-1] == 0b1111 & ~(1 << port),
@@ -676,8 +642,7 @@ async def rebuild_poisoned(h, line, holders=None):
     """Lose a poisoned way in the line's set, then rebuild the line poisoned through a ReadOnce miss."""
     h.preload(holders or {}, line)
     h.filter.lose(line, lost_poison=1)
-    rd = h.issue(4, READ_ONCE, line)
-    await h.wait_for([rd])
+    rd = await h.run_one(4, READ_ONCE, line)
     expect(h, rd.cpl is not None and rd.cpl["resp"] & 3 == SLVERR, f"rebuilding ReadOnce {rd.cpl}")
     entry = entry_of(h, line)
     kept = sum(1 << p for p in (holders or {}) if h.cache_state(p, line) != "I")
@@ -690,16 +655,14 @@ async def expect_cleared(h, line, what, presence=0):
     entry = entry_of(h, line)
     expect(h, entry is not None and entry["poison"] == 0 and entry["presence"] == presence,
            f"{what}: entry {entry}, expected a clean entry with presence {presence:04b}")
-    rd = h.issue(5, READ_ONCE, line)
-    await h.wait_for([rd])
+    rd = await h.run_one(5, READ_ONCE, line)
     expect(h, rd.cpl is not None and rd.cpl["resp"] & 3 == OKAY
            and rd.data == h.history.latest(line), f"{what}: ReadOnce afterwards {rd.cpl}")
 
 
 async def expect_still_lost(h, line, what):
     """Another line of the set still misses into the lost poisoned way and reads SLVERR."""
-    rd = h.issue(6, READ_ONCE, line)
-    await h.wait_for([rd])
+    rd = await h.run_one(6, READ_ONCE, line)
     expect(h, rd.cpl is not None and rd.cpl["resp"] & 3 == SLVERR,
            f"{what}: ReadOnce of another line of the set {rd.cpl}, expected SLVERR")
 
@@ -760,12 +723,10 @@ async def degraded_clear_write_unique(dut):
     dut._log.info("Partial WriteUnique on a rebuilt poisoned entry")
     line = line_of(base, 0x7100)
     await rebuild_poisoned(h, line)
-    part = h.issue(5, WRITE_UNIQUE, line, strobes=[FULL_STRB, 0x00FF, 0, 0])
-    await h.wait_for([part])
+    part = await h.run_one(5, WRITE_UNIQUE, line, strobes=[FULL_STRB, 0x00FF, 0, 0])
     entry = entry_of(h, line)
     expect(h, entry is not None and entry["poison"] == 1, f"partial WriteUnique left entry {entry}")
-    rd = h.issue(4, READ_ONCE, line)
-    await h.wait_for([rd])
+    rd = await h.run_one(4, READ_ONCE, line)
     expect(h, rd.cpl["resp"] & 3 == SLVERR, f"ReadOnce after a partial write {rd.cpl}")
 
     dut._log.info("Full-strobe WriteUnique on the same entry")
@@ -795,8 +756,7 @@ async def degraded_clear_make_unique(dut):
     dut._log.info("MakeUnique hit on a rebuilt poisoned entry")
     line = line_of(base, 0x8100)
     await rebuild_poisoned(h, line)
-    mu = h.issue(0, MAKE_UNIQUE, line)
-    await h.wait_for([mu])
+    mu = await h.run_one(0, MAKE_UNIQUE, line)
     expect(h, mu.cpl["resp"] & 3 == OKAY, f"MakeUnique {mu.cpl}")
     await expect_cleared(h, line, "MakeUnique hit", presence=0b0001)
     await expect_still_lost(h, line_of(base, 0x8101), "MakeUnique hit")
@@ -804,8 +764,7 @@ async def degraded_clear_make_unique(dut):
     dut._log.info("MakeUnique over a holder of a rebuilt poisoned entry")
     line = line_of(base + 1, 0x8200)
     await rebuild_poisoned(h, line, {2: "SC"})
-    mu = h.issue(1, MAKE_UNIQUE, line)
-    await h.wait_for([mu])
+    mu = await h.run_one(1, MAKE_UNIQUE, line)
     expect(h, mu.cpl["resp"] & 3 == OKAY, f"MakeUnique {mu.cpl}")
     expect(h, h.cache_state(2, line) == "I", "holder kept its copy")
     await expect_cleared(h, line, "MakeUnique over a holder", presence=0b0010)
@@ -813,8 +772,7 @@ async def degraded_clear_make_unique(dut):
     dut._log.info("MakeUnique miss in the degraded set")
     line = line_of(base + 2, 0x8300)
     h.filter.lose(line, lost_poison=1)
-    mu = h.issue(3, MAKE_UNIQUE, line)
-    await h.wait_for([mu])
+    mu = await h.run_one(3, MAKE_UNIQUE, line)
     expect(h, mu.cpl["resp"] & 3 == OKAY, f"MakeUnique {mu.cpl}")
     await expect_cleared(h, line, "MakeUnique miss", presence=0b1000)
     h.finish()
@@ -855,8 +813,7 @@ async def memory_write_error_outcomes(dut):
     lines = fill_set(h, 72)
     victim = lines[0]
     h.write_error_lines.add(victim)
-    rd = h.issue(0, READ_SHARED, line_of(72, 0x777))
-    await h.wait_for([rd])
+    rd = await h.run_one(0, READ_SHARED, line_of(72, 0x777))
     h.write_error_lines.clear()
     evictions = [trk for _, trk, line, _, _ in h.snoops if line == victim]
     logged = write_errors(h, victim)
@@ -887,30 +844,26 @@ async def memory_write_error_outcomes(dut):
         line = line_of(74, 0xA200 + port)
         old = h.mem_value(line)
         h.write_error_lines.add(line)
-        wr = h.issue(port, txn, line, strobes=strobes)
-        await h.wait_for([wr])
+        wr = await h.run_one(port, txn, line, strobes=strobes)
         h.write_error_lines.clear()
         expect(h, wr.cpl["resp"] & 3 == SLVERR, f"{wr} answered {wr.cpl}")
         expect(h, entry_of(h, line) is None, f"{wr} left entry {entry_of(h, line)}")
         logged = write_errors(h, line)
         expect(h, len(logged) == 1 and logged[0]["port"] == port and logged[0]["chan"] == CHAN_AW
                and logged[0]["id"] == wr.id, f"{wr} syndromes {logged}")
-        rd = h.issue(7, READ_ONCE, line)
-        await h.wait_for([rd])
+        rd = await h.run_one(7, READ_ONCE, line)
         expect(h, rd.cpl["resp"] & 3 == OKAY and rd.data == old, f"ReadOnce after {wr}: {rd.cpl}")
 
     dut._log.info("Partial WriteUnique that snoops a holder fails in memory")
     line = line_of(75, 0xA300)
     h.preload({2: "SC"}, line)
     h.write_error_lines.add(line)
-    wu = h.issue(5, WRITE_UNIQUE, line, strobes=[0, FULL_STRB, 0, 0])
-    await h.wait_for([wu])
+    wu = await h.run_one(5, WRITE_UNIQUE, line, strobes=[0, FULL_STRB, 0, 0])
     h.write_error_lines.clear()
     expect(h, wu.cpl["resp"] & 3 == SLVERR, f"WriteUnique {wu.cpl}")
     entry = entry_of(h, line)
     expect(h, entry is not None and entry["poison"] == 1, f"entry after the failed WriteUnique {entry}")
-    rd = h.issue(7, READ_ONCE, line)
-    await h.wait_for([rd])
+    rd = await h.run_one(7, READ_ONCE, line)
     expect(h, rd.cpl["resp"] & 3 == SLVERR, f"ReadOnce after the failed WriteUnique {rd.cpl}")
     h.finish()
 
