@@ -1618,6 +1618,22 @@ class PortEnv:
                 o["cd_sent"] += 1
 
 
+async def make_env(dut, seed, ace=True):
+    """Start the environment of an ACE port, or of an ACE-Lite port with ace False."""
+    env = PortEnv(dut, ace=ace, seed=seed)
+    await env.start(20)
+    return env
+
+
+def check_aw_every_cycle(env, recs):
+    """The writes' AWs were taken in consecutive cycles."""
+    cycles = [r.accept_cycle for r in recs]
+    gaps = [b - a for a, b in zip(cycles, cycles[1:])]
+    if gaps != [1] * len(gaps):
+        env.error(f"AW handshakes in cycles {cycles}, expected one per cycle")
+    env.dut._log.info("AW every cycle: handshakes in cycles %s", cycles)
+
+
 async def reset_mid_traffic(env, read_txn, write_txn, ident):
     """Reset the port 120 cycles into its queued traffic, then check that a read and a write complete."""
     await env.run(120, until_idle=False)

@@ -7,13 +7,7 @@ from port_env import (CHAN_AW, CHAN_B, CHAN_CR, CHAN_R, CHAN_W, CI, CS, CU, DECE
                       SYN_B_ACCEPT_TIMEOUT, SYN_LATE_ACK, SYN_LATE_SNOOP, SYN_NOT_SUPPORTED,
                       SYN_R_ACCEPT_TIMEOUT, SYN_RACK_TIMEOUT, SYN_WACK_TIMEOUT,
                       SYN_WDATA_TIMEOUT, WB, WC, WE, WLU, WNS, WRAP, WU, PortEnv, addr_in,
-                      reset_mid_traffic)
-
-
-async def make_env(dut, seed=1, init_delay=20):
-    env = PortEnv(dut, ace=True, seed=seed)
-    await env.start(init_delay)
-    return env
+                      check_aw_every_cycle, make_env, reset_mid_traffic)
 
 
 @cocotb.test()
@@ -761,11 +755,7 @@ async def test_aw_every_cycle(dut):
     wb = env.write(WB, addr=addr_in(0, 236), wid=5)
     wns = env.write(WNS, addr=addr_in(1, 237), wid=6)
     await env.run()
-    cycles = [r.accept_cycle for r in evicts + [wb, wns]]
-    gaps = [b - a for a, b in zip(cycles, cycles[1:])]
-    if gaps != [1] * len(gaps):
-        env.error(f"AW handshakes in cycles {cycles}, expected one per cycle")
-    dut._log.info("AW every cycle: handshakes in cycles %s", cycles)
+    check_aw_every_cycle(env, evicts + [wb, wns])
     env.finish()
 
 

@@ -3,15 +3,9 @@
 import cocotb
 
 from port_env import (CU, DECERR, DVMC, DVMM, INCR, RC, RNS, RO, RS, SLVERR, SYN_NOT_SUPPORTED,
-                      WB, WNS, WRAP, PortEnv, addr_in)
+                      WB, WNS, WRAP, addr_in, make_env)
 
 DVM_SYNC = 0b100 << 12
-
-
-async def make_env(dut, seed):
-    env = PortEnv(dut, ace=True, seed=seed)
-    await env.start(20)
-    return env
 
 
 def read_barrier(env, rid, sync=0, domain=0b01):

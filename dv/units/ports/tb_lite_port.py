@@ -4,13 +4,7 @@ import cocotb
 
 from port_env import (CHAN_W, CI, CS, CU, DECERR, DVMC, DVMM, EV, EXOKAY, FIXED, INCR, MI, MU, OKAY, RC, RNS, RO, RS,
                       RU, SLVERR, SYN_WDATA_TIMEOUT, WB, WLU, WNS, WRAP, WU, PortEnv, addr_in,
-                      reset_mid_traffic)
-
-
-async def make_env(dut, seed=1, init_delay=20):
-    env = PortEnv(dut, ace=False, seed=seed, port=0)
-    await env.start(init_delay)
-    return env
+                      check_aw_every_cycle, make_env, reset_mid_traffic)
 
 
 @cocotb.test()
@@ -30,7 +24,7 @@ async def test_reset_and_first_access(dut):
 @cocotb.test()
 async def test_reads(dut):
     """ReadNoSnoop and ReadOnce with 8-bit IDs return the right beats and 2-bit RRESP."""
-    env = await make_env(dut, seed=22)
+    env = await make_env(dut, seed=22, ace=False)
     for i in range(16):
         rid = (i * 37) & 0xFF
         txn = RNS if i % 2 else RO
@@ -48,7 +42,7 @@ async def test_reads(dut):
 @cocotb.test()
 async def test_many_outstanding(dut):
     """Thirty-two reads stay outstanding and same-ID order holds across them."""
-    env = await make_env(dut, seed=23)
+    env = await make_env(dut, seed=23, ace=False)
     env.p_ar_gap = 0.0
     env.p_ar_req_ready = 1.0
     env.cpl_delay = (60, 90)
@@ -72,7 +66,7 @@ async def test_checker(dut):
 
     Legal barrier halves are carried on an ACE-Lite port, so only an illegal one is among the cases.
     """
-    env = await make_env(dut, seed=24)
+    env = await make_env(dut, seed=24, ace=False)
     base = addr_in(0, 50)
     reads = [dict(txn=RS), dict(txn=RU), dict(txn=RC), dict(txn=CU), dict(txn=MU),
              dict(txn=RO, size=2, length=1), dict(txn=RO, addr=base + 0x30, length=1),
@@ -105,7 +99,7 @@ async def test_checker(dut):
 @cocotb.test()
 async def test_writes(dut):
     """Writes fill a line of the buffer at their beat positions, one line each."""
-    env = await make_env(dut, seed=25)
+    env = await make_env(dut, seed=25, ace=False)
     for i in range(12):
         length = i % 4
         env.write(WNS, addr=addr_in(i % 2, 60 + i, 16 * (3 - length)), wid=(i * 29) & 0xFF,
@@ -121,7 +115,7 @@ async def test_writes(dut):
 @cocotb.test()
 async def test_random_traffic(dut):
     """Random reads and writes with backpressure on every channel."""
-    env = await make_env(dut, seed=26)
+    env = await make_env(dut, seed=26, ace=False)
     rng = env.rng
     env.random_backpressure()
     for _ in range(400):
@@ -176,7 +170,7 @@ async def stream(env, ids, count):
 @cocotb.test()
 async def test_read_stream(dut):
     """Full-line read streams keep the R channel busy, with one ID and with several."""
-    env = await make_env(dut, seed=28)
+    env = await make_env(dut, seed=28, ace=False)
     one_id = await stream(env, [0x5A], 48)
     four_ids = await stream(env, [1, 2, 3, 4], 48)
     dut._log.info("read stream: %.2f beats per cycle with one ID, %.2f with four IDs",
@@ -191,7 +185,7 @@ async def test_read_stream(dut):
 @cocotb.test()
 async def test_new_types(dut):
     """Cache maintenance, WriteUnique and WriteLineUnique enter the fabric from an ACE-Lite port."""
-    env = await make_env(dut, seed=29)
+    env = await make_env(dut, seed=29, ace=False)
     recs = [env.read(txn, addr=addr_in(i % 2, 90 + i), rid=0x20 + i)
             for i, txn in enumerate([CS, CI, MI])]
     recs += [env.read(RNS, addr=addr_in(1, 93, 0x10), rid=0x24, length=1, lock=1),
@@ -210,7 +204,7 @@ async def test_new_types(dut):
 @cocotb.test()
 async def test_split_write(dut):
     """Long and wrapping WriteNoSnoop bursts go out line by line with one worst-case B."""
-    env = await make_env(dut, seed=30)
+    env = await make_env(dut, seed=30, ace=False)
     long_resp = [OKAY] * 64
     long_resp[37] = SLVERR
     recs = [
@@ -233,23 +227,19 @@ async def test_split_write(dut):
 @cocotb.test()
 async def test_aw_every_cycle(dut):
     """AWs are taken in back-to-back cycles while buffer lines are free."""
-    env = await make_env(dut, seed=31)
+    env = await make_env(dut, seed=31, ace=False)
     env.p_ar_gap = 0.0
     env.p_w_gap = 0.0
     recs = [env.write(WNS, addr=addr_in(i % 2, 100 + i), wid=i, length=0) for i in range(6)]
     await env.run()
-    cycles = [r.accept_cycle for r in recs]
-    gaps = [b - a for a, b in zip(cycles, cycles[1:])]
-    if gaps != [1] * len(gaps):
-        env.error(f"AW handshakes in cycles {cycles}, expected one per cycle")
-    dut._log.info("AW every cycle: handshakes in cycles %s", cycles)
+    check_aw_every_cycle(env, recs)
     env.finish()
 
 
 @cocotb.test()
 async def test_wdata_timeout(dut):
     """A burst whose W data stops is cancelled; its finished pieces still complete."""
-    env = await make_env(dut, seed=32)
+    env = await make_env(dut, seed=32, ace=False)
     env.wdata_timeout = 60
     env.p_w_gap = 0.0
     cut = env.write(WNS, addr=0x8000, wid=0x44, length=15, part_resp=[OKAY, DECERR, OKAY, OKAY])
@@ -273,7 +263,7 @@ async def test_wdata_timeout(dut):
 @cocotb.test()
 async def test_quarantine(dut):
     """A quarantined ACE-Lite port cancels its open burst, answers new requests and drains."""
-    env = await make_env(dut, seed=33)
+    env = await make_env(dut, seed=33, ace=False)
     env.p_w_gap = 0.0
     slow = env.write(WNS, addr=0x9000, wid=0x50, length=3, cpl_delay=60)
     cut = env.write(WNS, addr=0x9100, wid=0x51, length=11)
@@ -309,7 +299,7 @@ async def test_quarantine(dut):
 @cocotb.test()
 async def test_quarantine_input_registers(dut):
     """An AR and an AW that a quarantine catches in the input registers are answered locally."""
-    env = await make_env(dut, seed=38)
+    env = await make_env(dut, seed=38, ace=False)
     env.p_ar_gap = 0.0
     env.p_w_gap = 0.0
     rd = env.read(RNS, addr=addr_in(0, 320), rid=0x70, length=3)
@@ -350,7 +340,7 @@ async def test_quarantine_input_registers(dut):
 @cocotb.test()
 async def test_quarantine_held_r_and_b(dut):
     """An R beat and a B offered at the quarantine stay until taken, and nothing dropped follows them."""
-    env = await make_env(dut, seed=34)
+    env = await make_env(dut, seed=34, ace=False)
     env.p_rready = 0.0
     env.p_bready = 0.0
     rd = env.read(RNS, addr=0x9800, rid=0x60, length=3)
@@ -396,7 +386,7 @@ async def test_quarantine_held_r_and_b(dut):
 @cocotb.test()
 async def test_write_exclusive(dut):
     """Exclusive writes from an ACE-Lite port carry AWLOCK and return the fabric's B response."""
-    env = await make_env(dut, seed=33)
+    env = await make_env(dut, seed=33, ace=False)
     env.p_w_gap = 0.0
     recs = [env.write(WNS, addr=addr_in(0, 120, 0x20), wid=0x41, lock=1, length=1,
                       cpl_resp=EXOKAY),
@@ -436,7 +426,7 @@ async def test_memory_barrier(dut):
 async def barrier_case(dut, seed, sync):
     """Split, unique and read requests, then a barrier pair of the given kind and later requests."""
     kind = "synchronization" if sync else "memory"
-    env = await make_env(dut, seed=seed)
+    env = await make_env(dut, seed=seed, ace=False)
     env.p_w_gap = 0.6
     split = env.write(WNS, addr=addr_in(0, 310, 0x10), wid=0x11, length=15, cpl_delay=40)
     unique = env.write(WU, addr=addr_in(1, 312), wid=0x12, cpl_delay=5)
@@ -466,7 +456,7 @@ async def barrier_case(dut, seed, sync):
 @cocotb.test()
 async def test_barrier_aw_register(dut):
     """A second barrier AW is taken into the AW register and waits there while the first is pending."""
-    env = await make_env(dut, seed=39)
+    env = await make_env(dut, seed=39, ace=False)
     env.p_w_gap = 0.0
     env.bar_hold = True
     first = [read_barrier(env, rid=8), write_barrier(env, wid=8)]
