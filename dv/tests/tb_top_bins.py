@@ -109,6 +109,21 @@ class BinsTest(FlowTest):
         entries = await self.take_syndromes({SYN_ECC_UNCORRECTABLE})
         self.expect(any(e["code"] == SYN_ECC_UNCORRECTABLE for e in entries), f"{what}: log {entries}")
 
+    async def body(self):
+        """Run the test's round in each slice, after emptying the syndrome log."""
+        await self.env.regs.syndromes()
+        for slice_index in range(2):
+            await self.round(slice_index)
+
+    async def expect_no_way(self, z, what):
+        """A ReadShared miss of z from M3 finds no way to allocate, is answered SLVERR and logged."""
+        op = await self.masters[3].read(z, Txn.READ_SHARED)
+        self.expect(op.resp == RESP_SLVERR, f"{what}: M3 ReadShared miss RRESP {op.resp}, expected SLVERR")
+        entries = await self.take_syndromes({SYN_ALL_WAYS_POISONED})
+        logged = [(e["code"], e["port"], e["addr"]) for e in entries]
+        self.expect(logged == [(SYN_ALL_WAYS_POISONED, 3, z)],
+                    f"{what}: log {entries}, expected one ALL_WAYS_POISONED naming port 3 and 0x{z:x}")
+
     async def ace_no_snoop_write(self, master, x, data, strb=FULL_STRB):
         start = now()
         op = await master.write(x, Txn.WRITE_NO_SNOOP, data, strb=None if strb == FULL_STRB else strb)
@@ -292,11 +307,6 @@ class PoisonedLineBinsTest(BinsTest):
         entry = self.env.read_filter(x)
         return bool(entry and entry.poison)
 
-    async def body(self):
-        await self.env.regs.syndromes()
-        for slice_index in range(2):
-            await self.round(slice_index)
-
 
 @pyuvm.test()
 class CleanUniqueBinsTest(BinsTest):
@@ -459,11 +469,6 @@ class DegradedSetBinsTest(BinsTest):
         await env.check_quiescent(lines)
         self.log(f"{what}: every request type done in the degraded set")
 
-    async def body(self):
-        await self.env.regs.syndromes()
-        for slice_index in range(2):
-            await self.round(slice_index)
-
 
 @pyuvm.test()
 class LocalAnswerCodesTest(BinsTest):
@@ -571,12 +576,7 @@ class AllWaysPoisonedTest(BinsTest):
                     f"{what}: not every line is poisoned in the filter")
 
         # Miss into the set, which finds no way to allocate
-        op = await m3.read(z, Txn.READ_SHARED)
-        self.expect(op.resp == RESP_SLVERR, f"{what}: M3 ReadShared miss RRESP {op.resp}, expected SLVERR")
-        entries = await self.take_syndromes({SYN_ALL_WAYS_POISONED})
-        logged = [(e["code"], e["port"], e["addr"]) for e in entries]
-        self.expect(logged == [(SYN_ALL_WAYS_POISONED, 3, z)],
-                    f"{what}: log {entries}, expected one ALL_WAYS_POISONED naming port 3 and 0x{z:x}")
+        await self.expect_no_way(z, what)
 
         # Clear one line with a WriteLineUnique, after which the miss takes that way
         payload = self.rng.randbytes(LINE_BYTES)
@@ -586,8 +586,3 @@ class AllWaysPoisonedTest(BinsTest):
         self.expect(loaded == env.ref.value(z), f"{what}: M3 load after the clear returned "
                     f"{'no line' if loaded is None else 'other data'}")
         self.log(f"{what}: sixteen poisoned ways, the miss answered SLVERR, then served after a clear")
-
-    async def body(self):
-        await self.env.regs.syndromes()
-        for slice_index in range(2):
-            await self.round(slice_index)

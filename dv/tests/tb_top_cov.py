@@ -205,11 +205,6 @@ class DegradedWriteBinsTest(DegradedTest):
                         f"{what}: port {lite.port} ReadOnce of 0x{x:x} RRESP {resp}")
         self.log(f"{what}: Evict, WriteEvict and WriteBack done in the degraded set")
 
-    async def body(self):
-        await self.env.regs.syndromes()
-        for slice_index in range(2):
-            await self.round(slice_index)
-
 
 @pyuvm.test()
 class DegradedMissRequesterTest(DegradedTest):
@@ -323,10 +318,5 @@ class DegradedAllPoisonedTest(BinsTest):
 
         # Miss into the degraded set, which finds no way to allocate
         self.expect_bin(z, "degraded set", what)
-        op = await m3.read(z, Txn.READ_SHARED)
-        self.expect(op.resp == RESP_SLVERR, f"{what}: M3 ReadShared miss RRESP {op.resp}, expected SLVERR")
-        entries = await self.take_syndromes({SYN_ALL_WAYS_POISONED})
-        logged = [(e["code"], e["port"], e["addr"]) for e in entries]
-        self.expect(logged == [(SYN_ALL_WAYS_POISONED, 3, z)],
-                    f"{what}: log {entries}, expected one ALL_WAYS_POISONED naming port 3 and 0x{z:x}")
+        await self.expect_no_way(z, what)
         self.log(f"{what}: degraded with every way poisoned, the miss answered SLVERR and logged")
