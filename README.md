@@ -302,7 +302,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Held response before local answers | the local answers a quarantined port gives wait behind an R beat or B it holds, so a master that takes neither before or after its reset keeps the port from draining and the release waits, as it already does for the local answers alone (found by reasoning, not tested) |
 | Owed acknowledge never sent | with the acknowledge timeouts only logged, a master that never sends an owed RACK or WACK has each later acknowledge absorbed in its place, so every later transaction on that channel waits out its timeout until quarantine or reset, as the specification describes. A held R beat or B that the master takes after the release owes its acknowledge in the same way |
 | `test_late_snoop` | its third case has the reset master send the CR of a snoop it took before its reset after RELEASE is written, which the rules for ACE masters exclude; when that CR comes after the owed answers have lapsed, the port takes it as the answer to its next snoop, so the next reader of a line the master held dirty gets the memory value, and the master's own CR for that snoop is never taken (seen again on this release in the third case, after the first two cases logged their LATE_SNOOP events) |
-| ACE port acceptance release unit test | `tb_ace_port.test_r_accept_timeout_release` ends without `env.finish()`, so the errors it records and the fault events it expects never fail it, and only an exception or a hang can. The other ACE port unit tests end with `env.finish()` (found by reading the testbench, the test is left as it is) |
+| ACE port acceptance release unit test | `tb_ace_port.test_r_accept_timeout_release` ends without `env.finish()`, so the errors it records and the fault events it expects never fail it, and only an exception or a hang can. The other ACE port unit tests end with `env.finish()`. A copy of the test with `env.finish()` added passed on this release (found by reading the testbench, the test itself is left as it is) |
 | Late snoop answer with the timeout logged | with SNOOP_TIMEOUT cleared in POLICY the port is not quarantined, so its timed-out snoop stays open and takes the late CR and CD as its own, which the snoop engine ignores, and no LATE_SNOOP is logged (found by reasoning, not tested) |
 | Release with SNOOP_TIMEOUT 0 | owed snoop answers lapse only after SNOOP_TIMEOUT cycles of silence, so with SNOOP_TIMEOUT at 0 the release of a port whose master was reset with an answer owed waits until SNOOP_TIMEOUT is set again (tested in the port unit test) |
 | Eviction fault fields | a tracker's fault event takes its line, port and ID from the tracker when the fault picker logs it, not when it is raised. An eviction tracker with an event waiting therefore holds its next lookup, and with it the hand-over to the next victim, until the event is logged. The assertions `a_event_line_kept`, `a_event_port_kept` and `a_event_logged_fields` of `zci_trk_flt` check in every simulation that each waiting and logged event keeps the fields it was raised with. In `tb_trk_flows.failed_eviction_write_error_queued` the eviction's MEM_WRITE_ERROR waits 7 cycles behind the events of 52 other trackers, which is not long enough for a lookup to reach its hand-over: a copy of the tracker without the hold passed that test and the other failed-eviction tests of `tb_trk_flows` (the top-level tests were not run on it), so the hold rests on reasoning and on those assertions |
