@@ -15,8 +15,8 @@ sys.path.insert(0, str(DV / "tb"))
 
 from ace_cache import SnoopPolicy, State  # noqa: E402
 from ace_defs import (  # noqa: E402
-    CARRIED, CHAN_AR, CHAN_AW, CR_IS_SHARED, LINE_BYTES, READ_ENCODING, RESP_DECERR, RESP_EXOKAY, RESP_OKAY,
-    RESP_SLVERR, SYN_BAD_SIZE_LEN, SYN_FIXED_BURST, SYN_ILLEGAL_ENCODING, SYN_LINE_CROSS, SYN_NOT_SUPPORTED,
+    CARRIED, CHAN_AR, CHAN_AW, CR_IS_SHARED, LINE_BYTES, READ_ENCODING, REG_QUARANTINE, REG_RELEASE, RESP_DECERR,
+    RESP_EXOKAY, RESP_OKAY, RESP_SLVERR, SYN_BAD_SIZE_LEN, SYN_FIXED_BURST, SYN_ILLEGAL_ENCODING, SYN_LINE_CROSS, SYN_NOT_SUPPORTED,
     SYN_TYPE_NOT_ALLOWED, Txn, line_address,
 )
 from ace_master import BURST_FIXED, BURST_INCR  # noqa: E402
@@ -34,9 +34,10 @@ class ZciTest(uvm_test):
     mem_latency = 20
     cache_lines = 64
     timeout_us = 2000
+    env_class = ZciEnv
 
     def build_phase(self):
-        self.env = ZciEnv("env", self)
+        self.env = self.env_class("env", self)
         self.env.seed = self.seed
         self.env.mem_latency = self.mem_latency
         self.env.cache_lines = self.cache_lines
@@ -61,6 +62,38 @@ class ZciTest(uvm_test):
     def expect(self, condition, text):
         if not condition:
             self.env.scoreboard.error(text)
+
+    def randomize(self, rng, port_busy, memory_busy, keep_on_share):
+        """Random backpressure on every port and on memory, and random snoop answers and delays in every ACE master."""
+        env = self.env
+        for agent in env.ace + env.lite:
+            agent.backpressure(rng, busy=port_busy)
+        env.mem.backpressure(rng, busy=memory_busy)
+        for master in self.masters:
+            master.cache.policy = SnoopPolicy(keep_on_share=keep_on_share, pass_dirty=0.5, clean_data=0.5)
+            master.wrap_fills = 0.5
+            random_delays(master, random.Random(rng.random()))
+
+    async def quarantine_ports(self, mask, limit):
+        """Write QUARANTINE and wait until every port of the mask is quarantined."""
+        await self.env.regs.write(REG_QUARANTINE, mask)
+        start = now()
+        while await self.env.regs.read(REG_QUARANTINE) & mask != mask:
+            if now() - start > limit:
+                self.expect(False, f"QUARANTINE did not take 0x{mask:02x} within {limit} cycles")
+                return
+            await ClockCycles(self.env.dut.clk, 8)
+
+    async def release_ports(self, mask, limit):
+        """Write RELEASE and wait until no port of the mask is quarantined; return the cycles it took."""
+        await self.env.regs.write(REG_RELEASE, mask)
+        start = now()
+        while await self.env.regs.read(REG_QUARANTINE) & mask:
+            if now() - start > limit:
+                self.expect(False, f"ports 0x{mask:02x} still quarantined {limit} cycles after RELEASE")
+                return None
+            await ClockCycles(self.env.dut.clk, 32)
+        return now() - start
 
     @property
     def masters(self):
@@ -406,15 +439,18 @@ class RandomTraffic:
         self.count(f"exclusive pair {'EXOKAY' if resp == RESP_EXOKAY else 'OKAY'}")
         return True
 
-    async def ace(self, master, operations):
+    async def ace_steps(self, master, operations):
+        """Steps of an ACE master's random run that mixed() left over, each with the run's rng, a line and a roll."""
         rng = random.Random(self.rng.random())
         for _ in range(operations):
             if self.stop:
                 return
             if await self.mixed(master, rng):
                 continue
-            addr = rng.choice(self.coherent)
-            action = rng.random()
+            yield rng, rng.choice(self.coherent), rng.random()
+
+    async def ace(self, master, operations):
+        async for rng, addr, action in self.ace_steps(master, operations):
             if action < 0.4:
                 await master.load(addr, rng.choice([Txn.READ_SHARED, Txn.READ_SHARED, Txn.READ_CLEAN,
                                                     Txn.READ_NOT_SHARED_DIRTY]))
@@ -489,13 +525,7 @@ class RandomTest(ZciTest):
         rng = self.rng
         coherent = [line_address(s, 0x11 + (t % 2), 0x40 + t) for s in range(2) for t in range(4)]
         private = [line_address(s, 0x600, 0x80 + t) for s in range(2) for t in range(2)]
-        for agent in env.ace + env.lite:
-            agent.backpressure(rng, busy=0.25)
-        env.mem.backpressure(rng, busy=0.2)
-        for master in self.masters:
-            master.cache.policy = SnoopPolicy(keep_on_share=0.6, pass_dirty=0.5, clean_data=0.5)
-            master.wrap_fills = 0.5
-            random_delays(master, random.Random(rng.random()))
+        self.randomize(rng, port_busy=0.25, memory_busy=0.2, keep_on_share=0.6)
         traffic = RandomTraffic(self, coherent, private, rng)
         tasks = [cocotb.start_soon(traffic.ace(master, 150)) for master in self.masters]
         tasks += [cocotb.start_soon(traffic.lite(lite, 80)) for lite in env.lite]
@@ -519,13 +549,8 @@ class FixedWriteIdTest(ZciTest):
         env.scoreboard.lifetime_limit = 10000
         coherent = [line_address(s, 0x11 + t % 2, 0x40 + t) for s in range(2) for t in range(4)]
         private = [line_address(s, 0x600, 0x80 + t) for s in range(2) for t in range(2)]
-        for agent in env.ace + env.lite:
-            agent.backpressure(rng, busy=0.3)
-        env.mem.backpressure(rng, busy=0.3)
+        self.randomize(rng, port_busy=0.3, memory_busy=0.3, keep_on_share=0.5)
         for master in self.masters:
-            master.cache.policy = SnoopPolicy(keep_on_share=0.5, pass_dirty=0.5, clean_data=0.5)
-            master.wrap_fills = 0.5
-            random_delays(master, random.Random(rng.random()))
             master.write_ids = 1
         traffic = RandomTraffic(self, coherent, private, rng)
         tasks = [cocotb.start_soon(traffic.ace(master, 120)) for master in self.masters for _ in range(6)]

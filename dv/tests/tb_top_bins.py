@@ -92,6 +92,38 @@ class BinsTest(FlowTest):
                     f"{what}: no CR_ERROR naming M{owner.port}, log {entries}")
         self.lose_line(x)
 
+    async def break_word(self, z, what):
+        """Flip two bits of the filter word of z and let M1 load it, which counts one uncorrectable error."""
+        env = self.env
+        await env.quiesce()
+        before = await env.regs.read(REG_ECC_UNCORRECTABLE)
+        env.flip_filter_bits(z, [2, 10])
+        await self.masters[1].load(z)
+        await env.quiesce()
+        await self.expect_uncorrectable(before, what)
+
+    async def expect_uncorrectable(self, before, what):
+        """ECC_UNCORRECTABLE counted one more error since it read before, and the log holds its syndrome."""
+        after = await self.env.regs.read(REG_ECC_UNCORRECTABLE)
+        self.expect(after == before + 1, f"{what}: ECC_UNCORRECTABLE went from {before} to {after}")
+        entries = await self.take_syndromes({SYN_ECC_UNCORRECTABLE})
+        self.expect(any(e["code"] == SYN_ECC_UNCORRECTABLE for e in entries), f"{what}: log {entries}")
+
+    async def body(self):
+        """Run the test's round in each slice, after emptying the syndrome log."""
+        await self.env.regs.syndromes()
+        for slice_index in range(2):
+            await self.round(slice_index)
+
+    async def expect_no_way(self, z, what):
+        """A ReadShared miss of z from M3 finds no way to allocate, is answered SLVERR and logged."""
+        op = await self.masters[3].read(z, Txn.READ_SHARED)
+        self.expect(op.resp == RESP_SLVERR, f"{what}: M3 ReadShared miss RRESP {op.resp}, expected SLVERR")
+        entries = await self.take_syndromes({SYN_ALL_WAYS_POISONED})
+        logged = [(e["code"], e["port"], e["addr"]) for e in entries]
+        self.expect(logged == [(SYN_ALL_WAYS_POISONED, 3, z)],
+                    f"{what}: log {entries}, expected one ALL_WAYS_POISONED naming port 3 and 0x{z:x}")
+
     async def ace_no_snoop_write(self, master, x, data, strb=FULL_STRB):
         start = now()
         op = await master.write(x, Txn.WRITE_NO_SNOOP, data, strb=None if strb == FULL_STRB else strb)
@@ -275,11 +307,6 @@ class PoisonedLineBinsTest(BinsTest):
         entry = self.env.read_filter(x)
         return bool(entry and entry.poison)
 
-    async def body(self):
-        await self.env.regs.syndromes()
-        for slice_index in range(2):
-            await self.round(slice_index)
-
 
 @pyuvm.test()
 class CleanUniqueBinsTest(BinsTest):
@@ -379,15 +406,7 @@ class DegradedSetBinsTest(BinsTest):
         await m1.load(y)
         await m2.load(y)
         await m3.store(w, rng.randbytes(LINE_BYTES))
-        await env.quiesce()
-        before = await env.regs.read(REG_ECC_UNCORRECTABLE)
-        env.flip_filter_bits(z, [2, 10])
-        await m1.load(z)
-        await env.quiesce()
-        after = await env.regs.read(REG_ECC_UNCORRECTABLE)
-        self.expect(after == before + 1, f"{what}: ECC_UNCORRECTABLE went from {before} to {after}")
-        entries = await self.take_syndromes({SYN_ECC_UNCORRECTABLE})
-        self.expect(any(e["code"] == SYN_ECC_UNCORRECTABLE for e in entries), f"{what}: log {entries}")
+        await self.break_word(z, what)
         self.expect(m0.cache.state(z) == State.SD and m1.cache.state(z) == State.SC,
                     f"{what}: rebuilt z held M0 {m0.cache.state(z).value}, M1 {m1.cache.state(z).value}")
         self.expect_bin(no_snoop, "degraded set", what)
@@ -449,11 +468,6 @@ class DegradedSetBinsTest(BinsTest):
         self.expect(resp == RESP_OKAY and data == env.ref.value(y), f"{what}: port {lite.port} ReadOnce RRESP {resp}")
         await env.check_quiescent(lines)
         self.log(f"{what}: every request type done in the degraded set")
-
-    async def body(self):
-        await self.env.regs.syndromes()
-        for slice_index in range(2):
-            await self.round(slice_index)
 
 
 @pyuvm.test()
@@ -562,12 +576,7 @@ class AllWaysPoisonedTest(BinsTest):
                     f"{what}: not every line is poisoned in the filter")
 
         # Miss into the set, which finds no way to allocate
-        op = await m3.read(z, Txn.READ_SHARED)
-        self.expect(op.resp == RESP_SLVERR, f"{what}: M3 ReadShared miss RRESP {op.resp}, expected SLVERR")
-        entries = await self.take_syndromes({SYN_ALL_WAYS_POISONED})
-        logged = [(e["code"], e["port"], e["addr"]) for e in entries]
-        self.expect(logged == [(SYN_ALL_WAYS_POISONED, 3, z)],
-                    f"{what}: log {entries}, expected one ALL_WAYS_POISONED naming port 3 and 0x{z:x}")
+        await self.expect_no_way(z, what)
 
         # Clear one line with a WriteLineUnique, after which the miss takes that way
         payload = self.rng.randbytes(LINE_BYTES)
@@ -577,8 +586,3 @@ class AllWaysPoisonedTest(BinsTest):
         self.expect(loaded == env.ref.value(z), f"{what}: M3 load after the clear returned "
                     f"{'no line' if loaded is None else 'other data'}")
         self.log(f"{what}: sixteen poisoned ways, the miss answered SLVERR, then served after a clear")
-
-    async def body(self):
-        await self.env.regs.syndromes()
-        for slice_index in range(2):
-            await self.round(slice_index)

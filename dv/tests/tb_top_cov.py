@@ -155,20 +155,9 @@ class DegradedTest(BinsTest):
     """Common step: make a set degraded by a double-bit error in the word of a dirty line."""
 
     async def degrade(self, z, what):
-        env = self.env
-        m0, m1 = self.masters[0], self.masters[1]
-
         # Break the word of the line: its presence bit and a tag bit
-        await m0.store(z, self.rng.randbytes(LINE_BYTES))
-        await env.quiesce()
-        before = await env.regs.read(REG_ECC_UNCORRECTABLE)
-        env.flip_filter_bits(z, [2, 10])
-        await m1.load(z)
-        await env.quiesce()
-        after = await env.regs.read(REG_ECC_UNCORRECTABLE)
-        self.expect(after == before + 1, f"{what}: ECC_UNCORRECTABLE went from {before} to {after}")
-        entries = await self.take_syndromes({SYN_ECC_UNCORRECTABLE})
-        self.expect(any(e["code"] == SYN_ECC_UNCORRECTABLE for e in entries), f"{what}: log {entries}")
+        await self.masters[0].store(z, self.rng.randbytes(LINE_BYTES))
+        await self.break_word(z, what)
 
 
 @pyuvm.test()
@@ -216,11 +205,6 @@ class DegradedWriteBinsTest(DegradedTest):
                         f"{what}: port {lite.port} ReadOnce of 0x{x:x} RRESP {resp}")
         self.log(f"{what}: Evict, WriteEvict and WriteBack done in the degraded set")
 
-    async def body(self):
-        await self.env.regs.syndromes()
-        for slice_index in range(2):
-            await self.round(slice_index)
-
 
 @pyuvm.test()
 class DegradedMissRequesterTest(DegradedTest):
@@ -248,10 +232,7 @@ class DegradedMissRequesterTest(DegradedTest):
         op = await m0.maintain(u, Txn.CLEAN_SHARED)
         self.expect(op.resp == RESP_OKAY, f"{what}: RRESP {op.resp}")
         await env.quiesce()
-        after = await env.regs.read(REG_ECC_UNCORRECTABLE)
-        self.expect(after == before + 1, f"{what}: ECC_UNCORRECTABLE went from {before} to {after}")
-        entries = await self.take_syndromes({SYN_ECC_UNCORRECTABLE})
-        self.expect(any(e["code"] == SYN_ECC_UNCORRECTABLE for e in entries), f"{what}: log {entries}")
+        await self.expect_uncorrectable(before, what)
         self.expect(m0.cache.state(u) == State.UC, f"{what}: M0 holds {m0.cache.state(u).value} after it")
         await env.check_quiescent([u])
 
@@ -337,10 +318,5 @@ class DegradedAllPoisonedTest(BinsTest):
 
         # Miss into the degraded set, which finds no way to allocate
         self.expect_bin(z, "degraded set", what)
-        op = await m3.read(z, Txn.READ_SHARED)
-        self.expect(op.resp == RESP_SLVERR, f"{what}: M3 ReadShared miss RRESP {op.resp}, expected SLVERR")
-        entries = await self.take_syndromes({SYN_ALL_WAYS_POISONED})
-        logged = [(e["code"], e["port"], e["addr"]) for e in entries]
-        self.expect(logged == [(SYN_ALL_WAYS_POISONED, 3, z)],
-                    f"{what}: log {entries}, expected one ALL_WAYS_POISONED naming port 3 and 0x{z:x}")
+        await self.expect_no_way(z, what)
         self.log(f"{what}: degraded with every way poisoned, the miss answered SLVERR and logged")

@@ -23,7 +23,7 @@ from ace_defs import (  # noqa: E402
     line_address, line_of, set_of, slice_of,
 )
 from ref_model import FilterEntry, Version  # noqa: E402
-from tb_top import FULL_STRB, RandomTraffic, ZciTest, random_delays  # noqa: E402
+from tb_top import FULL_STRB, RandomTraffic, ZciTest  # noqa: E402
 from tb_top_more import filler, wait_until  # noqa: E402
 from zci_env import now  # noqa: E402
 
@@ -71,6 +71,14 @@ class FlowTest(ZciTest):
 
     def what(self, port):
         return f"M{port}" if port < 4 else f"port {port}"
+
+    def model_bytes(self, addr, length):
+        """Bytes from addr on that the reference model holds, across lines."""
+        data = b""
+        for key in range(line_of(addr), addr + length, LINE_BYTES):
+            data += self.env.ref.value(key)
+        offset = addr - line_of(addr)
+        return data[offset:offset + length]
 
     async def take_syndromes(self, allowed):
         """Pop the log and flag any code outside allowed."""
@@ -715,13 +723,6 @@ class NoSnoopBurstTest(FlowTest):
 
     timeout_us = 6000
 
-    def expected(self, addr, length):
-        data = b""
-        for key in range(line_of(addr), addr + length, LINE_BYTES):
-            data += self.env.ref.value(key)
-        offset = addr - line_of(addr)
-        return data[offset:offset + length]
-
     async def lite_round(self, lite, base, offset):
         env = self.env
         addr = base + offset
@@ -733,9 +734,9 @@ class NoSnoopBurstTest(FlowTest):
         third = cocotb.start_soon(lite.read(base + 0x440, 32, Txn.READ_NO_SNOOP, arid=6))
         for task, start, length in ((first, addr, 256), (second, base + 0x400, 64), (third, base + 0x440, 32)):
             resp, data, _, _ = await task
-            self.expect(resp == RESP_OKAY and data == self.expected(start, length),
+            self.expect(resp == RESP_OKAY and data == self.model_bytes(start, length),
                         f"{what}: read of {length} bytes at 0x{start:x} RRESP {resp}, data "
-                        f"{'correct' if data == self.expected(start, length) else 'wrong'}")
+                        f"{'correct' if data == self.model_bytes(start, length) else 'wrong'}")
 
         # Write 16 beats and check every line in memory
         payload = self.rng.randbytes(256)
@@ -758,9 +759,9 @@ class NoSnoopBurstTest(FlowTest):
         op = await master.read(base, Txn.READ_NO_SNOOP, length=15)
         got = op.data()
         data = bytes(got.get(base + index, 0) for index in range(256))
-        self.expect(op.resp == RESP_OKAY and len(op.beats) == 16 and data == self.expected(base, 256),
+        self.expect(op.resp == RESP_OKAY and len(op.beats) == 16 and data == self.model_bytes(base, 256),
                     f"{what}: ReadNoSnoop RRESP {op.resp}, {len(op.beats)} beats, data "
-                    f"{'correct' if data == self.expected(base, 256) else 'wrong'}")
+                    f"{'correct' if data == self.model_bytes(base, 256) else 'wrong'}")
         payload = self.rng.randbytes(256)
         start = now()
         op = await master.write(base, Txn.WRITE_NO_SNOOP, payload, length=15)
@@ -891,14 +892,7 @@ class FlowTraffic(RandomTraffic):
     """Random traffic of every carried type on a few shared lines."""
 
     async def ace(self, master, operations):
-        rng = random.Random(self.rng.random())
-        for _ in range(operations):
-            if self.stop:
-                return
-            if await self.mixed(master, rng):
-                continue
-            addr = rng.choice(self.coherent)
-            action = rng.random()
+        async for rng, addr, action in self.ace_steps(master, operations):
             if action < 0.3:
                 await master.load(addr, rng.choice([Txn.READ_SHARED, Txn.READ_CLEAN, Txn.READ_NOT_SHARED_DIRTY]))
                 self.count("load")
@@ -1027,19 +1021,13 @@ class RandomFlowBase(FlowTest):
     timeout_us = 12000
 
     def configure(self):
-        env = self.env
         rng = self.rng
         self.coherent = [line_address(s, 0x0A1 + t % 2, 0x70 + t) for s in range(2) for t in range(3)]
         self.private = [line_address(0, 0x0A8, 0xB0 + 2 * t) for t in range(3)]
-        for agent in env.ace + env.lite:
-            agent.backpressure(rng, busy=0.25)
-        env.mem.backpressure(rng, busy=0.2)
+        self.randomize(rng, port_busy=0.25, memory_busy=0.2, keep_on_share=0.6)
         for master in self.masters:
-            master.cache.policy = SnoopPolicy(keep_on_share=0.6, pass_dirty=0.5, clean_data=0.5)
-            master.wrap_fills = 0.5
             master.clean_unique = 0.6
             master.make_unique = 0.6
-            random_delays(master, random.Random(rng.random()))
 
     def report(self, traffic):
         self.log(f"random traffic done: {traffic.counts}")

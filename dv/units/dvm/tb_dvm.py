@@ -1,11 +1,16 @@
 """Unit testbench of the barrier and DVM unit against a Python model"""
 
 import random
+import sys
 from collections import deque
+from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[2] / "common"))
+from zci_packing import Packed, bit  # noqa: E402
 
 NUM_ACE = 4
 ALL_PORTS = (1 << NUM_ACE) - 1
@@ -29,34 +34,9 @@ COMPLETE_LIMIT = 12
 DRAIN_LIMIT = 20000
 
 
-class Packed:
-    """Packed struct with fields listed from the most significant."""
-
-    def __init__(self, *fields):
-        self.fields = fields
-        self.width = sum(w for _, w in fields)
-
-    def pack(self, **values):
-        word = 0
-        for name, width in self.fields:
-            word = (word << width) | (values.get(name, 0) & ((1 << width) - 1))
-        return word
-
-    def unpack(self, word):
-        values = {}
-        for name, width in reversed(self.fields):
-            values[name] = word & ((1 << width) - 1)
-            word >>= width
-        return values
-
-
 DVM_REQ = Packed(("addr", ADDR_W), ("addr2", ADDR_W), ("two_part", 1), ("prot", 3))
 DVM_SNP = Packed(("addr", ADDR_W), ("addr2", ADDR_W), ("two_part", 1), ("snoop", 4), ("targets", 4), ("prot", 3))
 FLT = Packed(("code", 5), ("port", 3), ("id", 8), ("addr", ADDR_W), ("chan", 3))
-
-
-def bit(value, index):
-    return (value >> index) & 1
 
 
 def ports_of(mask):
@@ -849,6 +829,16 @@ async def test_timer_pause(dut):
     bench.finish()
 
 
+def expect_model_timeout(bench, port, delay):
+    """Check that the model expects one timeout of the port, delay cycles after the last CR of the first Sync."""
+    sync = bench.syncs[0]
+    want = [w for w in bench.faults_expected if w["port"] == port]
+    if len(want) != 1 or want[0]["cycle"] != sync.t_cr + delay:
+        bench.fail(f"model timeout {want} does not fall at the last CR {sync.t_cr} + {delay}")
+        return None
+    return want[0]
+
+
 @cocotb.test()
 async def test_timer_pause_cap(dut):
     """A target that always waits on another port is still caught after DVM_TIMEOUT + SNOOP_TIMEOUT."""
@@ -859,11 +849,9 @@ async def test_timer_pause_cap(dut):
     bench.sync(1)
     await bench.drain(3000)
     sync = bench.syncs[0]
-    want = [w for w in bench.faults_expected if w["port"] == 2]
-    if len(want) != 1 or want[0]["cycle"] != sync.t_cr + 250:
-        bench.fail(f"model timeout {want} does not fall at the last CR {sync.t_cr} + 250")
-    else:
-        bench.log(f"DVM_TIMEOUT of port 2 seen at {want[0]['seen']}, last CR at {sync.t_cr}, "
+    timeout = expect_model_timeout(bench, 2, 250)
+    if timeout is not None:
+        bench.log(f"DVM_TIMEOUT of port 2 seen at {timeout['seen']}, last CR at {sync.t_cr}, "
                   f"bound {sync.t_cr + 250}")
     bench.finish()
 
@@ -898,10 +886,7 @@ async def test_timer_pause_zero(dut):
     await bench.start()
     bench.sync(0)
     await bench.drain(2000)
-    sync = bench.syncs[0]
-    want = [w for w in bench.faults_expected if w["port"] == 3]
-    if len(want) != 1 or want[0]["cycle"] != sync.t_cr + 80:
-        bench.fail(f"model timeout {want} does not fall at the last CR {sync.t_cr} + 80")
+    expect_model_timeout(bench, 3, 80)
     bench.finish()
 
 
