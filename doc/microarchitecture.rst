@@ -2513,8 +2513,9 @@ moved an eviction tracker or the hand-over tracker onto the line, and the line
 compare replays the lookup first. A filter
 cannot give an answer that exposes the copy, and the harness offers none. The
 lock term stays in the RTL as a guard, and ``a_victim_way_unlocked`` checks it
-in simulation. A registered decision broadcast or lock mask would change this
-argument, and the broken copy should then be run again.
+in simulation. The broken copy was run again after the lookup decision became
+registered, and ``hazard`` to 17 cycles, ``hazard_unbounded`` and ``retire``
+still pass on it.
 
 Dropping only the wait condition from the release did not fail within 14
 cycles, because the one tracker that can be done while it waits is a bypassing
