@@ -51,6 +51,7 @@ rtl/zci_trk_cam.sv
 rtl/zci_trk_cam_line.sv
 rtl/zci_trk_decide.sv
 rtl/zci_trk_entry.sv
+rtl/zci_trk_entry_queue.sv
 rtl/zci_trk_flt.sv
 rtl/zci_trk_issue.sv
 rtl/zci_trk_note.sv

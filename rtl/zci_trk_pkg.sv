@@ -10,6 +10,7 @@ package zci_trk_pkg;
   localparam int CMD_LKP = 0;
   localparam int CMD_VICTIM = 1;
   localparam int CMD_SNOOP = 2;
+
   /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [NUM_TRK-1:0] trk_vec_t;
@@ -181,6 +182,51 @@ package zci_trk_pkg;
     logic                   bydone_err;
     logic                   bydone_keep;
   } trk_state_t;
+
+  // Filter write queued by a tracker
+  typedef struct packed {
+    logic      need;
+    ace_mask_t presence;
+    logic      owner_unique;
+    logic      poison;
+    logic      touch;
+  } trk_upd_t;
+
+  // Queue steps and write-pending wait of one tracker as seen by the rest of its entry
+  typedef struct packed {
+    logic                   need_snp;
+    logic                   snp_busy;
+    logic                   need_rd;
+    logic                   rd_busy;
+    logic                   need_wr;
+    logic                   wr_busy;
+    logic                   need_upd;
+    logic                   upd_busy;
+    logic                   upd_alt;
+    ace_mask_t              upd_presence;
+    logic                   upd_owner_unique;
+    logic                   upd_poison;
+    logic                   upd_touch;
+    logic                   cpl_on_data;
+    logic                   cpl_at_last;
+    logic [RRESP_ACE_W-1:0] cpl_resp;
+    logic                   cpl_has_data;
+    logic                   b_acked;
+    logic                   ack_wait;
+    logic                   port_idle;
+    logic                   req_rd;
+    logic                   req_wr;
+    logic                   req_upd;
+    logic                   req_cpl;
+    ace_mask_t              wpend_wait;
+    ace_mask_t              cancel_hit;
+    logic                   wait_event;
+    logic                   wait_done;
+    logic                   wait_fail;
+    logic                   bydone;
+    logic                   bydone_err;
+    logic                   clr_pending;
+  } trk_queue_t;
 
   // Port bit of an ACE requester, zero for ACE-Lite
   function automatic ace_mask_t port_mask(port_t port);

@@ -39,6 +39,7 @@ prep -top zci_trk_formal
 ../../rtl/zci_trk_cam.sv
 ../../rtl/zci_trk_cam_line.sv
 ../../rtl/zci_trk_entry.sv
+../../rtl/zci_trk_entry_queue.sv
 ../../rtl/zci_trk_decide.sv
 ../../rtl/zci_trk_issue.sv
 ../../rtl/zci_trk_note.sv

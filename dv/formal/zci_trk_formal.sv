@@ -620,16 +620,16 @@ module zci_trk_formal
     assign pred[t] = u_trk.g_entry[t].u_entry.pred_r;
     assign lkp_busy[t] = u_trk.g_entry[t].u_entry.lkp_busy_r;
     assign lkp_pending[t] = u_trk.g_entry[t].u_entry.lkp_pending_r;
-    assign snp_busy[t] = u_trk.g_entry[t].u_entry.snp_busy_r;
-    assign rd_busy[t] = u_trk.g_entry[t].u_entry.rd_busy_r;
-    assign wr_busy[t] = u_trk.g_entry[t].u_entry.wr_busy_r;
-    assign upd_busy[t] = u_trk.g_entry[t].u_entry.upd_busy_r;
-    assign need_upd[t] = u_trk.g_entry[t].u_entry.need_upd_r;
-    assign upd_alt[t] = u_trk.g_entry[t].u_entry.upd_alt_r;
-    assign upd_poison[t] = u_trk.g_entry[t].u_entry.upd_poison_r;
-    assign need_snp[t] = u_trk.g_entry[t].u_entry.need_snp_r;
-    assign need_rd[t] = u_trk.g_entry[t].u_entry.need_rd_r;
-    assign need_wr[t] = u_trk.g_entry[t].u_entry.need_wr_r;
+    assign snp_busy[t] = u_trk.g_entry[t].u_entry.u_queue.snp_busy_r;
+    assign rd_busy[t] = u_trk.g_entry[t].u_entry.u_queue.rd_busy_r;
+    assign wr_busy[t] = u_trk.g_entry[t].u_entry.u_queue.wr_busy_r;
+    assign upd_busy[t] = u_trk.g_entry[t].u_entry.u_queue.upd_busy_r;
+    assign need_upd[t] = u_trk.g_entry[t].u_entry.u_queue.upd_r.need;
+    assign upd_alt[t] = u_trk.g_entry[t].u_entry.u_queue.upd_alt_r;
+    assign upd_poison[t] = u_trk.g_entry[t].u_entry.u_queue.upd_r.poison;
+    assign need_snp[t] = u_trk.g_entry[t].u_entry.u_queue.need_snp_r;
+    assign need_rd[t] = u_trk.g_entry[t].u_entry.u_queue.need_rd_r;
+    assign need_wr[t] = u_trk.g_entry[t].u_entry.u_queue.need_wr_r;
     assign io_open[t] = need_snp[t] || snp_busy[t] || need_rd[t] || rd_busy[t] || need_wr[t] ||
         wr_busy[t] || need_upd[t] || upd_busy[t];
     assign line[t] = u_trk.st[t].line;
@@ -980,14 +980,14 @@ module zci_trk_formal
   trk_vec_t stage_of;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_retire_state
-    assign wait_rdone[t] = u_trk.g_entry[t].u_entry.wait_rdone_r;
-    assign wait_bdone[t] = u_trk.g_entry[t].u_entry.wait_bdone_r;
-    assign wait_rack[t] = u_trk.g_entry[t].u_entry.wait_rack_r;
-    assign wait_wack[t] = u_trk.g_entry[t].u_entry.wait_wack_r;
-    assign wdata_open[t] = txn_has_wdata(u_trk.st[t].txn) && !u_trk.g_entry[t].u_entry.wdata_ok_r;
+    assign wait_rdone[t] = u_trk.g_entry[t].u_entry.u_queue.wait_rdone_r;
+    assign wait_bdone[t] = u_trk.g_entry[t].u_entry.u_queue.wait_bdone_r;
+    assign wait_rack[t] = u_trk.g_entry[t].u_entry.u_queue.wait_rack_r;
+    assign wait_wack[t] = u_trk.g_entry[t].u_entry.u_queue.wait_wack_r;
+    assign wdata_open[t] = txn_has_wdata(u_trk.st[t].txn) && !u_trk.g_entry[t].u_entry.u_queue.wdata_ok_r;
     assign done[t] = u_trk.g_entry[t].u_entry.done_r;
-    assign cpl_open[t] = u_trk.g_entry[t].u_entry.cpl_pending_r ||
-        u_trk.g_entry[t].u_entry.cpl_on_data_r;
+    assign cpl_open[t] = u_trk.g_entry[t].u_entry.u_queue.cpl_pending_r ||
+        u_trk.g_entry[t].u_entry.u_queue.cpl_on_data_r;
   end
 
   always_comb begin
