@@ -159,6 +159,7 @@ module zci_trk_entry
   logic                     lkp_dropped;
   logic                     io_busy;
   logic                     release_ok;
+  logic                     relookup;
   logic                     alloc_bypass;
   logic                     alloc_clears;
   logic                     evict_snoops;
@@ -182,6 +183,10 @@ module zci_trk_entry
   assign alloc_bypass = i_alloc_valid && i_alloc.bypass;
   assign evict_snoops = i_evict_valid && i_evict.targets != '0;
   assign alloc_done = alloc_bypass || (i_evict_valid && i_evict.targets == '0);
+
+  // An eviction whose write failed, in memory or in the write it waited on, looks its line up again
+  assign relookup = txn_r == TXN_BACK_INVAL &&
+      ((i_mem_b && i_mem_b_err) || (queue.wait_event && queue.wait_fail));
 
   // A WriteBack or WriteClean that bypasses is performed at once, so it clears the monitors
   assign alloc_clears = alloc_bypass && i_alloc.txn inside {TXN_WRITE_BACK, TXN_WRITE_CLEAN};
@@ -345,25 +350,17 @@ module zci_trk_entry
       done_nxt          = 1'b1;
     end
 
-    // Memory write response
-    if (i_mem_b) begin
-      if (!i_mem_b_err && lock_r && !queue.need_upd && !queue.upd_busy) lock_nxt = 1'b0;
-      if (i_mem_b_err && txn_r == TXN_BACK_INVAL) begin
-        lkp_pending_nxt = 1'b1;
-        avoid_nxt       = '0;
-      end
+    // Unlock after the memory write, or after the writes waited on, when no filter write follows
+    if (i_mem_b && !i_mem_b_err && lock_r && !queue.need_upd && !queue.upd_busy) lock_nxt = 1'b0;
+    if (queue.wait_event && !queue.wait_fail && queue.wait_done && lock_r && !queue.need_upd &&
+        !queue.need_wr && !queue.wr_busy) begin
+      lock_nxt = 1'b0;
     end
 
-    // Memory write of the tracker this one waits on
-    if (queue.wait_event) begin
-      if (queue.wait_fail && txn_r == TXN_BACK_INVAL) begin
-        lkp_pending_nxt = 1'b1;
-        avoid_nxt       = '0;
-      end
-      if (!queue.wait_fail && queue.wait_done && lock_r && !queue.need_upd && !queue.need_wr &&
-          !queue.wr_busy) begin
-        lock_nxt = 1'b0;
-      end
+    // Look the line up again after a failed eviction write
+    if (relookup) begin
+      lkp_pending_nxt = 1'b1;
+      avoid_nxt       = '0;
     end
 
     // Drop the lock when the last filter write lands, but not during a rebuild broadcast.
