@@ -47,13 +47,19 @@ rtl/zci_sf_plru.sv
 rtl/zci_sf_walk.sv
 rtl/zci_slot_table.sv
 rtl/zci_snp_chan.sv
+rtl/zci_trk_alloc.sv
 rtl/zci_trk_cam.sv
 rtl/zci_trk_cam_line.sv
+rtl/zci_trk_chain.sv
 rtl/zci_trk_decide.sv
 rtl/zci_trk_entry.sv
 rtl/zci_trk_entry_queue.sv
+rtl/zci_trk_events.sv
+rtl/zci_trk_fanout.sv
 rtl/zci_trk_flt.sv
 rtl/zci_trk_issue.sv
+rtl/zci_trk_lookup.sv
+rtl/zci_trk_mon.sv
 rtl/zci_trk_note.sv
 rtl/zci_trk_snoop.sv
 rtl/zci_wbuf.sv

@@ -11,6 +11,8 @@ package zci_trk_pkg;
   localparam int CMD_VICTIM = 1;
   localparam int CMD_SNOOP = 2;
 
+  // Entries that share one copy of a decision
+  localparam int CMD_GROUP_W = 4;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [NUM_TRK-1:0] trk_vec_t;
@@ -351,6 +353,16 @@ package zci_trk_pkg;
     logic [NUM_TRK-1:0] match;
     for (int i = 0; i < NUM_TRK; i++) match[i] = valid[i] && lines[i] == query;
     return match;
+  endfunction
+
+  // Tracker in one group of entries
+  function automatic logic in_group(trk_t trk, trk_t group);
+    return (trk >> CMD_GROUP_W) == group;
+  endfunction
+
+  // Copy of a decision for one group of entries, cleared outside that group
+  function automatic trk_cmd_t group_cmd(trk_cmd_t cmd, trk_t group);
+    return in_group(cmd.trk, group) ? cmd : '0;
   endfunction
 
   // Ways of one set locked by trackers, one OR tree per way

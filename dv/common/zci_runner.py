@@ -41,9 +41,9 @@ cocotb_tools.runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("ZCI_BUILD_JOBS
 
 
 TRK_MODULES = ["zci_pkg", "zci_trk_pkg", "zci_rr_pick", "zci_excl", "zci_trk_entry_queue", "zci_trk_entry",
-               "zci_trk_cam_line",
-               "zci_trk_cam", "zci_trk_decide",
-               "zci_trk_snoop", "zci_trk_issue", "zci_trk_note", "zci_trk_flt", "zci_trk"]
+               "zci_trk_cam_line", "zci_trk_cam", "zci_trk_alloc", "zci_trk_lookup", "zci_trk_decide",
+               "zci_trk_fanout", "zci_trk_mon", "zci_trk_snoop", "zci_trk_issue", "zci_trk_note",
+               "zci_trk_flt", "zci_trk_events", "zci_trk_chain", "zci_trk"]
 
 
 def trk_sources():

@@ -36,12 +36,18 @@ prep -top zci_trk_formal
 ../../rtl/zci_pkg.sv
 ../../rtl/zci_trk_pkg.sv
 ../../rtl/zci_trk.sv
+../../rtl/zci_trk_alloc.sv
 ../../rtl/zci_trk_cam.sv
 ../../rtl/zci_trk_cam_line.sv
+../../rtl/zci_trk_chain.sv
 ../../rtl/zci_trk_entry.sv
 ../../rtl/zci_trk_entry_queue.sv
+../../rtl/zci_trk_events.sv
 ../../rtl/zci_trk_decide.sv
+../../rtl/zci_trk_fanout.sv
 ../../rtl/zci_trk_issue.sv
+../../rtl/zci_trk_lookup.sv
+../../rtl/zci_trk_mon.sv
 ../../rtl/zci_trk_note.sv
 ../../rtl/zci_trk_snoop.sv
 ../../rtl/zci_trk_flt.sv

@@ -747,20 +747,20 @@ module zci_trk_formal
   trk_t [STAGES-1:0] stage_trk;
 
   assign stage_valid = {
-    u_trk.pick_r.valid,
-    u_trk.lkp_r.valid,
-    u_trk.a1_r.valid,
-    u_trk.a2_r.valid,
-    u_trk.a3_r.valid,
+    u_trk.u_lookup.pick_r.valid,
+    u_trk.u_lookup.lkp_r.valid,
+    u_trk.u_lookup.a1_r.valid,
+    u_trk.u_lookup.a2_r.valid,
+    u_trk.u_lookup.a3_r.valid,
     u_trk.u_decide.v1_r.valid,
     u_trk.u_decide.v2_r.valid
   };
   assign stage_trk = {
-    u_trk.pick_r.trk,
-    u_trk.lkp_r.trk,
-    u_trk.a1_r.trk,
-    u_trk.a2_r.trk,
-    u_trk.a3_r.trk,
+    u_trk.u_lookup.pick_r.trk,
+    u_trk.u_lookup.lkp_r.trk,
+    u_trk.u_lookup.a1_r.trk,
+    u_trk.u_lookup.a2_r.trk,
+    u_trk.u_lookup.a3_r.trk,
     u_trk.u_decide.v1_r.trk,
     u_trk.u_decide.v2_r.trk
   };
@@ -775,10 +775,10 @@ module zci_trk_formal
   logic     decision_snoop;
 
   always_comb begin
-    decision_valid = u_trk.lkp_cmd_valid_r != '0;
+    decision_valid = u_trk.u_fanout.lkp_cmd_valid_r != '0;
     decision = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      if (u_trk.lkp_cmd_valid_r[g]) decision = u_trk.lkp_cmd_r[g];
+      if (u_trk.u_fanout.lkp_cmd_valid_r[g]) decision = u_trk.u_fanout.lkp_cmd_r[g];
     end
     decision_snoop = decision_valid && decision.snoop && decision.snoop_direct;
   end
@@ -786,11 +786,11 @@ module zci_trk_formal
   always_comb begin
     if (rst_n && INVARIANTS) begin
       // Check that each lookup in flight belongs to a live tracker that waits for it
-      assert (stage_ok(u_trk.pick_r));
-      assert (stage_ok(u_trk.lkp_r));
-      assert (stage_ok(u_trk.a1_r));
-      assert (stage_ok(u_trk.a2_r));
-      assert (stage_ok(u_trk.a3_r));
+      assert (stage_ok(u_trk.u_lookup.pick_r));
+      assert (stage_ok(u_trk.u_lookup.lkp_r));
+      assert (stage_ok(u_trk.u_lookup.a1_r));
+      assert (stage_ok(u_trk.u_lookup.a2_r));
+      assert (stage_ok(u_trk.u_lookup.a3_r));
       assert (victim_stage_ok(u_trk.u_decide.v1_r));
       assert (victim_stage_ok(u_trk.u_decide.v2_r));
       for (int s = 0; s < STAGES; s++) begin
@@ -805,7 +805,7 @@ module zci_trk_formal
       // Check that a registered decision ends the lookup of a live tracker, which has no other
       // lookup in flight, and that only a miss held for its victim check sits in the first
       // victim stage
-      assert ($countones(u_trk.lkp_cmd_valid_r) <= 1);
+      assert ($countones(u_trk.u_fanout.lkp_cmd_valid_r) <= 1);
       assert (u_trk.u_decide.v1_r.valid == (decision_valid && decision.hold));
       if (decision_valid) begin
         assert (in_range(decision.trk) && u_trk.lkp_apply == pick(1'b1, decision.trk));
@@ -826,10 +826,10 @@ module zci_trk_formal
       end
 
       // Check the tracker counts behind the allocation checks
-      assert (int'(u_trk.free_cnt_r) == TRACKERS - $countones(valid));
-      assert (int'(u_trk.evict_cnt_r) == $countones(evict));
-      assert (int'(u_trk.mu_cnt_r) == $countones(mu));
-      for (int p = 0; p < NUM_PORTS; p++) assert (int'(u_trk.port_cnt_r[p]) == port_count(p));
+      assert (int'(u_trk.u_alloc.free_cnt_r) == TRACKERS - $countones(valid));
+      assert (int'(u_trk.u_alloc.evict_cnt_r) == $countones(evict));
+      assert (int'(u_trk.u_alloc.mu_cnt_r) == $countones(mu));
+      for (int p = 0; p < NUM_PORTS; p++) assert (int'(u_trk.u_alloc.port_cnt_r[p]) == port_count(p));
       assert (!i_alloc_valid || valid != '1);
 
       // Check that each queued request belongs to a live tracker that waits for it

@@ -757,7 +757,7 @@ class Harness:
         return (not self.queue and not self.inflight and not self.snp_results and not self.rbeats
                 and not self.mem_bs and not self.by_trk
                 and not any(queue for queues in self.port_events.values() for queue in queues)
-                and int(self.dut.free_cnt_r.value) == NUM_TRK)
+                and int(self.dut.u_alloc.free_cnt_r.value) == NUM_TRK)
 
     def preload(self, port_states, line, way=None, owner_unique=None, poison=0):
         """Give ports a line and enter it in the filter."""
@@ -851,7 +851,7 @@ async def start(dut, clock=True, **kwargs):
     await FallingEdge(dut.i_clk)
     await Timer(1, "ns")
     harness.sample_checks()
-    expect(harness, int(dut.free_cnt_r.value) == NUM_TRK, "trackers busy after reset")
+    expect(harness, int(dut.u_alloc.free_cnt_r.value) == NUM_TRK, "trackers busy after reset")
     harness.task = cocotb.start_soon(harness.run())
     return harness
 

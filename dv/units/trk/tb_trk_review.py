@@ -59,10 +59,10 @@ class Monitor:
         dut = self.dut
         valid = int(dut.valid_vec.value)
         busy = bin(valid).count("1")
-        free = int(dut.free_cnt_r.value)
-        evict = int(dut.evict_cnt_r.value)
-        mu = int(dut.mu_cnt_r.value)
-        ports = int(dut.port_cnt_r.value)
+        free = int(dut.u_alloc.free_cnt_r.value)
+        evict = int(dut.u_alloc.evict_cnt_r.value)
+        mu = int(dut.u_alloc.mu_cnt_r.value)
+        ports = int(dut.u_alloc.port_cnt_r.value)
         normal = [bits(ports, p, CNT_W) for p in range(NUM_PORTS)]
         if free != NUM_TRK - busy:
             self.error(f"free count {free} with {busy} trackers valid")
@@ -83,7 +83,7 @@ class Monitor:
             self.mu_allocs += 1
         if int(dut.i_alloc_valid.value) and free == 1:
             self.last_free_allocs += 1
-        if int(dut.lkp_cmd_valid_r.value):
+        if int(dut.u_fanout.lkp_cmd_valid_r.value):
             self.apply_cycles += 1
 
     # Check that the early-loaded eviction candidate is free and not allocated
