@@ -480,77 +480,59 @@ module zci_trk_decide
     o_victim_cmd_valid = v2_r.valid;
     o_victim_cmd = '0;
     o_victim_cmd.trk = v2_r.trk;
-    note_victim_nxt = '0;
+    o_victim_cmd.way = v2_r.way;
     if (!take) begin
       o_victim_cmd.replay = 1'b1;
       o_victim_cmd.avoid  = victim_clash;
-      o_victim_cmd.way    = v2_r.way;
-    end else if (handover) begin
-      // Write the poisoned line over the victim and carry on as the victim's eviction tracker
-      o_victim_cmd.lkp_done         = 1'b1;
-      o_victim_cmd.lock             = 1'b1;
-      o_victim_cmd.way              = v2_r.way;
-      o_victim_cmd.upd              = 1'b1;
-      o_victim_cmd.poison           = 1'b1;
-      o_victim_cmd.handover         = 1'b1;
-      o_victim_cmd.line             = v2_line;
-      o_victim_cmd.snoop            = v2_r.victim.presence != '0;
-      o_victim_cmd.snoop_type       = SNP_CLEAN_INVALID;
-      o_victim_cmd.targets          = v2_r.victim.presence;
-      o_victim_cmd.hit_presence     = v2_r.victim.presence;
-      o_victim_cmd.hit_owner_unique = v2_r.victim.owner_unique;
-      o_victim_cmd.done             = v2_r.victim.presence == '0;
-      note_victim_nxt.valid         = 1'b1;
-      note_victim_nxt.set           = set;
-      note_victim_nxt.way           = v2_r.way;
-    end else if (v2_r.rebuild) begin
-      // Clear the victim from the way at once and broadcast, and let the answers decide the entry
-      o_victim_cmd.lkp_done         = 1'b1;
-      o_victim_cmd.lock             = 1'b1;
-      o_victim_cmd.way              = v2_r.way;
-      o_victim_cmd.upd              = 1'b1;
-      o_victim_cmd.touch            = 1'b1;
-      o_victim_cmd.snoop            = 1'b1;
-      o_victim_cmd.snoop_type       = txn_snoop(v2_r.txn, v2_r.excl);
-      o_victim_cmd.targets          = ~port_mask(v2_r.port);
-      o_victim_cmd.hit_presence     = ~port_mask(v2_r.port);
-      o_victim_cmd.hit_owner_unique = 1'b1;
-      o_victim_cmd.hit_poison       = v2_r.lost_poison;
-      o_victim_cmd.rebuild          = 1'b1;
-      o_victim_cmd.exokay           = v2_r.excl;
-      note_victim_nxt.valid         = 1'b1;
-      note_victim_nxt.set           = set;
-      note_victim_nxt.way           = v2_r.way;
-    end else if (txn_is_dataless(v2_r.txn)) begin
-      o_victim_cmd.lkp_done     = 1'b1;
-      o_victim_cmd.lock         = 1'b1;
-      o_victim_cmd.way          = v2_r.way;
-      o_victim_cmd.upd          = 1'b1;
-      o_victim_cmd.presence     = port_mask(v2_r.port);
-      o_victim_cmd.owner_unique = 1'b1;
-      o_victim_cmd.touch        = 1'b1;
-      o_victim_cmd.cpl          = 1'b1;
-      o_victim_cmd.resp         = {2'b00, RESP_OKAY};
-      o_victim_cmd.done         = 1'b1;
-      note_victim_nxt.valid     = 1'b1;
-      note_victim_nxt.set       = set;
-      note_victim_nxt.way       = v2_r.way;
     end else begin
-      o_victim_cmd.lkp_done     = 1'b1;
-      o_victim_cmd.lock         = 1'b1;
-      o_victim_cmd.way          = v2_r.way;
-      o_victim_cmd.upd          = 1'b1;
-      o_victim_cmd.presence     = port_mask(v2_r.port);
-      o_victim_cmd.owner_unique = 1'b1;
-      o_victim_cmd.touch        = 1'b1;
-      o_victim_cmd.mem_rd       = 1'b1;
-      o_victim_cmd.cpl_on_data  = 1'b1;
-      o_victim_cmd.has_data     = 1'b1;
-      o_victim_cmd.resp         = {2'b00, RESP_OKAY};
-      o_victim_cmd.done         = 1'b1;
-      note_victim_nxt.valid     = 1'b1;
-      note_victim_nxt.set       = set;
-      note_victim_nxt.way       = v2_r.way;
+      o_victim_cmd.lkp_done = 1'b1;
+      o_victim_cmd.lock     = 1'b1;
+      o_victim_cmd.upd      = 1'b1;
+      if (handover) begin
+        // Write the poisoned line over the victim and carry on as the victim's eviction tracker
+        o_victim_cmd.poison           = 1'b1;
+        o_victim_cmd.handover         = 1'b1;
+        o_victim_cmd.line             = v2_line;
+        o_victim_cmd.snoop            = v2_r.victim.presence != '0;
+        o_victim_cmd.snoop_type       = SNP_CLEAN_INVALID;
+        o_victim_cmd.targets          = v2_r.victim.presence;
+        o_victim_cmd.hit_presence     = v2_r.victim.presence;
+        o_victim_cmd.hit_owner_unique = v2_r.victim.owner_unique;
+        o_victim_cmd.done             = v2_r.victim.presence == '0;
+      end else if (v2_r.rebuild) begin
+        // Clear the victim from the way at once and broadcast, and let the answers decide the entry
+        o_victim_cmd.touch            = 1'b1;
+        o_victim_cmd.snoop            = 1'b1;
+        o_victim_cmd.snoop_type       = txn_snoop(v2_r.txn, v2_r.excl);
+        o_victim_cmd.targets          = ~port_mask(v2_r.port);
+        o_victim_cmd.hit_presence     = ~port_mask(v2_r.port);
+        o_victim_cmd.hit_owner_unique = 1'b1;
+        o_victim_cmd.hit_poison       = v2_r.lost_poison;
+        o_victim_cmd.rebuild          = 1'b1;
+        o_victim_cmd.exokay           = v2_r.excl;
+      end else begin
+        // Install the requester as the only holder, completing at once or on the memory data
+        o_victim_cmd.presence     = port_mask(v2_r.port);
+        o_victim_cmd.owner_unique = 1'b1;
+        o_victim_cmd.touch        = 1'b1;
+        o_victim_cmd.resp         = {2'b00, RESP_OKAY};
+        o_victim_cmd.done         = 1'b1;
+        if (txn_is_dataless(v2_r.txn)) begin
+          o_victim_cmd.cpl = 1'b1;
+        end else begin
+          o_victim_cmd.mem_rd      = 1'b1;
+          o_victim_cmd.cpl_on_data = 1'b1;
+          o_victim_cmd.has_data    = 1'b1;
+        end
+      end
+    end
+
+    // Note the way that a taken victim locks
+    note_victim_nxt = '0;
+    if (take) begin
+      note_victim_nxt.valid = 1'b1;
+      note_victim_nxt.set   = set;
+      note_victim_nxt.way   = v2_r.way;
     end
 
     o_evict              = '0;
