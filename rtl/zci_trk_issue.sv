@@ -225,36 +225,35 @@ module zci_trk_issue
     end
   end
 
-  // Memory reads
+  // Memory request for the line of one tracker
+  function automatic mem_req_t mem_req(trk_t trk, line_addr_t line, logic [PROT_W-1:0] prot);
+    mem_req_t result;
+    result.trk  = trk;
+    result.line = line;
+    result.prot = prot;
+    return result;
+  endfunction
+
+  // Memory reads and writes
   always_comb begin
-    trk_t index;
-    index        = trk_index(pick_rd);
+    trk_t rd_index;
+    trk_t wr_index;
+    rd_index     = trk_index(pick_rd);
+    wr_index     = trk_index(pick_wr);
     rd_valid_nxt = rd_valid_r && !i_mem_rd_ready;
     rd_nxt       = rd_r;
-    if (rd_load && |pick_rd) begin
-      rd_valid_nxt = 1'b1;
-      rd_nxt.trk   = index;
-      rd_nxt.line  = i_state[index].line;
-      rd_nxt.prot  = i_state[index].prot;
-    end else if (i_lkp_cmd_valid && i_lkp_cmd.mem_rd_direct) begin
-      rd_valid_nxt = 1'b1;
-      rd_nxt.trk   = i_lkp.trk;
-      rd_nxt.line  = i_lkp.line;
-      rd_nxt.prot  = i_state[i_lkp.trk].prot;
-    end
-  end
-
-  // Memory writes
-  always_comb begin
-    trk_t index;
-    index        = trk_index(pick_wr);
     wr_valid_nxt = wr_valid_r && !i_mem_wr_ready;
     wr_nxt       = wr_r;
+    if (rd_load && |pick_rd) begin
+      rd_valid_nxt = 1'b1;
+      rd_nxt       = mem_req(rd_index, i_state[rd_index].line, i_state[rd_index].prot);
+    end else if (i_lkp_cmd_valid && i_lkp_cmd.mem_rd_direct) begin
+      rd_valid_nxt = 1'b1;
+      rd_nxt       = mem_req(i_lkp.trk, i_lkp.line, i_state[i_lkp.trk].prot);
+    end
     if (wr_load && |pick_wr) begin
       wr_valid_nxt = 1'b1;
-      wr_nxt.trk   = index;
-      wr_nxt.line  = i_state[index].line;
-      wr_nxt.prot  = i_state[index].prot;
+      wr_nxt       = mem_req(wr_index, i_state[wr_index].line, i_state[wr_index].prot);
     end
   end
 
