@@ -78,13 +78,47 @@ Units
      - RAM wrappers with a behavioral model in simulation and the ASAP7 macros
        in synthesis
 
-The tracker is split into ``zci_trk_entry`` (the state of one tracker, 64
-instances), ``zci_trk_cam`` (the line searches and the free-tracker picks),
-``zci_trk_decide`` (lookup decisions and the victim compare),
-``zci_trk_snoop`` (snoop results and the write-pending bypass),
-``zci_trk_issue`` (request queues towards the other units),
-``zci_trk_note`` (read-data notices) and ``zci_trk_flt`` (fault events), and
-it holds the slice's exclusive monitors in ``zci_excl``.
+The tracker ``zci_trk`` connects the parts listed below. It keeps the
+per-tracker request masks and the tracker-wide assertions itself.
+
+.. list-table:: Tracker parts
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - zci_trk_entry
+     - the state of one tracker (64 instances), with its request fields, line
+       chain, lookup flow and way lock
+   * - zci_trk_entry_queue
+     - inside each entry, the snoop, memory read, memory write, filter update
+       and completion steps, the port handshakes that follow the completion,
+       and the write-pending wait
+   * - zci_trk_cam
+     - the line searches and the free-tracker picks
+   * - zci_trk_alloc
+     - the allocation request for each entry, the tracker counts by class, the
+       allocation checks for the arbiter and the eviction room
+   * - zci_trk_lookup
+     - the lookup pick and the lookup's stages along the filter pipeline
+   * - zci_trk_decide
+     - lookup decisions and the victim compare
+   * - zci_trk_fanout
+     - the registered lookup decision and the victim and snoop result
+       decisions, one copy for each group of 16 entries
+   * - zci_trk_snoop
+     - snoop results and the write-pending bypass
+   * - zci_trk_issue
+     - request queues towards the other units
+   * - zci_trk_mon
+     - the slice's exclusive monitors (``zci_excl``) with their set and clear
+       registers and the clear pick of bypassing writes
+   * - zci_trk_events
+     - the tracker of each event from the other units, the write-backs
+       released ahead of a snoop, the requesters waiting for snoops, and the
+       fault events (``zci_trk_flt``) and read-data notices (``zci_trk_note``)
+   * - zci_trk_chain
+     - the line chain and way lock assertions, in simulation and the proofs
+       only
 
 The snoop engine keeps the request table, the launch pick, the results and the
 open DVM snoop in ``zci_snp``. Each ACE port's AC register, CR and CD
@@ -1529,7 +1563,7 @@ always written before the pulse can arrive.
 Exclusive monitors
 ~~~~~~~~~~~~~~~~~~
 
-Each slice has one ``zci_excl`` inside ``zci_trk`` with four monitors for each
+Each slice has one ``zci_excl`` inside ``zci_trk_mon`` with four monitors for each
 of the eight ports (valid, ID, line). An exclusive read sets a monitor of its
 port: the one with the same ID and line if there is one, else the lowest free
 one, else the one of the port that was set longest ago. Each monitor carries a
@@ -1584,7 +1618,7 @@ of its line for the types listed in the interface specification, section
 its bypass starts. That clear goes to the second clear port, where a round-robin
 pick takes one waiting clear in every cycle, so a clear waits at most 63 cycles
 and decision clears never hold it. The tracker waiting for the write does not
-see it end before then, and an assertion in ``zci_trk`` checks the bound.
+see it end before then, and an assertion in ``zci_trk_mon`` checks the bound.
 The pick loads the clear port's register directly and is registered as the
 grant, which reaches the tracker one cycle later. In that cycle the tracker
 still requests, so the pick leaves out the tracker under grant, and the clear
@@ -2169,13 +2203,13 @@ counts for the victim property only while the tracker holds it. The harness
 also asserts the invariants of the unbounded proof, and ``INVARIANTS`` turns
 them off in the bounded tasks to keep those runs short.
 
-The same chain, victim and lock properties are concurrent assertions at the end
-of ``zci_trk`` (``a_one_owner``, ``a_waits_behind_holder``,
-``a_release_at_head``, ``a_link_youngest``, ``a_victim_untracked_line``,
-``a_victim_way_unlocked``, ``a_victim_not_allocated`` and
-``a_one_lock_per_way``), so every unit and top-level test checks them at the
-full size. In simulation the retirement counter is ``a_retire_bound`` with a
-limit of 100,000 cycles.
+The same chain, victim and lock properties are concurrent assertions in
+``zci_trk_chain``, which ``zci_trk`` instantiates at its end (``a_one_owner``,
+``a_waits_behind_holder``, ``a_release_at_head``, ``a_link_youngest``,
+``a_victim_untracked_line``, ``a_victim_way_unlocked``,
+``a_victim_not_allocated`` and ``a_one_lock_per_way``), so every unit and
+top-level test checks them at the full size. In simulation the retirement
+counter is ``a_retire_bound`` of ``zci_trk``, with a limit of 100,000 cycles.
 
 Harness
 ~~~~~~~
@@ -2411,8 +2445,9 @@ harness holds as assertions, so the same run proves them. A run of the
        and an update of an eviction tracker is poisoned.
 
 Only the lookup and decision groups name pipeline stages (``pick_r``,
-``lkp_r``, ``a1_r`` to ``a3_r``, the two victim stages and the registered
-decision ``lkp_cmd_valid_r`` and ``lkp_cmd_r``). The registered locks, the
+``lkp_r``, ``a1_r`` to ``a3_r`` of ``zci_trk_lookup``, the two victim stages
+and the registered decision ``lkp_cmd_valid_r`` and ``lkp_cmd_r`` of
+``zci_trk_fanout``). The registered locks, the
 lock notes and the registered victim compare have no invariant of their own.
 The depth of 8 spans the lookup from the filter request to the victim take, so
 the induction sees them computed from states that meet the invariants. If a
