@@ -133,7 +133,7 @@ each row is the one that measured it.
 | Wait of a low-QoS request under high-QoS saturation (`test_qos`) | at most QOS_AGE + 15 cycles at the arbiter | 64 cycles over the idle latency with QOS_AGE = 64, and shares of 0.143, 0.286 and 0.572 for weights 1, 2 and 4 | `test` |
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
-| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 69 rows, at least three on every unit; on this release the 28 rows of `zci_ace_port`, `zci_regs`, `zci_lite_port` and `zci_trk`, whose RTL changed, were run: 27 killed and M07 proved equivalent with eqy, as the table says (`mutants MUTANT_ARGS="--units zci_ace_port zci_regs zci_lite_port zci_trk"`); M14 and M22, whose lines moved to `zci_port_wr_slots.sv` and `zci_port_wr_resp.sv` when the write channel was split, were run again at their new lines and killed (`dv/mutants/run.py --only`); the 13 rows of `zci_snp` and `zci_regs`, whose lines moved when those files were split, were run again at their new lines, and 12 were killed and M19 survived as its waiver says (`dv/mutants/run.py --only`); M52 and M70 of `zci_lite_port`, whose lines were rewritten when the port took its AR and AW into input registers, were drawn again on the new lines, and they and M53 were run and killed (`dv/mutants/run.py --only`); M06, whose line changed when the lookup decision was registered, was pointed at its new line; the rows of the other units were not run again; the previous release gave 65 killed, 3 proved equivalent with eqy and 1 waived survivor (M19) | `mutants` |
+| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 69 rows, at least three on every unit; on this release the 28 rows of `zci_ace_port`, `zci_regs`, `zci_lite_port` and `zci_trk`, whose RTL changed, were run: 27 killed and M07 proved equivalent with eqy, as the table says (`mutants MUTANT_ARGS="--units zci_ace_port zci_regs zci_lite_port zci_trk"`); M14 and M22, whose lines moved to `zci_port_wr_slots.sv` and `zci_port_wr_resp.sv` when the write channel was split, were run again at their new lines and killed (`dv/mutants/run.py --only`); the 13 rows of `zci_snp` and `zci_regs`, whose lines moved when those files were split, were run again at their new lines, and 12 were killed and M19 survived as its waiver says (`dv/mutants/run.py --only`); M52 and M70 of `zci_lite_port`, whose lines were rewritten when the port took its AR and AW into input registers, were drawn again on the new lines, and they and M53 were run and killed (`dv/mutants/run.py --only`); M06, whose line changed when the lookup decision was registered, was pointed at its new line; M02, M06, M12, M15 and M30, whose lines moved when the tracker files were split, were pointed at their new lines and run again there, and all five were killed (`dv/mutants/run.py --only`); the rows of the other units were not run again; the previous release gave 65 killed, 3 proved equivalent with eqy and 1 waived survivor (M19) | `mutants` |
 | Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way) | proved | proved unbounded by k-induction to depth 8 at 4 trackers and 2 lines, with the chain, lookup, registered-decision and filter-model invariants proved in the same run, but without write-pending answers and cancelled writes. Bounded to depth 14 at 8 trackers and 4 lines with every answer. See the known issues | `prove` |
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded, because the k-induction task `retire_unbounded` (depth 28) passes its base case and fails its induction step, so it is not in the default task list. See the known issues | `prove` |
 | Line and branch coverage of every unit | 90% of each | 13 of 14 units: the others at 98.9% of lines and 97.8% of branches or more, and `zci_sf` at 90.9% of lines and 87.5% of branches, short by the constant ECC functions that Verilator counts but never runs; `zci_top`, `zci_lite_port` and `zci_trk_cam_line` hold no line or branch point. Measured by the `.ci/run` of this release on the RTL before the ACE-Lite input registers and the tracker's decision copies, in 1,607 s on eight workers: 212 tests, 210 passed, `test_late_snoop` was the expected failure, and the port read unit test failed because its testbench did not drive the new fault queue room inputs of the port read unit, which was corrected after that run. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
@@ -316,4 +316,4 @@ A test named here is run by `make test` and reported as an expected failure.
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
 | CI time | the one `.ci/run` of this release ran on a clean clone with an empty HOME while other test runs shared the machine (load 7 to 13 on eight cores), on the RTL before the ACE-Lite input registers and the tracker's decision copies. It took 106 s for `make model`, 277 s for `make prove` and 1,607 s for `make coverage`, in which the port read unit test failed for the testbench fault corrected afterwards, and it was still in `make mutants` when this release was handed over. In that run M06 was reported as line gone, because the lookup decision register had changed its line; the row was pointed at the new line afterwards. Lint, elaboration, `make prove` (296 s), the tracker, port and read unit tests, three stress tests and the top-level latency, throughput, containment and fault tests were run again on the final RTL and passed, and M06 was killed at its new line. The half-hour aim is not met: lint, elaboration, model and prove take about 15 minutes together and coverage about 27 |
-| File size | `zci_trk.sv` (1,269 lines), `zci_trk_entry.sv` (917), `zci_top.sv` (905) and `zci_sf.sv` (655), counted with declarations, comments and assertions, are past the 600-line split guideline, and `zci_regs.sv` (601) is at it. `zci_top.sv` holds no logic, only the unit instances and their wiring |
+| File size | `zci_top.sv` (905 lines), `zci_trk.sv` (720) and `zci_sf.sv` (655), counted with declarations, comments and assertions, are past the 600-line split guideline, and `zci_regs.sv` (601) is at it. `zci_top.sv` holds no logic, only the unit instances and their wiring. In `zci_trk.sv` the port list and the instances of the tracker's eleven parts take 464 lines, and the rest are the signals between them, the per-tracker request masks and the tracker-wide assertions. The parts are 595 lines (`zci_trk_decide.sv`) or fewer |
