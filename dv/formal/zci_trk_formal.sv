@@ -620,16 +620,16 @@ module zci_trk_formal
     assign pred[t] = u_trk.g_entry[t].u_entry.pred_r;
     assign lkp_busy[t] = u_trk.g_entry[t].u_entry.lkp_busy_r;
     assign lkp_pending[t] = u_trk.g_entry[t].u_entry.lkp_pending_r;
-    assign snp_busy[t] = u_trk.g_entry[t].u_entry.snp_busy_r;
-    assign rd_busy[t] = u_trk.g_entry[t].u_entry.rd_busy_r;
-    assign wr_busy[t] = u_trk.g_entry[t].u_entry.wr_busy_r;
-    assign upd_busy[t] = u_trk.g_entry[t].u_entry.upd_busy_r;
-    assign need_upd[t] = u_trk.g_entry[t].u_entry.need_upd_r;
-    assign upd_alt[t] = u_trk.g_entry[t].u_entry.upd_alt_r;
-    assign upd_poison[t] = u_trk.g_entry[t].u_entry.upd_poison_r;
-    assign need_snp[t] = u_trk.g_entry[t].u_entry.need_snp_r;
-    assign need_rd[t] = u_trk.g_entry[t].u_entry.need_rd_r;
-    assign need_wr[t] = u_trk.g_entry[t].u_entry.need_wr_r;
+    assign snp_busy[t] = u_trk.g_entry[t].u_entry.u_queue.snp_busy_r;
+    assign rd_busy[t] = u_trk.g_entry[t].u_entry.u_queue.rd_busy_r;
+    assign wr_busy[t] = u_trk.g_entry[t].u_entry.u_queue.wr_busy_r;
+    assign upd_busy[t] = u_trk.g_entry[t].u_entry.u_queue.upd_busy_r;
+    assign need_upd[t] = u_trk.g_entry[t].u_entry.u_queue.upd_r.need;
+    assign upd_alt[t] = u_trk.g_entry[t].u_entry.u_queue.upd_alt_r;
+    assign upd_poison[t] = u_trk.g_entry[t].u_entry.u_queue.upd_r.poison;
+    assign need_snp[t] = u_trk.g_entry[t].u_entry.u_queue.need_snp_r;
+    assign need_rd[t] = u_trk.g_entry[t].u_entry.u_queue.need_rd_r;
+    assign need_wr[t] = u_trk.g_entry[t].u_entry.u_queue.need_wr_r;
     assign io_open[t] = need_snp[t] || snp_busy[t] || need_rd[t] || rd_busy[t] || need_wr[t] ||
         wr_busy[t] || need_upd[t] || upd_busy[t];
     assign line[t] = u_trk.st[t].line;
@@ -747,20 +747,20 @@ module zci_trk_formal
   trk_t [STAGES-1:0] stage_trk;
 
   assign stage_valid = {
-    u_trk.pick_r.valid,
-    u_trk.lkp_r.valid,
-    u_trk.a1_r.valid,
-    u_trk.a2_r.valid,
-    u_trk.a3_r.valid,
+    u_trk.u_lookup.pick_r.valid,
+    u_trk.u_lookup.lkp_r.valid,
+    u_trk.u_lookup.a1_r.valid,
+    u_trk.u_lookup.a2_r.valid,
+    u_trk.u_lookup.a3_r.valid,
     u_trk.u_decide.v1_r.valid,
     u_trk.u_decide.v2_r.valid
   };
   assign stage_trk = {
-    u_trk.pick_r.trk,
-    u_trk.lkp_r.trk,
-    u_trk.a1_r.trk,
-    u_trk.a2_r.trk,
-    u_trk.a3_r.trk,
+    u_trk.u_lookup.pick_r.trk,
+    u_trk.u_lookup.lkp_r.trk,
+    u_trk.u_lookup.a1_r.trk,
+    u_trk.u_lookup.a2_r.trk,
+    u_trk.u_lookup.a3_r.trk,
     u_trk.u_decide.v1_r.trk,
     u_trk.u_decide.v2_r.trk
   };
@@ -775,10 +775,10 @@ module zci_trk_formal
   logic     decision_snoop;
 
   always_comb begin
-    decision_valid = u_trk.lkp_cmd_valid_r != '0;
+    decision_valid = u_trk.u_fanout.lkp_cmd_valid_r != '0;
     decision = '0;
     for (int g = 0; g < GROUPS; g++) begin
-      if (u_trk.lkp_cmd_valid_r[g]) decision = u_trk.lkp_cmd_r[g];
+      if (u_trk.u_fanout.lkp_cmd_valid_r[g]) decision = u_trk.u_fanout.lkp_cmd_r[g];
     end
     decision_snoop = decision_valid && decision.snoop && decision.snoop_direct;
   end
@@ -786,11 +786,11 @@ module zci_trk_formal
   always_comb begin
     if (rst_n && INVARIANTS) begin
       // Check that each lookup in flight belongs to a live tracker that waits for it
-      assert (stage_ok(u_trk.pick_r));
-      assert (stage_ok(u_trk.lkp_r));
-      assert (stage_ok(u_trk.a1_r));
-      assert (stage_ok(u_trk.a2_r));
-      assert (stage_ok(u_trk.a3_r));
+      assert (stage_ok(u_trk.u_lookup.pick_r));
+      assert (stage_ok(u_trk.u_lookup.lkp_r));
+      assert (stage_ok(u_trk.u_lookup.a1_r));
+      assert (stage_ok(u_trk.u_lookup.a2_r));
+      assert (stage_ok(u_trk.u_lookup.a3_r));
       assert (victim_stage_ok(u_trk.u_decide.v1_r));
       assert (victim_stage_ok(u_trk.u_decide.v2_r));
       for (int s = 0; s < STAGES; s++) begin
@@ -805,7 +805,7 @@ module zci_trk_formal
       // Check that a registered decision ends the lookup of a live tracker, which has no other
       // lookup in flight, and that only a miss held for its victim check sits in the first
       // victim stage
-      assert ($countones(u_trk.lkp_cmd_valid_r) <= 1);
+      assert ($countones(u_trk.u_fanout.lkp_cmd_valid_r) <= 1);
       assert (u_trk.u_decide.v1_r.valid == (decision_valid && decision.hold));
       if (decision_valid) begin
         assert (in_range(decision.trk) && u_trk.lkp_apply == pick(1'b1, decision.trk));
@@ -826,10 +826,10 @@ module zci_trk_formal
       end
 
       // Check the tracker counts behind the allocation checks
-      assert (int'(u_trk.free_cnt_r) == TRACKERS - $countones(valid));
-      assert (int'(u_trk.evict_cnt_r) == $countones(evict));
-      assert (int'(u_trk.mu_cnt_r) == $countones(mu));
-      for (int p = 0; p < NUM_PORTS; p++) assert (int'(u_trk.port_cnt_r[p]) == port_count(p));
+      assert (int'(u_trk.u_alloc.free_cnt_r) == TRACKERS - $countones(valid));
+      assert (int'(u_trk.u_alloc.evict_cnt_r) == $countones(evict));
+      assert (int'(u_trk.u_alloc.mu_cnt_r) == $countones(mu));
+      for (int p = 0; p < NUM_PORTS; p++) assert (int'(u_trk.u_alloc.port_cnt_r[p]) == port_count(p));
       assert (!i_alloc_valid || valid != '1);
 
       // Check that each queued request belongs to a live tracker that waits for it
@@ -980,14 +980,14 @@ module zci_trk_formal
   trk_vec_t stage_of;
 
   for (genvar t = 0; t < TRACKERS; t++) begin : g_retire_state
-    assign wait_rdone[t] = u_trk.g_entry[t].u_entry.wait_rdone_r;
-    assign wait_bdone[t] = u_trk.g_entry[t].u_entry.wait_bdone_r;
-    assign wait_rack[t] = u_trk.g_entry[t].u_entry.wait_rack_r;
-    assign wait_wack[t] = u_trk.g_entry[t].u_entry.wait_wack_r;
-    assign wdata_open[t] = txn_has_wdata(u_trk.st[t].txn) && !u_trk.g_entry[t].u_entry.wdata_ok_r;
+    assign wait_rdone[t] = u_trk.g_entry[t].u_entry.u_queue.wait_rdone_r;
+    assign wait_bdone[t] = u_trk.g_entry[t].u_entry.u_queue.wait_bdone_r;
+    assign wait_rack[t] = u_trk.g_entry[t].u_entry.u_queue.wait_rack_r;
+    assign wait_wack[t] = u_trk.g_entry[t].u_entry.u_queue.wait_wack_r;
+    assign wdata_open[t] = txn_has_wdata(u_trk.st[t].txn) && !u_trk.g_entry[t].u_entry.u_queue.wdata_ok_r;
     assign done[t] = u_trk.g_entry[t].u_entry.done_r;
-    assign cpl_open[t] = u_trk.g_entry[t].u_entry.cpl_pending_r ||
-        u_trk.g_entry[t].u_entry.cpl_on_data_r;
+    assign cpl_open[t] = u_trk.g_entry[t].u_entry.u_queue.cpl_pending_r ||
+        u_trk.g_entry[t].u_entry.u_queue.cpl_on_data_r;
   end
 
   always_comb begin
