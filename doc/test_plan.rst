@@ -1167,7 +1167,7 @@ by a test.
        WriteNoSnoop that clears a poisoned entry still naming holders
      - races and fault combinations that the tests do not produce, no test
        yet
-   * - ``zci_trk_entry`` clear of the alternate chain tail, a replay that
+   * - ``zci_trk_entry`` and ``zci_trk_entry_queue`` clear of the alternate chain tail, a replay that
        clears the avoided ways, a failed memory write while a hand-over way is
        locked, and the lock release when no wait is left
      - not reached by the tests, no test yet
