@@ -253,7 +253,9 @@ unit may use 40% of the 2,222 ps period up to its output port and the receiving
 unit 60% from its input port, so a path between units is timed in full, and
 hold allows 2% of the period on either side. Both budgets count from the clock
 at one register of the unit, and a port of `zci_top` is timed as if the outside
-were a unit with the same rule.
+were a unit with the same rule. The 50 ps clock uncertainty of a path between
+units is counted once, at the receiving register, so the output budgets of a
+unit give it back for setup and for hold. The ports of `zci_top` keep it.
 
 A path that runs from an input port straight to an output port of a unit
 crosses three or more units, and 40/60 would leave it no time. The ports of
@@ -303,17 +305,49 @@ the port-to-port delays of the same models give -940.6 ps in `zci_arb`,
 -912.5 ps in `zci_lbuf`, -701.1 ps in `zci_snp`, -555.8 ps in `zci_bar_dvm`,
 -429.9 ps in `zci_trk` and -125.7 ps in `zci_mem_if` (`budgets`).
 
+The flow settings shared by every unit are in `syn/layout/common.mk`, and a
+unit with a floorplan of its own has a file there: `zci_sf` a fixed die with
+its 32 macros in rows (`zci_sf_macros.tcl`), and `zci_resp` and `zci_arb` a low
+utilization, because their dies are sized for their pins. Hold is repaired
+20 ps past zero at the fast corner, and the resizer may add buffers up to 60%
+of the instances, because every output must hold for 2% of the period.
+`make pnr-retime SYN_DESIGN=<unit>` times a finished layout again with its
+extracted parasitics under the current SDC.
+
+The table gives every unit laid out for this release. Cells are the standard
+cells of the routed layout without taps and fillers. Setup is the worst slack
+at the slow corner (WC) and hold at the fast corner (BC), both on the
+parasitics extracted from the routed layout, and DRC is the count of the
+detailed router. Each layout was made by `make pnr SYN_DESIGN=<unit>` and
+timed again by `make pnr-retime SYN_DESIGN=<unit>` under the SDC of this
+release. The runs counted the clock uncertainty at both ends of a path
+between units, and the `zci_sf` run also had the 40/60 rule alone, so the
+figure of the run itself is given in parentheses where it differs.
+
 | Unit | Cells | Macros | Die area (um2) | WC setup WNS | BC hold WNS | DRC |
 |---|---|---|---|---|---|---|
-| `zci_sf` | 11,927 after synthesis | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 131,465 | +3.32 ps after global route | +20.19 ps after global route | routing not finished in two attempts: 3,640 violations after the first detailed routing pass of the first, and 2,029 at 80% of that pass in the second, stopped after 66 minutes on four threads of a loaded machine |
+| `zci_sf` | 20,246 | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 131,465 | +159.1 ps (+4.4 ps) | +8.8 ps (-8.2 ps) | 0 |
+| `zci_mem_if` | 15,128 | none | 3,703 | +2.3 ps | +16.7 ps (-13.3 ps) | 0 |
+| `zci_resp` | 10,147 | none | 5,209 | +176.9 ps | +17.7 ps (+14.8 ps) | 0 |
+| `zci_arb` | 27,682 | none | 10,965 | +16.9 ps | +16.0 ps (+5.1 ps) | 0 |
 
-The `zci_sf` layout above was run with the 40/60 rule alone, before the
-generated budgets, which give its QUAR input more time than 40/60 did. The
-other units were not laid out: the machine time of this release went to
-whole-design synthesis, no unit has been laid out with the generated budgets,
-and `zci_ace_port` (about 78,000 cells), `zci_lite_port` (about
-70,000), `zci_lbuf` (about 46,000) and `zci_trk` (about 269,000) are larger than
-what routes on these machines (about 45,000 cells).
+Every unit above has no antenna violation. The `zci_sf` layout is the third
+attempt. Its detailed routing started from the global route of the second,
+whose synthesis netlist is the same as that of this release apart from source
+names, and took four passes (3,640, 527, 327, 11 and then no violation) in
+1 hour 32 minutes on five threads with 17.6 GB at its peak. Under the SDC of
+its run its worst hold path was the output `o_lkp_rsp[57]`, whose register
+changes 86 ps after the reference clock against 94.4 ps asked, the 2% output
+hold and the uncertainty that the receiving unit also counts.
+
+`zci_ace_port` (about 80,700 cells after synthesis), `zci_lite_port` (about
+69,000) and `zci_trk` (about 270,000) were not laid out, because they are larger
+than what routes in the 24 GB of these machines (about 45,000 cells). Their
+timing is that of synthesis: alone with the generated budgets they have
++37.8 to +40.3 ps over the four ACE ports, +16.7 ps and +43.0 ps (`budgets`),
+and the whole design is timed from the joined netlist (`synth-hier`). The
+layouts of `zci_snp`, `zci_regs`, `zci_bar_dvm` and `zci_lbuf` had not finished
+when these figures were written.
 
 ## Protocol models
 
