@@ -115,6 +115,7 @@ the packages pinned in `dv/requirements.txt`, and rumur for the protocol models.
 | `make synth-hier` | every unit synthesized alone, then `zci_top` around them, timed together, outside CI |
 | `make budgets` | the port budgets of the units in `syn/layout/budgets.tcl`, from the netlists of a `make synth-hier` run (`BUDGET_SYN_DIR`, by default its `SYN_DIR`), then every unit timed alone with them, outside CI |
 | `make pnr SYN_DESIGN=<unit>` | one unit placed and routed on its own by the OpenROAD flow at the WC and BC corners through GDS, then its layout figures (`syn/layout_report.py`), outside CI |
+| `make pnr-retime SYN_DESIGN=<unit>` | a finished layout of `make pnr` timed again at both corners on its extracted parasitics under the current SDC, then its figures, outside CI |
 
 `make lint TOP=<unit>` and `make elab TOP=<unit>` check one unit alone. Build
 output goes to `build/` (set `ZCI_BUILD` to move it).
