@@ -331,6 +331,7 @@ figure of the run itself is given in parentheses where it differs.
 | `zci_mem_if` | 15,128 | none | 3,703 | +2.3 ps | +16.7 ps (-13.3 ps) | 0 |
 | `zci_resp` | 10,147 | none | 5,209 | +176.9 ps | +17.7 ps (+14.8 ps) | 0 |
 | `zci_arb` | 27,682 | none | 10,965 | +16.9 ps | +16.0 ps (+5.1 ps) | 0 |
+| `zci_bar_dvm` | 7,187 | none | 2,299 | +303.5 ps | +16.7 ps | 0 |
 
 Every unit above has no antenna violation. The `zci_sf` layout is the third
 attempt. Its detailed routing started from the global route of the second,
