@@ -109,7 +109,7 @@ the packages pinned in `dv/requirements.txt`, and rumur for the protocol models.
 | `make test` | every unit and top-level test under `dv/` with pytest on `TEST_JOBS` workers (default `nproc`), each model built once |
 | `make coverage` | every test of `make test` once more with Verilator line and branch coverage, then the coverage of each unit and the functional bins of the top-level tests (`dv/common/coverage_report.py`) |
 | `make model` | the rumur models in `dv/murphi/` |
-| `make prove` | the SymbiYosys checks of the tracker in `dv/formal/` (`PROVE_TASKS` picks the tasks, by default `hazard hazard_unbounded retire cover`, with `retire_unbounded` left out), 345 s at a load average of 19 to 21 (its own `prove: finished in` line) |
+| `make prove` | the SymbiYosys checks of the tracker in `dv/formal/` (`PROVE_TASKS` picks the tasks, by default `hazard hazard_unbounded retire cover`, with `retire_unbounded` left out), 293 s in the `.ci/run` of this release (its own `prove: finished in` line) |
 | `make mutants` | the mutant table in `dv/mutants/`, each mutant against its unit test, `MUTANT_JOBS` at a time |
 | `make synth` | OpenROAD-flow synthesis and timing at the slow corner, outside CI |
 | `make synth-hier` | every unit synthesized alone, then `zci_top` around them, timed together, outside CI |
@@ -135,10 +135,10 @@ each row is the one that measured it.
 | Wait of a low-QoS request under high-QoS saturation (`test_qos`) | at most QOS_AGE + 15 cycles at the arbiter | 64 cycles over the idle latency with QOS_AGE = 64, and shares of 0.143, 0.286 and 0.572 for weights 1, 2 and 4 | `test` |
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
-| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 70 rows, at least three on every unit; on this release the 28 rows of `zci_ace_port`, `zci_regs`, `zci_lite_port` and `zci_trk`, whose RTL changed, were run: 27 killed and M07 proved equivalent with eqy, as the table says (`mutants MUTANT_ARGS="--units zci_ace_port zci_regs zci_lite_port zci_trk"`); M14 and M22, whose lines moved to `zci_port_wr_slots.sv` and `zci_port_wr_resp.sv` when the write channel was split, were run again at their new lines and killed (`dv/mutants/run.py --only`); the 13 rows of `zci_snp` and `zci_regs`, whose lines moved when those files were split, were run again at their new lines, and 12 were killed and M19 survived as its waiver says (`dv/mutants/run.py --only`); M52 and M70 of `zci_lite_port`, whose lines were rewritten when the port took its AR and AW into input registers, were drawn again on the new lines, and they and M53 were run and killed (`dv/mutants/run.py --only`); M06, whose line changed when the lookup decision was registered, was pointed at its new line; M71, which drops the eviction lookup hold of the tracker, was added with `test_trk_eviction_event_hold` and killed (`dv/mutants/run.py --only`); M02, M06, M12, M15 and M30, whose lines moved when the tracker files were split, were pointed at their new lines and run again there, and all five were killed (`dv/mutants/run.py --only`); M52, M53 and M70, whose lines moved into `zci_port_core.sv` when the two port kinds took one core, were run again there and killed (`dv/mutants/run.py --only`); the rows of the other units were not run again; the previous release gave 65 killed, 3 proved equivalent with eqy and 1 waived survivor (M19) | `mutants` |
+| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 70 rows, at least three on every unit. The `.ci/run` of this release ran every row at its line in the final RTL, following the lines that moved when the tracker files were split and the two port kinds took one `zci_port_core`: 59 killed, M19 survived as its waiver says, and M20 and M23 were proved equivalent with eqy. The first eight rows of `zci_trk` went past the wall-clock limit while layouts shared the machine and were run again on the quiet machine (`dv/mutants/run.py --only`): seven killed and M07 proved equivalent with eqy. M71, which drops the eviction lookup hold of the tracker, is new in this release and killed by `test_trk_eviction_event_hold` | `mutants` |
 | Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way) | proved | proved unbounded by k-induction to depth 8 at 4 trackers and 2 lines, with the chain, lookup, registered-decision and filter-model invariants proved in the same run, but without write-pending answers and cancelled writes. Bounded to depth 14 at 8 trackers and 4 lines with every answer. See the known issues | `prove` |
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded, because the k-induction task `retire_unbounded` (depth 28) passes its base case and fails its induction step, so it is not in the default task list. See the known issues | `prove` |
-| Line and branch coverage of every unit | 90% of each | 13 of 14 units: the others at 98.9% of lines and 97.8% of branches or more, and `zci_sf` at 90.9% of lines and 87.5% of branches, short by the constant ECC functions that Verilator counts but never runs; `zci_top`, `zci_lite_port` and `zci_trk_cam_line` hold no line or branch point. Measured by the `.ci/run` of this release on the RTL before the ACE-Lite input registers and the tracker's decision copies, in 1,607 s on eight workers: 212 tests, 210 passed, `test_late_snoop` was the expected failure, and the port read unit test failed because its testbench did not drive the new fault queue room inputs of the port read unit, which was corrected after that run. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
+| Line and branch coverage of every unit | 90% of each | 13 of 14 units: the others at 98.8% of lines and 97.8% of branches or more, and `zci_sf` at 90.9% of lines and 87.5% of branches, short by the constant ECC functions that Verilator counts but never runs; `zci_top`, `zci_lite_port`, `zci_port_core` and `zci_trk_cam_line` hold no line or branch point. Measured by the `.ci/run` of this release on a clean clone with an empty HOME, in 2,611 s on eight workers while layouts shared the machine: 221 tests, 217 passed and the four expected failures of the known issues failed. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
 | Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 121 top-level runs of the same `.ci/run`, with the request bins following quarantine and PORT_ENABLE. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
 | Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | -81.9 ps, 1,273 of the 20,000 worst endpoints negative, in the tracker slices and from the ACE-Lite AR inputs; see Synthesis and layout | `synth-hier` |
 | W channel busy, one ACE port streaming WriteBacks of distinct lines to both slices, L = 100, 2,000 cycles (`test_write_back_stream`) | 90% | 100.0% (2,000 of 2,000 cycles), memory contents checked | `test` |
@@ -415,5 +415,5 @@ A test named here is run by `make test` and reported as an expected failure.
 | `test_quarantine_bins` | in the request bins of the functional coverage, an error answer counts once a read of the whole syndrome log finds no quarantining event of its port. An event dropped at a full log while such a read is under way, after a count below 15, is not seen, so a local answer of that port can be counted. The test drops a quarantining TYPE_NOT_ALLOWED event of ACE-Lite port 5 in this way, and the local SLVERR answer of the port's next ReadOnce is counted in the bin of a ReadOnce from an ACE-Lite port on a miss |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
-| CI time | the one `.ci/run` of this release ran on a clean clone with an empty HOME while other test runs shared the machine (load 7 to 13 on eight cores), on the RTL before the ACE-Lite input registers and the tracker's decision copies. It took 106 s for `make model`, 277 s for `make prove` and 1,607 s for `make coverage`, in which the port read unit test failed for the testbench fault corrected afterwards, and it was still in `make mutants` when this release was handed over. In that run M06 was reported as line gone, because the lookup decision register had changed its line; the row was pointed at the new line afterwards. Lint, elaboration, `make prove` (296 s), the tracker, port and read unit tests, three stress tests and the top-level latency, throughput, containment and fault tests were run again on the final RTL and passed, and M06 was killed at its new line. The half-hour aim is not met: lint, elaboration, model and prove take about 15 minutes together and coverage about 27 |
+| CI time | the `.ci/run` of this release ran on a clean clone with an empty HOME while three layouts shared the machine. It took 88 s for `make model`, 293 s for `make prove` and 2,611 s for `make coverage`. In `make mutants` the first eight rows of `zci_trk`, which ran at once beside the layouts, went past the 1,200 s wall-clock limit, so that run failed. Those eight (M02, M05, M06, M07, M12, M15, M16, M27) were run again on the quiet machine with `dv/mutants/run.py --only` and gave seven killed and M07 proved equivalent with eqy, as the table says, and every other row gave its table status. The half-hour aim is not met: lint, elaboration, model and prove take about 15 minutes together and coverage about 27 to 44 |
 | File size | `zci_top.sv` (905 lines), `zci_trk.sv` (720) and `zci_sf.sv` (655), counted with declarations, comments and assertions, are past the 600-line split guideline, and `zci_regs.sv` (601) is at it. `zci_top.sv` holds no logic, only the unit instances and their wiring. In `zci_trk.sv` the port list and the instances of the tracker's eleven parts take 464 lines, and the rest are the signals between them, the per-tracker request masks and the tracker-wide assertions. The parts are 595 lines (`zci_trk_decide.sv`) or fewer |
