@@ -221,5 +221,5 @@ pnr-report:
 # the port budgets changed
 pnr-retime:
 	rm -f $(PNR_DIR)/reports/asap7/$(SYN_DESIGN)/base/6_retime.rpt
-	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/layout/retime.tcl RUN_LOG_NAME_STEM=retime ZCI_ROOT_DIR=$(CURDIR) run
+	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/layout/retime.tcl RUN_LOG_NAME_STEM=retime run
 	$(PYTHON) syn/layout_report.py $(PNR_DIR) $(SYN_DESIGN) --retimed

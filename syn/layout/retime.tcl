@@ -11,4 +11,4 @@ read_spef $::env(RESULTS_DIR)/6_final.spef
 
 # Write the figures of the final report under this SDC
 set ::env(ZCI_FIGURES) $::env(REPORTS_DIR)/6_retime.rpt
-source $::env(ZCI_ROOT_DIR)/syn/layout/final_figures.tcl
+source $::env(POST_FINAL_REPORT_TCL)
