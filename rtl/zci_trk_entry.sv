@@ -157,7 +157,6 @@ module zci_trk_entry
   logic                     upd_idle;
   logic                     snp_open;
   logic                     lkp_dropped;
-  logic                     io_busy;
   logic                     release_ok;
   logic                     relookup;
   logic                     alloc_bypass;
@@ -176,7 +175,6 @@ module zci_trk_entry
   assign alloc_any = i_alloc_valid || i_evict_valid;
   assign alloc = i_alloc_valid ? i_alloc : i_evict;
   assign lkp_dropped = i_lkp_rsp && (wait_pred_r || bypass_r);
-  assign io_busy = queue.need_wr || queue.wr_busy || queue.need_upd || queue.upd_busy;
 
   // Decide the flow flags of each allocation kind before the late allocation select.
   // An eviction never bypasses.
@@ -195,7 +193,7 @@ module zci_trk_entry
   // write also waits for its predecessor, so trackers chained behind it never start while
   // the tracker it bypassed still holds the line.
   assign release_ok = holds_r && !wait_pred_r && done_r && !lkp_pending_r && !lkp_busy_r
-      && !queue.need_snp && !queue.snp_busy && !queue.need_rd && !queue.rd_busy && !io_busy
+      && !queue.need_snp && !queue.snp_busy && !queue.need_rd && !queue.rd_busy && !queue.io_busy
       && queue.wpend_wait == '0 && !queue.ack_wait && !queue.clr_pending;
 
   // Snoop, memory, filter and completion steps, and the port handshakes after them
@@ -351,8 +349,8 @@ module zci_trk_entry
     end
 
     // Unlock after the memory write, or after the writes waited on, when no filter write follows
-    if (i_mem_b && !i_mem_b_err && lock_r && !queue.need_upd && !queue.upd_busy) lock_nxt = 1'b0;
-    if (queue.wait_event && !queue.wait_fail && queue.wait_done && lock_r && !queue.need_upd &&
+    if (i_mem_b && !i_mem_b_err && lock_r && !queue.upd.need && !queue.upd_busy) lock_nxt = 1'b0;
+    if (queue.wait_event && !queue.wait_fail && queue.wait_done && lock_r && !queue.upd.need &&
         !queue.need_wr && !queue.wr_busy) begin
       lock_nxt = 1'b0;
     end
@@ -515,10 +513,10 @@ module zci_trk_entry
     o_state.alt_line         = alt_line_r;
     o_state.upd_line         = queue.upd_alt ? alt_line_r : line_r;
     o_state.cancel_hit       = queue.cancel_hit;
-    o_state.upd_presence     = queue.upd_presence;
-    o_state.upd_owner_unique = queue.upd_owner_unique;
-    o_state.upd_poison       = queue.upd_poison;
-    o_state.upd_touch        = queue.upd_touch;
+    o_state.upd_presence     = queue.upd.presence;
+    o_state.upd_owner_unique = queue.upd.owner_unique;
+    o_state.upd_poison       = queue.upd.poison;
+    o_state.upd_touch        = queue.upd.touch;
     o_state.cpl_on_data      = queue.cpl_on_data;
     o_state.cpl_at_last      = queue.cpl_at_last;
     o_state.cpl_resp         = queue.cpl_resp;
@@ -557,7 +555,7 @@ module zci_trk_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cmd_valid |-> valid_r);
   a_retire_clean :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_grant_retire |-> !holds_r && !lock_r && !queue.need_upd && !queue.upd_busy
+                   i_grant_retire |-> !holds_r && !lock_r && !queue.upd.need && !queue.upd_busy
                    && !queue.rd_busy && !queue.wr_busy && !queue.snp_busy);
   a_update_locked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_upd |-> lock_r);

@@ -501,23 +501,20 @@ module zci_trk_entry_queue
 
   // Steps seen by the rest of the entry
   always_comb begin
-    o_queue.need_snp         = need_snp_r;
-    o_queue.snp_busy         = snp_busy_r;
-    o_queue.need_rd          = need_rd_r;
-    o_queue.rd_busy          = rd_busy_r;
-    o_queue.need_wr          = need_wr_r;
-    o_queue.wr_busy          = wr_busy_r;
-    o_queue.need_upd         = upd_r.need;
-    o_queue.upd_busy         = upd_busy_r;
-    o_queue.upd_alt          = upd_alt_r;
-    o_queue.upd_presence     = upd_r.presence;
-    o_queue.upd_owner_unique = upd_r.owner_unique;
-    o_queue.upd_poison       = upd_r.poison;
-    o_queue.upd_touch        = upd_r.touch;
-    o_queue.cpl_on_data      = cpl_on_data_r;
-    o_queue.cpl_at_last      = cpl_at_last_r;
-    o_queue.cpl_resp         = cpl_resp_r;
-    o_queue.cpl_has_data     = cpl_has_data_r;
+    o_queue.need_snp     = need_snp_r;
+    o_queue.snp_busy     = snp_busy_r;
+    o_queue.need_rd      = need_rd_r;
+    o_queue.rd_busy      = rd_busy_r;
+    o_queue.need_wr      = need_wr_r;
+    o_queue.wr_busy      = wr_busy_r;
+    o_queue.upd          = upd_r;
+    o_queue.upd_busy     = upd_busy_r;
+    o_queue.upd_alt      = upd_alt_r;
+    o_queue.io_busy      = io_busy;
+    o_queue.cpl_on_data  = cpl_on_data_r;
+    o_queue.cpl_at_last  = cpl_at_last_r;
+    o_queue.cpl_resp     = cpl_resp_r;
+    o_queue.cpl_has_data = cpl_has_data_r;
     if (cpl_shared_dyn_r && cpl_resp_r[1:0] == RESP_OKAY) begin
       o_queue.cpl_resp[RRESP_IS_SHARED] = (upd_r.presence & ~port_mask(i_port)) != '0;
     end
