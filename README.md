@@ -323,13 +323,16 @@ detailed router. Each layout was made by `make pnr SYN_DESIGN=<unit>` and
 timed again by `make pnr-retime SYN_DESIGN=<unit>` under the SDC of this
 release. The runs counted the clock uncertainty at both ends of a path
 between units, and the `zci_sf` run also had the 40/60 rule alone, so the
-figure of the run itself is given in parentheses where it differs.
+figure of the run itself is given in parentheses where it differs. `zci_resp`
+was laid out again under the generated budgets of this release, which time its
+beat-read pass-through, in 13.4 minutes of flow time. Its worst setup path is
+that pass-through (+201.4 ps), and its register paths have +415.4 ps.
 
 | Unit | Cells | Macros | Die area (um2) | WC setup WNS | BC hold WNS | DRC |
 |---|---|---|---|---|---|---|
 | `zci_sf` | 20,246 | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 131,465 | +159.1 ps (+4.4 ps) | +8.8 ps (-8.2 ps) | 0 |
 | `zci_mem_if` | 15,128 | none | 3,703 | +2.3 ps | +16.7 ps (-13.3 ps) | 0 |
-| `zci_resp` | 10,147 | none | 5,209 | +176.9 ps | +17.7 ps (+14.8 ps) | 0 |
+| `zci_resp` | 9,369 | none | 5,209 | +201.4 ps | +16.7 ps | 0 |
 | `zci_arb` | 27,682 | none | 10,965 | +16.9 ps | +16.0 ps (+5.1 ps) | 0 |
 | `zci_bar_dvm` | 7,187 | none | 2,299 | +303.5 ps | +16.7 ps | 0 |
 | `zci_snp` | 31,848 instances with taps, after global route | none | 8,489 | -59.6 ps after global route | +20.2 ps after global route | not finished: 10,274 violations after the first detailed routing pass, stopped in the second |
@@ -390,7 +393,6 @@ A test named here is run by `make test` and reported as an expected failure.
 |---|---|
 | Whole-design timing | `make synth-hier` misses 450 MHz before placement by -81.9 ps after two attempts at the timing. The failing groups are an entry's `valid_r` through the allocation CAM into every entry's way-avoid mask (-81.9 ps, 1,024 endpoints) and lookup-pending flag (-59.4 ps, 64), the ACE-Lite `ARLEN` input into the read engine's beat counts (-32.6 ps, 1,152) and sent flags (-20.1 ps, 128), and the snoop decision into every entry's way lock (-0.3 ps, 64). The changes tried were the registered monitor-clear and bypass-end picks, the log-depth pickers and the allocation flags decided before the select in the first attempt, then the lookup decision registered per group of 16 entries and the allocation flags kept per kind in flight in the second, which removed the -856.9 ps decision broadcast and the -260.5 ps allocation request groups (`synth-hier`). After that run the ACE-Lite ports took AR and AW into input registers, and the tracker's victim and snoop result decisions were given a copy for each group of 16 entries, with the eviction room taken from the counters alone. Synthesized alone, `zci_lite_port` has no negative path (+1,062.8 ps from the AR inputs and +1,068.2 ps from the AW inputs into their registers), and `zci_trk` has a worst register-to-register slack of +437.9 ps at slice 0 and +370.9 ps at slice 1, where the five tracker groups above are at +592.9 ps or more (`synth SYN_DESIGN=zci_lite_port`, `synth SYN_DESIGN=zci_trk`). The whole design was not timed again |
 | ACE-Lite notice path margin | in `zci_lite_port` synthesized alone the path from the line buffer notices (`i_note`) into the read slot table (`u_rd.u_slots.o_wait`) has +16.7 ps, against +44.2 ps on the RTL before the AR and AW input registers, although that path did not change; the margin moves with synthesis and may not survive placement (`synth SYN_DESIGN=zci_lite_port`) |
-| Beat-read pass-through | the port's registered beat request passes through the reader pick of `zci_resp` to the line buffer read address in one cycle; the unit SDC now takes its budgets from `make budgets` like every other port-to-port path, and `zci_resp` has not been laid out again with them (+1,230.9 ps at the top level before placement, `synth-hier`) |
 | Port budget model | `make budgets` takes the worst bit of each bus and joins two buses when any of their bits are wired together, so a bus can carry a chain that none of its bits has, and such a budget is tighter than needed. The delay of the five gates of `zci_top` itself is not counted, and none of them is on a budgeted net in this release. The tracker and ACE-Lite port netlists given in `BUDGET_OVERRIDES` were synthesized at their default parameters and stand in for every slice and port. A chain with little slack leaves little to each of its units, so the QUAR output of `zci_regs` must arrive within 108.9 ps of the clock (+0.9 ps alone before placement), which placement may not keep (`budgets`) |
 | Layout | `zci_snp`, `zci_regs` and `zci_lbuf` miss setup after global route in their first layout (-59.6, -35.8 and -12.7 ps at WC), all on the chain from the QUAR register of `zci_regs` through the snoop unit and the line buffer write grant back into the snoop unit, which has 18.7 ps of slack before placement. A register on the write grant or on QUAR where it is used would give that chain a cycle, and is not in the RTL. Their detailed routing was stopped, so their DRC count is not known. The `zci_sf` layout meets timing only under the SDC of this release: under that of its run, which counted the clock uncertainty at both ends of a path between units, one output missed hold at BC by -8.2 ps. The ACE ports, ACE-Lite ports and tracker slices are too large to lay out on these machines (`pnr`, `pnr-retime`) |
 | Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded. The `retire_unbounded` task (k-induction to depth 28 with the hazard invariants and invariants on owed answers, open waits and ages) fails its induction step from start states that no run from reset reaches, and it takes 25 to 70 minutes a run. Invariants on the first cycles after reset (a request up to 4 cycles old is in the lookup stage that its age gives, and nothing but the first lookups has started before the first filter answer) were tried in a copy of the harness. They removed the earlier failing starts, young trackers with fault events waiting and a lookup decided before its answer could come, and the step then failed from a start at cycle 2 in which a ReadShared sits behind a live ReadOnce of the same line at age 27. At 3 trackers with both reserves at 1 only one normal request can be live, but no invariant ties the harness's allocation flags (`can_normal_r`, `can_mu_r`) to the tracker counts. That invariant and those that bound the time left to a tracker by its age in each later step of its flow, replays and evictions included, are not written, and the first-cycle invariants are not in the harness because they slow the default `retire` task. An eviction tracker that fails by a snoop timeout, looks its line up again and hands over may take more than 26 cycles, which the bounded task does not reach because the earliest eviction is allocated in cycle 6 (found by reasoning, not run). The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
