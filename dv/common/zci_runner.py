@@ -89,12 +89,25 @@ def build_key(top, sources, args):
     return digest.hexdigest()
 
 
+# Seconds this process has spent building models or waiting for them
+build_seconds = 0.0
+
+
 def build(top, sources, name, extra_args=()):
     """Compile a Verilator model once per build folder name.
 
     Parallel pytest workers share one model per name. The first one to take the
     lock builds it and the others wait, then find the stamp and skip the build.
     """
+    global build_seconds
+    start = time.monotonic()
+    try:
+        return build_locked(top, sources, name, extra_args)
+    finally:
+        build_seconds += time.monotonic() - start
+
+
+def build_locked(top, sources, name, extra_args):
     runner = get_runner("verilator")
     build_dir = BUILD_ROOT / name
     args = VERILATOR_ARGS + list(extra_args)
@@ -115,12 +128,18 @@ def build(top, sources, name, extra_args=()):
         start = time.monotonic()
         stamp.unlink(missing_ok=True)
         build_dir.mkdir(parents=True, exist_ok=True)
+
+        # Name the sources relative to the build folder, because Verilator writes
+        # the names into the C++ and a mutant copy of the repository then
+        # produces the same C++ as the copy before it.
+        file_list = build_dir / "sources.f"
+        file_list.write_text("".join(f"{os.path.relpath(s, build_dir)}\n" for s in sources))
         try:
             runner.build(
-                sources=[str(s) for s in sources],
+                sources=[],
                 hdl_toplevel=top,
                 build_dir=str(build_dir),
-                build_args=args,
+                build_args=args + ["-f", str(file_list)],
                 timescale=("1ns", "1ps"),
                 always=True,
             )

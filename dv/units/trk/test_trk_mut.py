@@ -8,6 +8,6 @@ import zci_runner  # noqa: E402
 
 def test_trk_mut():
     sources = zci_runner.trk_sources()
-    tests, failures = zci_runner.run("zci_trk", sources, "unit_trk_mut", "tb_trk_mut", test_dir=HERE)
+    tests, failures = zci_runner.run("zci_trk", sources, "unit_trk", "tb_trk_mut", test_dir=HERE)
     print(f"zci_trk mutation checks: {tests} tests, {failures} failures")
     assert failures == 0
