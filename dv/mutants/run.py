@@ -4,10 +4,12 @@
 import argparse
 import difflib
 import os
+import re
 import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
@@ -22,6 +24,10 @@ MAX_WAIVED = 2
 SETTLED = ("killed", "survived", "equivalent (eqy)")
 BUILD_ALLOWANCE = 900
 NO_RUN = ("not run", "no-build", "line gone", "timeout", "not applied")
+
+# The line cocotb logs for a failed test, which ends a mutant's run at once
+COCOTB_FAILED = re.compile(r"cocotb\.regression\s+(\S+) failed(:|$)")
+ANSI = re.compile(r"\x1b\[[0-9;]*m")
 
 
 def read_table():
@@ -43,26 +49,57 @@ def copy_repo(destination):
         shutil.copytree(REPO / folder, destination / folder, ignore=ignore)
 
 
-def run_group(command, cwd, env, timeout):
-    """Run a command in its own process group, and end the whole group on a time-out."""
+def run_group(command, cwd, env, timeout, stop=None):
+    """Run a command in its own process group and return (exit code, output).
+
+    The whole group is ended on a time-out, with None for the exit code, or at
+    the first output line that stop matches, with "stopped".
+    """
     process = subprocess.Popen(command, cwd=cwd, env=env, stdout=subprocess.PIPE,
-                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+                               stderr=subprocess.STDOUT, text=True, errors="replace",
+                               start_new_session=True)
+    lines = []
+    matched = threading.Event()
+
+    # Read the output as it comes, to stop at a matching line
+    def read():
+        for line in process.stdout:
+            lines.append(line)
+            if stop and not matched.is_set() and stop(line):
+                matched.set()
+                os.killpg(process.pid, signal.SIGKILL)
+
+    reader = threading.Thread(target=read, daemon=True)
+    reader.start()
     try:
-        output, _ = process.communicate(timeout=timeout)
+        process.wait(timeout=timeout)
+        code = "stopped" if matched.is_set() else process.returncode
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
-        output, _ = process.communicate()
-        return None, output
-    return process.returncode, output
+        process.wait()
+        code = None
+    reader.join()
+    return code, "".join(lines)
 
 
-def run_tests(copy, build, test, timeout, build_jobs):
-    """Run one unit test on a copy and return (passed, built, seconds, log tail)."""
+def first_failure(line):
+    return COCOTB_FAILED.search(ANSI.sub("", line)) is not None
+
+
+def run_tests(copy, build, test, timeout, build_jobs, stop_at_failure=False):
+    """Run one unit test on a copy and return (passed, built, seconds, log tail).
+
+    With stop_at_failure the run ends at the first failing pytest or cocotb
+    test, which is all a mutant needs to count as killed.
+    """
     env = dict(os.environ, ZCI_BUILD=str(build), ZCI_BUILD_JOBS=str(build_jobs),
                PYTHONDONTWRITEBYTECODE="1")
-    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "--runxfail", test]
+    command = [sys.executable, "-m", "pytest", "-q", "-p", "no:cacheprovider", "--runxfail"]
+    if stop_at_failure:
+        command += ["-x", "-s"]
     start = time.monotonic()
-    code, output = run_group(command, copy, env, timeout)
+    code, output = run_group(command + [test], copy, env, timeout,
+                             first_failure if stop_at_failure else None)
     seconds = time.monotonic() - start
     (build / "pytest.log").write_text(output)
 
@@ -71,6 +108,10 @@ def run_tests(copy, build, test, timeout, build_jobs):
     built = bool(models) and all((folder / "model.stamp").exists() for folder in models)
     if code is None:
         return None, built, seconds, "wall-clock time-out"
+    if code == "stopped":
+        failed = [COCOTB_FAILED.search(ANSI.sub("", line)).group(1)
+                  for line in output.splitlines() if first_failure(line)]
+        return False, built, seconds, f"stopped when {failed[0]} failed"
     tail = (output.strip().splitlines() or [""])[-1]
     return code == 0, built, seconds, tail
 
@@ -204,7 +245,8 @@ def run_mutant(row, root, timeout, build_jobs):
     lines[number] = changed
     path.write_text("".join(lines))
 
-    passed, built, seconds, tail = run_tests(copy, build, row["test"], timeout, build_jobs)
+    passed, built, seconds, tail = run_tests(copy, build, row["test"], timeout, build_jobs,
+                                             stop_at_failure=True)
     if passed is None:
         status = "timeout"
     elif not built:
@@ -264,6 +306,14 @@ def main():
     build_jobs = max(1, (os.cpu_count() or 2) // jobs)
     print(f"mutants: {len(chosen)} rows, {jobs} at once, build folder {root}", flush=True)
 
+    # Compile the models through ccache, because a mutant changes few of the
+    # C++ files that Verilator writes for its unit
+    if shutil.which("ccache"):
+        os.environ["OBJCACHE"] = "ccache"
+        print("mutants: compiling through ccache", flush=True)
+    else:
+        print("mutants: ccache not found, so every model compiles in full", flush=True)
+
     # Check each unit's own tests, from the test run or on a clean copy
     tests = sorted({row["test"] for row in chosen})
     if args.passed:
@@ -303,10 +353,48 @@ def main():
               f"({row['detail']})", flush=True)
         return row
 
+    # Start the first row of each test before the other rows of that test, and
+    # the first of each unit folder before the other tests there, which share
+    # or may share its model. Those wait until it is done and then compile
+    # mostly from the ccache entries of its model.
     start = time.monotonic()
     order = sorted(chosen, key=lambda row: -clean[row["test"]][1])
+    leaders, folder_leaders = {}, {}
+    for row in order:
+        leaders.setdefault(row["test"], row["id"])
+        folder_leaders.setdefault(Path(row["test"].split("::")[0]).parent, row["id"])
+    pending = ([row for row in order if leaders[row["test"]] == row["id"]]
+               + [row for row in order if leaders[row["test"]] != row["id"]])
+    done = set()
+    turn = threading.Condition()
+
+    def ready(row):
+        folder_leader = folder_leaders[Path(row["test"].split("::")[0]).parent]
+        if row["id"] == folder_leader:
+            return True
+        if row["id"] == leaders[row["test"]]:
+            return folder_leader in done
+        return leaders[row["test"]] in done
+
+    def worker():
+        while True:
+            with turn:
+                while pending and not any(ready(row) for row in pending):
+                    turn.wait()
+                if not pending:
+                    return
+                row = next(row for row in pending if ready(row))
+                pending.remove(row)
+            try:
+                job(row)
+            finally:
+                with turn:
+                    done.add(row["id"])
+                    turn.notify_all()
+
     with ThreadPoolExecutor(jobs) as pool:
-        list(pool.map(job, order))
+        for running in [pool.submit(worker) for _ in range(jobs)]:
+            running.result()
     print(f"mutants: all rows done in {time.monotonic() - start:.0f} s", flush=True)
 
     # Compare with the table
