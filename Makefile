@@ -65,7 +65,7 @@ elab:
 test:
 	@mkdir -p $(ZCI_BUILD)
 	@rm -f $(TEST_RESULTS)
-	ZCI_BUILD=$(ZCI_BUILD) PYTHONUNBUFFERED=1 $(PYTHON) -m pytest -v -n $(TEST_JOBS) --dist load \
+	ZCI_BUILD=$(ZCI_BUILD) PYTHONUNBUFFERED=1 $(PYTHON) -m pytest -v -n $(TEST_JOBS) --dist load --maxschedchunk 1 \
 	  --durations=10 --junitxml=$(TEST_RESULTS) dv
 
 # Run every test of make test with line and branch coverage, then report per unit.
@@ -83,7 +83,7 @@ coverage:
 	@echo "coverage: running $(COVERAGE_TESTS) with coverage counters on $(TEST_JOBS) workers"
 	@status=0; \
 	ZCI_BUILD=$(COVERAGE_BUILD) ZCI_COVERAGE=1 PYTHONUNBUFFERED=1 $(PYTHON) -m pytest -v -n $(TEST_JOBS) \
-	  --dist load --durations=10 --junitxml=$(COVERAGE_RESULTS) $(COVERAGE_TESTS) || status=$$?; \
+	  --dist load --maxschedchunk 1 --durations=10 --junitxml=$(COVERAGE_RESULTS) $(COVERAGE_TESTS) || status=$$?; \
 	$(PYTHON) dv/common/coverage_report.py $(COVERAGE_BUILD) --uncovered $(COVERAGE_BUILD)/uncovered.txt \
 	  || status=$$?; \
 	exit $$status
