@@ -61,7 +61,8 @@ elab:
 	  grep -i "latch inferred" $(ZCI_BUILD)/elab/$(TOP).log; echo "elab: latch found"; exit 1; fi
 	@echo "elab: $(TOP) clean"
 
-# Run the tests on TEST_JOBS workers, which share one build of each model
+# Run the tests on TEST_JOBS workers, which share one build of each model. Each
+# worker queues one test at a time, so the tests start in the order of dv/conftest.py.
 test:
 	@mkdir -p $(ZCI_BUILD)
 	@rm -f $(TEST_RESULTS)
