@@ -61,11 +61,12 @@ elab:
 	  grep -i "latch inferred" $(ZCI_BUILD)/elab/$(TOP).log; echo "elab: latch found"; exit 1; fi
 	@echo "elab: $(TOP) clean"
 
-# Run the tests on TEST_JOBS workers, which share one build of each model
+# Run the tests on TEST_JOBS workers, which share one build of each model. Each
+# worker queues one test at a time, so the tests start in the order of dv/conftest.py.
 test:
 	@mkdir -p $(ZCI_BUILD)
 	@rm -f $(TEST_RESULTS)
-	ZCI_BUILD=$(ZCI_BUILD) PYTHONUNBUFFERED=1 $(PYTHON) -m pytest -v -n $(TEST_JOBS) --dist load \
+	ZCI_BUILD=$(ZCI_BUILD) PYTHONUNBUFFERED=1 $(PYTHON) -m pytest -v -n $(TEST_JOBS) --dist load --maxschedchunk 1 \
 	  --durations=10 --junitxml=$(TEST_RESULTS) dv
 
 # Run every test of make test with line and branch coverage, then report per unit.
@@ -83,7 +84,7 @@ coverage:
 	@echo "coverage: running $(COVERAGE_TESTS) with coverage counters on $(TEST_JOBS) workers"
 	@status=0; \
 	ZCI_BUILD=$(COVERAGE_BUILD) ZCI_COVERAGE=1 PYTHONUNBUFFERED=1 $(PYTHON) -m pytest -v -n $(TEST_JOBS) \
-	  --dist load --durations=10 --junitxml=$(COVERAGE_RESULTS) $(COVERAGE_TESTS) || status=$$?; \
+	  --dist load --maxschedchunk 1 --durations=10 --junitxml=$(COVERAGE_RESULTS) $(COVERAGE_TESTS) || status=$$?; \
 	$(PYTHON) dv/common/coverage_report.py $(COVERAGE_BUILD) --uncovered $(COVERAGE_BUILD)/uncovered.txt \
 	  || status=$$?; \
 	exit $$status
