@@ -1068,12 +1068,14 @@ open responses. One answered with an error counts only once the port is shown
 not to have been quarantined in between, with no RELEASE written since the
 request was taken: by a later OKAY or EXOKAY response offered at the port, by a
 STATUS or QUARANTINE read that shows the port free, or by a read of the whole
-syndrome log (no entry popped unread, no count of 15 or more, no OVERFLOW read)
-that holds no event whose POLICY bit quarantines the port. A quarantining
-event read from the log, a QUARANTINE write or a read that shows the port
-quarantined drops every request of the port that is still open or not yet
-shown, and the port is not sampled again until a STATUS or QUARANTINE read
-shows it released. A request still undecided at a fabric reset or at the end
+syndrome log that holds no event whose POLICY bit quarantines the port. Such a
+read proves nothing once an entry was popped unread, an OVERFLOW was read, or a
+count read gave 15 or more when the entries popped since the previous count
+read are added to it. A dropped event leaves no entry, and that sum bounds how
+full the log can have been in between. A quarantining event read from the
+log, a QUARANTINE write or a read that shows the port quarantined drops every
+request of the port that is still open or not yet shown, and the port is not
+sampled again until a STATUS or QUARANTINE read shows it released. A request still undecided at a fabric reset or at the end
 of the test is left out, and the test logs how many requests were left out
 and why. Barriers and DVM transactions name no line and are not sampled. A
 memory-update write is sampled against the state in which its writer held the

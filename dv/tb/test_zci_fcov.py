@@ -145,6 +145,53 @@ def test_log_without_quarantine_proves():
     assert not fcov.requests
 
 
+def drain(fcov, clock, count):
+    """Read the count, then read and pop that many entries that name no quarantine."""
+    clock.cycle += 1
+    fcov.sample_register(REG_SYN_COUNT, count, clock.cycle)
+    for _ in range(count):
+        clock.cycle += 1
+        fcov.sample_register(REG_SYN_INFO, SYN_POISON_READ | 3 << 8, clock.cycle)
+        fcov.register_write(REG_SYN_POP, 0, done=False)
+        fcov.register_write(REG_SYN_POP, 0, done=True)
+
+
+def test_drop_during_a_drain():
+    # An error answer during a drain that began at 10 entries, with 6 left after it: the log may have been full
+    fcov, clock = setup()
+    clock.cycle += 1
+    fcov.sample_register(REG_SYN_COUNT, 10, clock.cycle)
+    read(fcov, clock)
+    answer(fcov, clock, RESP_SLVERR)
+    for _ in range(10):
+        clock.cycle += 1
+        fcov.sample_register(REG_SYN_INFO, SYN_POISON_READ | 3 << 8, clock.cycle)
+        fcov.register_write(REG_SYN_POP, 0, done=False)
+    drain(fcov, clock, 6)
+    assert not fcov.requests and len(fcov.suspects[0]) == 1
+
+    # With 4 left the log never held more than 14, so the answer counts
+    fcov, clock = setup()
+    clock.cycle += 1
+    fcov.sample_register(REG_SYN_COUNT, 10, clock.cycle)
+    read(fcov, clock)
+    answer(fcov, clock, RESP_SLVERR)
+    for _ in range(10):
+        clock.cycle += 1
+        fcov.sample_register(REG_SYN_INFO, SYN_POISON_READ | 3 << 8, clock.cycle)
+        fcov.register_write(REG_SYN_POP, 0, done=False)
+    drain(fcov, clock, 4)
+    assert len(fcov.requests) == 1
+
+    # Pops of earlier drains count toward the next one
+    fcov, clock = setup()
+    drain(fcov, clock, 8)
+    read(fcov, clock)
+    answer(fcov, clock, RESP_SLVERR)
+    drain(fcov, clock, 7)
+    assert not fcov.requests
+
+
 def test_software_quarantine_and_open_requests():
     # A request still open at a QUARANTINE write never counts, whatever its answer
     fcov, clock = setup()

@@ -123,6 +123,8 @@ class FunctionalCoverage:
         self.log_tainted = False
         self.log_drain = None
         self.info_read = False
+        self.count_read = -1
+        self.pop_starts = []
 
     def reset(self):
         """Drop what a fabric reset leaves undecided, then start afresh."""
@@ -157,7 +159,7 @@ class FunctionalCoverage:
             self.syndromes.add(SYN_ECC_CORRECTED)
         if addr == REG_SYN_COUNT:
             count = value & 0x1F
-            if count >= LOG_DEPTH - 1:
+            if self.log_may_have_dropped(count, start):
                 self.log_tainted = True
             self.log_drain = [start, count]
             if count == 0:
@@ -188,6 +190,8 @@ class FunctionalCoverage:
                 if value >> port & 1:
                     self.released[port] = self.now()
         elif addr == REG_SYN_POP:
+            self.pop_starts.append(self.now())
+
             # An entry popped unread may have named a quarantine
             if not self.info_read:
                 self.log_tainted = True
@@ -196,6 +200,19 @@ class FunctionalCoverage:
                 self.log_drain[1] -= 1
                 if self.log_drain[1] <= 0:
                     self.drained()
+
+    def log_may_have_dropped(self, count, start):
+        """True when the log may have been full since the previous count read, which began at count_read.
+
+        A dropped event leaves no trace in the count. Every entry held in between was counted by the previous
+        read or logged since, and together those are the count now plus the entries popped in between, so
+        that sum bounds the fill of the log. A pop that began in the cycle of a read or later may have taken
+        effect on either side of it, so it is counted in both windows.
+        """
+        popped = sum(cycle >= self.count_read for cycle in self.pop_starts)
+        self.pop_starts = [cycle for cycle in self.pop_starts if cycle >= start]
+        self.count_read = start
+        return count + popped >= LOG_DEPTH - 1
 
     def drained(self):
         """Every event logged before the count read has been read, so a port without a quarantining one was
