@@ -207,6 +207,27 @@ def test_snoop_meets_pending_write_evict():
     assert cache.snoop(0xC0, Snoop.READ_SHARED).crresp == 0
 
 
+def test_pending_write_answers_every_snoop():
+    # IsShared without data or PassDirty for each memory-update write with a copy kept or dropped
+    for txn, fill_rresp, store in ((Txn.WRITE_EVICT, 0, False), (Txn.WRITE_BACK, 0, True),
+                                   (Txn.WRITE_CLEAN, 0, True)):
+        for snoop in (Snoop.READ_ONCE, Snoop.READ_SHARED, Snoop.READ_CLEAN, Snoop.READ_NOT_SHARED_DIRTY,
+                      Snoop.READ_UNIQUE, Snoop.CLEAN_SHARED, Snoop.CLEAN_INVALID, Snoop.MAKE_INVALID):
+            cache = AceCache(2)
+            cache.fill(0x200, Txn.READ_UNIQUE, fill_rresp, bytes(64))
+            if store:
+                cache.store(0x200, b"\x07")
+            cache.begin_write(0x200, txn)
+            answer = cache.snoop(0x200, snoop)
+            where = f"{txn.value} met by {snoop.name}"
+            assert answer.crresp == CR_IS_SHARED and answer.data is None and answer.write_pending, where
+            if txn == Txn.WRITE_CLEAN and snoop not in (Snoop.READ_UNIQUE, Snoop.CLEAN_INVALID, Snoop.MAKE_INVALID):
+                assert cache.state(0x200) == (State.UC if snoop in (Snoop.READ_ONCE, Snoop.CLEAN_SHARED)
+                                              else State.SC), where
+            else:
+                assert not cache.holds(0x200), where
+
+
 def write_pending_pair(txn, snoop, seed=3):
     """M0 writes a dirty line with txn while M1's read snoops it; returns the model and the line."""
     ref = RefModel(seed=seed)
@@ -241,6 +262,41 @@ def test_fill_after_write_pending_answer():
     ref, key = write_pending_pair(Txn.WRITE_BACK, Snoop.READ_SHARED)
     ref.fill(1, key, Txn.READ_SHARED, 0, ref.value(key), 9, issued=4)
     ref.write_done(0, key, Txn.WRITE_BACK, 0)
+    ref.check_filter(key, FilterEntry({1}, True))
+    assert ref.errors == []
+    ref.check_filter(key, FilterEntry({1}, False))
+    assert any("owner-unique" in e for e in ref.errors)
+
+
+def test_owner_unique_checked_after_write_pending_answer():
+    # Calls without cycles, as a caller that has none makes them: the fill that follows is still compared
+    ref = RefModel(seed=5)
+    caches = [AceCache(p) for p in range(2)]
+    for cache in caches:
+        ref.add_cache(cache)
+    key = 0x640
+    ref.fill(0, key, Txn.READ_UNIQUE, 0, ref.value(key), 1)
+    ref.store(0, key, b"\x22", 2)
+    caches[0].begin_write(key, Txn.WRITE_CLEAN)
+    ref.snoop(0, key, Snoop.READ_SHARED, caches[0].snoop(key, Snoop.READ_SHARED))
+    ref.fill(1, key, Txn.READ_SHARED, RRESP_IS_SHARED, ref.value(key), 9)
+    ref.write_done(0, key, Txn.WRITE_CLEAN, 0)
+    assert ref.errors == []
+    ref.check_filter(key, FilterEntry({0, 1}, True))
+    assert any("owner-unique" in e for e in ref.errors)
+
+    # A WriteEvict writer leaves the line, so the reader is owner-unique
+    ref = RefModel(seed=5)
+    caches = [AceCache(p) for p in range(2)]
+    for cache in caches:
+        ref.add_cache(cache)
+    ref.fill(0, key, Txn.READ_UNIQUE, 0, ref.value(key), 1)
+    caches[0].begin_write(key, Txn.WRITE_EVICT)
+    answer = caches[0].snoop(key, Snoop.READ_SHARED)
+    assert answer.crresp == CR_IS_SHARED and answer.write_pending
+    ref.snoop(0, key, Snoop.READ_SHARED, answer)
+    ref.fill(1, key, Txn.READ_SHARED, 0, ref.value(key), 9)
+    ref.write_done(0, key, Txn.WRITE_EVICT, 0)
     ref.check_filter(key, FilterEntry({1}, True))
     assert ref.errors == []
     ref.check_filter(key, FilterEntry({1}, False))
