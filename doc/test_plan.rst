@@ -494,7 +494,7 @@ Flows and interface rules
        coverage does not count the local SLVERR answer of the port's next
        ReadOnce in a request bin
      - ``QuarantineBinsTest``
-     - fails, the answer is counted, listed in the README known issues
+     - covered
    * - F-47
      - After the caches are flushed, an ACE master takes a line dirty and
        the line's filter word breaks. A miss from another port degrades the
