@@ -414,7 +414,6 @@ A test named here is run by `make test` and reported as an expected failure.
 | Lost poisoned way | in a set whose broken way held poison, a line whose last holder writes it back or evicts it is rebuilt poisoned by its next snooping request although memory is current, a ReadNoSnoop of a line with no entry returns memory data with OKAY, and a full-line WriteNoSnoop cannot clear such a line because it never snoops. `test_lost_poisoned_set` shows each of these in both slices. The read that rebuilds such a line is answered SLVERR without a POISON_READ of its own, which the specification leaves open, and later reads of the line log POISON_READ |
 | DR-19 at the ports | the one-cycle overshoot of a lowered QUOTA cannot be seen at the ports, so `test_quota_change` checks only that no request taken after a QUOTA write finds its port above the new value |
 | Eviction reserve at the ports | an eviction takes the highest free tracker at any load, so the memory IDs cannot show whether it used the eviction reserve, and `AllocationPressureTest` shows only eviction writes finishing while a read of tracker 55 or above is open. The reserves themselves are tested in the tracker unit tests (test plan, section Deadlock rules) |
-| `test_quarantine_bins` | in the request bins of the functional coverage, an error answer counts once a read of the whole syndrome log finds no quarantining event of its port. An event dropped at a full log while such a read is under way, after a count below 15, is not seen, so a local answer of that port can be counted. The test drops a quarantining TYPE_NOT_ALLOWED event of ACE-Lite port 5 in this way, and the local SLVERR answer of the port's next ReadOnce is counted in the bin of a ReadOnce from an ACE-Lite port on a miss |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
 | CI time | the `.ci/run` of this release ran on a clean clone with an empty HOME while three layouts shared the machine. It took 88 s for `make model`, 293 s for `make prove` and 2,611 s for `make coverage`. In `make mutants` the first eight rows of `zci_trk`, which ran at once beside the layouts, went past the 1,200 s wall-clock limit, so that run failed. Those eight (M02, M05, M06, M07, M12, M15, M16, M27) were run again on the quiet machine with `dv/mutants/run.py --only` and gave seven killed and M07 proved equivalent with eqy, as the table says, and every other row gave its table status. The half-hour aim is not met: lint, elaboration, model and prove take about 15 minutes together and coverage about 27 to 44 |
