@@ -266,8 +266,13 @@ module zci_trk
 
   // Allocation and CAM
 
+  // Free-tracker picks by group of eight
+  typedef logic [(TRACKERS+7)/8-1:0] pick_vec_t;
+
   line_addr_t alloc_line;
   trk_vec_t   alloc_onehot;
+  pick_vec_t  alloc_group;
+  pick_vec_t  evict_group;
   // Read by the chain checks only
   /* verilator lint_off UNUSEDSIGNAL */
   trk_vec_t   alloc_pred;
@@ -312,9 +317,13 @@ module zci_trk
       .i_alloc_port    (i_alloc_req.port),
       .i_alloc_write   (txn_is_write(i_alloc_req.txn)),
       .i_alloc_slot    (i_alloc_req.slot[WSLOT_W-1:0]),
+      .i_evict_go      (evict_go),
+      .i_retire        (grant_retire),
       .o_alloc_onehot  (alloc_onehot),
+      .o_alloc_group   (alloc_group),
       .o_alloc_idx     (o_alloc_idx),
       .o_evict_onehot  (evict_onehot),
+      .o_evict_group   (evict_group),
       .o_evict_free    (evict_free),
       .o_untail        (untail),
       .o_untail_alt    (untail_alt),
@@ -357,6 +366,7 @@ module zci_trk
       .i_alloc_line      (alloc_line),
       .i_alloc_mu        (alloc_mu),
       .i_alloc_onehot    (alloc_onehot),
+      .i_alloc_group     (alloc_group),
       .i_pred_valid      (alloc_pred_valid),
       .i_pred            (alloc_pred_idx),
       .i_bypass          (alloc_bypass),
@@ -366,6 +376,9 @@ module zci_trk
       .o_alloc_entry     (alloc_entry),
       .i_victim_pending  (victim_pending),
       .i_evict_go        (evict_go),
+      .i_evict_onehot    (evict_onehot),
+      .i_evict_group     (evict_group),
+      .o_evict_sel       (evict_sel),
       .i_retire_valid    (retire_valid),
       .i_retire_evict    (st[retire_trk].is_evict),
       .i_retire_mu       (st[retire_trk].is_mu),
@@ -426,8 +439,6 @@ module zci_trk
   logic      mon_clr;
 
   assign lkp_dropped = st[lkp_stage.trk].wait_pred || st[lkp_stage.trk].bypass;
-
-  assign evict_sel   = evict_go ? evict_onehot : '0;
 
   zci_trk_decide #(
       .SLICE   (SLICE),

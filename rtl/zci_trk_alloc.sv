@@ -4,9 +4,11 @@ module zci_trk_alloc
   import zci_pkg::*;
   import zci_trk_pkg::*;
 #(
-    parameter int TRACKERS      = NUM_TRK,
-    parameter int RESERVE_MU    = TRK_RSV_MU,
-    parameter int RESERVE_EVICT = TRK_RSV_EVICT
+    parameter  int TRACKERS      = NUM_TRK,
+    parameter  int RESERVE_MU    = TRK_RSV_MU,
+    parameter  int RESERVE_EVICT = TRK_RSV_EVICT,
+    localparam int GROUP         = 8,
+    localparam int GROUPS        = (TRACKERS + GROUP - 1) / GROUP
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -20,6 +22,7 @@ module zci_trk_alloc
     input  line_addr_t                i_alloc_line,
     input  logic                      i_alloc_mu,
     input  logic       [TRACKERS-1:0] i_alloc_onehot,
+    input  logic       [  GROUPS-1:0] i_alloc_group,
     input  logic                      i_pred_valid,
     input  trk_t                      i_pred,
     input  logic                      i_bypass,
@@ -28,9 +31,12 @@ module zci_trk_alloc
     output logic       [TRACKERS-1:0] o_alloc_sel,
     output trk_alloc_t                o_alloc_entry  [TRACKERS],
 
-    // Victim of this cycle
-    input logic i_victim_pending,
-    input logic i_evict_go,
+    // Victim and eviction tracker of this cycle
+    input  logic                i_victim_pending,
+    input  logic                i_evict_go,
+    input  logic [TRACKERS-1:0] i_evict_onehot,
+    input  logic [  GROUPS-1:0] i_evict_group,
+    output logic [TRACKERS-1:0] o_evict_sel,
 
     // Retirement of this cycle and the kind of its tracker
     input logic  i_retire_valid,
@@ -76,17 +82,36 @@ module zci_trk_alloc
     alloc_info.lkp_direct    = i_lkp_direct;
   end
 
-  assign o_alloc_sel = i_alloc_valid ? i_alloc_onehot : '0;
+  // Give each group of eight entries its own copy of the allocation and eviction enables
+  // and of the late CAM flags, gated by the registered group of the free pick. A copy is
+  // then different in every group, so synthesis cannot merge the copies back into one
+  // net that reaches all entries, and each drives one gate per entry of its group.
+  logic [GROUPS-1:0] alloc_enable;
+  logic [GROUPS-1:0] evict_enable;
+  logic [GROUPS-1:0] bypass_copy;
+  logic [GROUPS-1:0] pred_valid_copy;
+  logic [GROUPS-1:0] lkp_direct_copy;
 
-  // Give each entry its own copy of the late CAM flags, masked by its free pick, so that
-  // a flag drives one gate per entry and not every use inside every entry. An entry reads
-  // them only when it is allocated, which the mask never changes.
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      alloc_enable[g]    = i_alloc_valid && i_alloc_group[g];
+      evict_enable[g]    = i_evict_go && i_evict_group[g];
+      bypass_copy[g]     = i_bypass && i_alloc_group[g];
+      pred_valid_copy[g] = i_pred_valid && i_alloc_group[g];
+      lkp_direct_copy[g] = i_lkp_direct && i_alloc_group[g];
+    end
+  end
+
+  // Select the entries. An entry reads the CAM flags only when it is allocated, which
+  // the mask never changes.
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
+      o_alloc_sel[t]              = alloc_enable[t/GROUP] && i_alloc_onehot[t];
+      o_evict_sel[t]              = evict_enable[t/GROUP] && i_evict_onehot[t];
       o_alloc_entry[t]            = alloc_info;
-      o_alloc_entry[t].bypass     = alloc_info.bypass && i_alloc_onehot[t];
-      o_alloc_entry[t].pred_valid = alloc_info.pred_valid && i_alloc_onehot[t];
-      o_alloc_entry[t].lkp_direct = alloc_info.lkp_direct && i_alloc_onehot[t];
+      o_alloc_entry[t].bypass     = bypass_copy[t/GROUP] && i_alloc_onehot[t];
+      o_alloc_entry[t].pred_valid = pred_valid_copy[t/GROUP] && i_alloc_onehot[t];
+      o_alloc_entry[t].lkp_direct = lkp_direct_copy[t/GROUP] && i_alloc_onehot[t];
     end
   end
 
@@ -224,9 +249,20 @@ module zci_trk_alloc
       i_alloc_mu ? evict_room_kind[ALLOC_MU] : evict_room_kind[ALLOC_NORMAL];
 
 `ifndef SYNTHESIS
-  logic                 can_normal;
-  logic                 can_mu;
-  logic [NUM_PORTS-1:0] port_ok;
+  logic                    can_normal;
+  logic                    can_mu;
+  logic [   NUM_PORTS-1:0] port_ok;
+
+  // Pad the picks to whole groups
+  logic [GROUPS*GROUP-1:0] alloc_pad;
+  logic [GROUPS*GROUP-1:0] evict_pad;
+
+  always_comb begin
+    alloc_pad               = '0;
+    evict_pad               = '0;
+    alloc_pad[TRACKERS-1:0] = i_alloc_onehot;
+    evict_pad[TRACKERS-1:0] = i_evict_onehot;
+  end
 
   // Select the checks as the arbiter does
   always_comb begin
@@ -263,6 +299,18 @@ module zci_trk_alloc
                    ((mu_after < RESERVE_MU) ? RESERVE_MU - mu_after : 0)));
   a_evict_room_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evict_room |-> i_evict_free);
+  a_alloc_sel_exact :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_alloc_sel == (i_alloc_valid ? i_alloc_onehot : '0) &&
+                   o_evict_sel == (i_evict_go ? i_evict_onehot : '0));
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group_check
+    a_alloc_in_group :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     (alloc_pad[g*GROUP+:GROUP] != '0) == i_alloc_group[g]);
+    a_evict_in_group :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     evict_pad[g*GROUP+:GROUP] != '0 |-> i_evict_group[g]);
+  end
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) int'(free_cnt_r) == TRACKERS - $countones(
       i_valid

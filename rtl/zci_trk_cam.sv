@@ -6,7 +6,9 @@ module zci_trk_cam
 #(
     parameter int SLICE    = 0,
     parameter int TRACKERS = NUM_TRK,
-    localparam int WSLOT_W = $clog2(ACE_WR_SLOTS)
+    localparam int WSLOT_W = $clog2(ACE_WR_SLOTS),
+    localparam int GROUP = 8,
+    localparam int GROUPS = (TRACKERS + GROUP - 1) / GROUP
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,9 +30,13 @@ module zci_trk_cam
     input  port_t                     i_alloc_port,
     input  logic                      i_alloc_write,
     input  logic       [ WSLOT_W-1:0] i_alloc_slot,
+    input  logic                      i_evict_go,
+    input  logic       [TRACKERS-1:0] i_retire,
     output logic       [TRACKERS-1:0] o_alloc_onehot,
+    output logic       [  GROUPS-1:0] o_alloc_group,
     output trk_t                      o_alloc_idx,
     output logic       [TRACKERS-1:0] o_evict_onehot,
+    output logic       [  GROUPS-1:0] o_evict_group,
     output logic                      o_evict_free,
     output logic       [TRACKERS-1:0] o_untail,
     output logic       [TRACKERS-1:0] o_untail_alt,
@@ -62,9 +68,7 @@ module zci_trk_cam
 );
 
   typedef logic [TRACKERS-1:0] trk_vec_t;
-
-  localparam int GROUP = 8;
-  localparam int GROUPS = (TRACKERS + GROUP - 1) / GROUP;
+  typedef logic [GROUPS*GROUP-1:0] pad_vec_t;
 
   typedef logic [GROUP-1:0] group_vec_t;
   typedef logic [GROUPS-1:0] groups_vec_t;
@@ -108,43 +112,103 @@ module zci_trk_cam
 
   // Free trackers
 
-  // Pick in two levels of eight, so that no carry or priority chain runs across
-  // all trackers in the allocation cycle.
-  logic        [GROUPS*GROUP-1:0] free;
-  groups_vec_t                    group_free;
-  groups_vec_t                    first_group;
-  groups_vec_t                    last_group;
-  group_vec_t  [      GROUPS-1:0] group_first;
-  group_vec_t  [      GROUPS-1:0] group_last;
-  trk_vec_t                       lowest_free;
-  trk_vec_t                       highest_free;
-  logic                           one_free;
+  // Keep the lowest and highest free trackers in registers, picked a cycle ahead from the
+  // free trackers after this cycle's allocation, eviction and retirement, so that the
+  // allocation cycle starts at a flop. The pick runs in two levels of eight, so that no
+  // carry or priority chain runs across all trackers.
+  pad_vec_t                 lowest_r;
+  pad_vec_t                 highest_r;
+  groups_vec_t              lowest_group_r;
+  groups_vec_t              highest_group_r;
+  trk_t                     alloc_idx_r;
+  groups_vec_t              alloc_copy;
+  groups_vec_t              evict_copy;
+  pad_vec_t                 alloc_take;
+  pad_vec_t                 evict_take;
+  pad_vec_t                 free_kept;
+  groups_vec_t              any_free;
+  group_vec_t  [GROUPS-1:0] group_first;
+  group_vec_t  [GROUPS-1:0] group_last;
+  groups_vec_t              first_group;
+  groups_vec_t              last_group;
+  pad_vec_t                 lowest_nxt;
+  pad_vec_t                 highest_nxt;
+  trk_t        [GROUPS-1:0] group_idx;
+  trk_t                     alloc_idx_nxt;
 
+  // Gate the allocation and the eviction for each group by the registered group of its pick,
+  // so that neither late enable drives more than one gate per group here
   always_comb begin
-    free               = '0;
-    free[TRACKERS-1:0] = ~i_valid;
-  end
-
-  for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    assign group_free[g]  = |free[g*GROUP+:GROUP];
-    assign group_first[g] = group_lowest(free[g*GROUP+:GROUP]);
-    assign group_last[g]  = group_highest(free[g*GROUP+:GROUP]);
-  end
-
-  assign first_group = summary_lowest(group_free);
-  assign last_group  = summary_highest(group_free);
-
-  for (genvar t = 0; t < TRACKERS; t++) begin : g_pick
-    assign lowest_free[t]  = first_group[t/GROUP] && group_first[t/GROUP][t%GROUP];
-    assign highest_free[t] = last_group[t/GROUP] && group_last[t/GROUP][t%GROUP];
+    for (int g = 0; g < GROUPS; g++) begin
+      alloc_copy[g] = i_alloc_valid && lowest_group_r[g];
+      evict_copy[g] = i_evict_go && highest_group_r[g];
+    end
   end
 
   // Take the lowest free tracker for the request and the highest for an eviction
-  assign one_free       = |(lowest_free & highest_free);
-  assign o_alloc_onehot = lowest_free;
-  assign o_alloc_idx    = trk_index(lowest_free);
-  assign o_evict_onehot = (i_alloc_valid && one_free) ? '0 : highest_free;
-  assign o_evict_free   = |group_free && !(i_alloc_valid && one_free);
+  always_comb begin
+    free_kept = '0;
+    free_kept[TRACKERS-1:0] = ~i_valid | i_retire;
+    for (int t = 0; t < GROUPS * GROUP; t++) begin
+      alloc_take[t] = alloc_copy[t/GROUP] && lowest_r[t];
+      evict_take[t] = highest_r[t] && !alloc_take[t];
+    end
+    free_kept = free_kept & ~alloc_take;
+  end
+
+  // Pick inside each group with and without the eviction, which is decided late and only
+  // selects one. The eviction tracker lies in the group of the registered highest pick.
+  always_comb begin
+    for (int g = 0; g < GROUPS; g++) begin
+      group_vec_t kept;
+      group_vec_t left;
+      kept           = free_kept[g*GROUP+:GROUP];
+      left           = kept & ~evict_take[g*GROUP+:GROUP];
+      any_free[g]    = evict_copy[g] ? |left : |kept;
+      group_first[g] = evict_copy[g] ? group_lowest(left) : group_lowest(kept);
+      group_last[g]  = evict_copy[g] ? group_highest(left) : group_highest(kept);
+    end
+  end
+
+  assign first_group = summary_lowest(any_free);
+  assign last_group  = summary_highest(any_free);
+
+  // Encode the index inside each group before the group pick
+  always_comb begin
+    alloc_idx_nxt = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      group_idx[g] = '0;
+      for (int i = 0; i < GROUP; i++) begin
+        if (group_first[g][i]) group_idx[g] = group_idx[g] | trk_t'(g * GROUP + i);
+      end
+      lowest_nxt[g*GROUP+:GROUP]  = first_group[g] ? group_first[g] : '0;
+      highest_nxt[g*GROUP+:GROUP] = last_group[g] ? group_last[g] : '0;
+      if (first_group[g]) alloc_idx_nxt = alloc_idx_nxt | group_idx[g];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lowest_r        <= pad_vec_t'(1);
+      highest_r       <= pad_vec_t'(1) << (TRACKERS - 1);
+      lowest_group_r  <= groups_vec_t'(1);
+      highest_group_r <= groups_vec_t'(1) << (GROUPS - 1);
+      alloc_idx_r     <= '0;
+    end else begin
+      lowest_r        <= lowest_nxt;
+      highest_r       <= highest_nxt;
+      lowest_group_r  <= first_group;
+      highest_group_r <= last_group;
+      alloc_idx_r     <= alloc_idx_nxt;
+    end
+  end
+
+  assign o_alloc_onehot = lowest_r[TRACKERS-1:0];
+  assign o_alloc_group  = lowest_group_r;
+  assign o_alloc_idx    = alloc_idx_r;
+  assign o_evict_onehot = evict_take[TRACKERS-1:0];
+  assign o_evict_group  = highest_group_r;
+  assign o_evict_free   = |evict_take;
 
   // Allocation match
 
@@ -354,7 +418,20 @@ module zci_trk_cam
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_evict_onehot == (i_alloc_valid ? ref_highest & ~ref_lowest : ref_highest));
   a_evict_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evict_free == |o_evict_onehot);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evict_free == ($countones(
+      ~i_valid
+  ) > int'(i_alloc_valid)));
+  a_alloc_index :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid != '1 |-> o_alloc_onehot == trk_vec_t'(1) << o_alloc_idx);
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group_check
+    a_alloc_group :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_alloc_group[g] == |lowest_r[g*GROUP+:GROUP]);
+    a_evict_group :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_evict_group[g] == |highest_r[g*GROUP+:GROUP]);
+  end
   a_one_tail :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> $onehot0(
       o_untail | o_untail_alt

@@ -28,7 +28,9 @@ module zci_trk_fanout
 
   logic     [GROUPS-1:0] lkp_cmd_valid_r;
   trk_cmd_t [GROUPS-1:0] lkp_cmd_r;
+  logic     [GROUPS-1:0] victim_valid_copy;
   trk_cmd_t [GROUPS-1:0] victim_cmd_copy;
+  logic     [GROUPS-1:0] snoop_valid_copy;
   trk_cmd_t [GROUPS-1:0] snoop_cmd_copy;
   logic                  lkp_cmd_snoop_r;
   port_t                 lkp_cmd_port_r;
@@ -37,11 +39,14 @@ module zci_trk_fanout
   // depend on this cycle's inputs, the victim decision on the allocation and the snoop
   // result on the state of the tracker it names, so one net of either into all 64 entries
   // is too slow for the cycle. A copy is cleared outside its own group so that synthesis
-  // cannot merge the copies back into one net of fanout 64.
+  // cannot merge the copies back into one net of fanout 64. The entry selects also come
+  // from the copies, so that no field of either decision reaches every entry.
   always_comb begin
     for (int g = 0; g < GROUPS; g++) begin
-      victim_cmd_copy[g] = group_cmd(i_cmd[CMD_VICTIM], trk_t'(g));
-      snoop_cmd_copy[g]  = group_cmd(i_cmd[CMD_SNOOP], trk_t'(g));
+      victim_valid_copy[g] = i_cmd_valid[CMD_VICTIM] && in_group(i_cmd[CMD_VICTIM].trk, trk_t'(g));
+      snoop_valid_copy[g]  = i_cmd_valid[CMD_SNOOP] && in_group(i_cmd[CMD_SNOOP].trk, trk_t'(g));
+      victim_cmd_copy[g]   = group_cmd(i_cmd[CMD_VICTIM], trk_t'(g));
+      snoop_cmd_copy[g]    = group_cmd(i_cmd[CMD_SNOOP], trk_t'(g));
     end
   end
 
@@ -69,8 +74,10 @@ module zci_trk_fanout
   for (genvar t = 0; t < TRACKERS; t++) begin : g_sel
     assign o_sel[t][CMD_LKP] = lkp_cmd_valid_r[t>>CMD_GROUP_W] &&
         lkp_cmd_r[t>>CMD_GROUP_W].trk == trk_t'(t);
-    assign o_sel[t][CMD_VICTIM] = i_cmd_valid[CMD_VICTIM] && i_cmd[CMD_VICTIM].trk == trk_t'(t);
-    assign o_sel[t][CMD_SNOOP] = i_cmd_valid[CMD_SNOOP] && i_cmd[CMD_SNOOP].trk == trk_t'(t);
+    assign o_sel[t][CMD_VICTIM] = victim_valid_copy[t>>CMD_GROUP_W] &&
+        victim_cmd_copy[t>>CMD_GROUP_W].trk == trk_t'(t);
+    assign o_sel[t][CMD_SNOOP] = snoop_valid_copy[t>>CMD_GROUP_W] &&
+        snoop_cmd_copy[t>>CMD_GROUP_W].trk == trk_t'(t);
   end
 
   assign o_lkp_cmd        = lkp_cmd_r;
@@ -87,6 +94,16 @@ module zci_trk_fanout
     a_snoop_copy_equal :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      o_sel[t][CMD_SNOOP] |-> snoop_cmd_copy[t>>CMD_GROUP_W] == i_cmd[CMD_SNOOP]);
+  end
+  for (genvar t = 0; t < TRACKERS; t++) begin : g_sel_check
+    a_victim_sel_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_sel[t][CMD_VICTIM] == (i_cmd_valid[CMD_VICTIM] &&
+                     i_cmd[CMD_VICTIM].trk == trk_t'(t)));
+    a_snoop_sel_exact :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_sel[t][CMD_SNOOP] == (i_cmd_valid[CMD_SNOOP] &&
+                     i_cmd[CMD_SNOOP].trk == trk_t'(t)));
   end
   a_lkp_cmd_one_group :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lkp_cmd_valid_r));

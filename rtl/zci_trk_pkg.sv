@@ -12,7 +12,7 @@ package zci_trk_pkg;
   localparam int CMD_SNOOP = 2;
 
   // Entries that share one copy of a decision
-  localparam int CMD_GROUP_W = 4;
+  localparam int CMD_GROUP_W = 3;
   /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [NUM_TRK-1:0] trk_vec_t;
