@@ -94,17 +94,18 @@ per-tracker request masks and the tracker-wide assertions itself.
        and completion steps, the port handshakes that follow the completion,
        and the write-pending wait
    * - zci_trk_cam
-     - the line searches and the free-tracker picks
+     - the line searches and the registered free-tracker picks
    * - zci_trk_alloc
-     - the allocation request for each entry, the tracker counts by class, the
-       allocation checks for the arbiter and the eviction room
+     - the allocation and eviction enables for each group of eight entries,
+       the tracker counts by class, the allocation checks for the arbiter and
+       the eviction room
    * - zci_trk_lookup
      - the lookup pick and the lookup's stages along the filter pipeline
    * - zci_trk_decide
      - lookup decisions and the victim compare
    * - zci_trk_fanout
      - the registered lookup decision and the victim and snoop result
-       decisions, one copy for each group of 16 entries
+       decisions, one copy for each group of eight entries
    * - zci_trk_snoop
      - snoop results and the write-pending bypass
    * - zci_trk_issue
@@ -974,7 +975,7 @@ tracker sends its lookup again once it may start.
 
 The lookup decision is registered before it reaches the entries, so an entry
 applies it one cycle after the decision. The register has one copy for every
-group of 16 entries, and a copy is cleared outside its group so that synthesis
+group of eight entries, and a copy is cleared outside its group so that synthesis
 keeps the copies apart and no decision net drives all 64 entries. The direct
 memory read and snoop are still issued in the decision cycle. A lock taken by a
 lookup decision therefore shows in the registered locks two cycles after the
@@ -992,11 +993,12 @@ two trackers hold the lock of one way.
 The victim decision and the snoop result decision are applied by the entries in
 their own cycle. The victim decision depends on the allocation of that cycle,
 and the snoop result decision on the state of the tracker that it names, so
-both arrive late in the cycle. Each group of 16 entries receives its own copy of
+both arrive late in the cycle. Each group of eight entries receives its own copy of
 both decisions, cleared outside the group as the registered lookup copies are,
-so no net of either decision drives all 64 entries. Assertions check that the
-copy an entry receives equals the decision in every cycle in which the decision
-names that entry.
+and the entry selects are decoded from the copies, so no net of either decision
+drives all 64 entries. Assertions check that the copy an entry receives equals
+the decision in every cycle in which the decision names that entry, and that
+the selects equal a decode of the decision itself.
 
 Memory and snoop paths
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1371,14 +1373,32 @@ memory-update reserve. Normal requests take the lowest free index and evictions
 the highest. The per-port quota (register QUOTA, 32 after reset) limits the
 normal trackers one port holds in one slice.
 
+The lowest and the highest free tracker are kept in registers in the CAM. They
+are picked one cycle ahead from the free trackers of the next cycle, that is
+after this cycle's allocation, eviction and retirement. The eviction is decided
+late in the cycle, so both picks are made with and without it and the eviction
+only selects one. The allocation cycle therefore starts at these registers, and
+no search over the 64 valid bits lies between an entry's valid flag and the
+entries that the allocation or eviction loads. The eviction takes the
+registered highest pick unless the allocation of the same cycle takes that
+tracker, which happens only when a single tracker is free. Assertions compare
+both picks and the allocation index with a search of the valid flags in every
+cycle, and the proofs check the same as an invariant.
+
+The allocation and eviction enables reach the entries through one copy for
+each group of eight entries, gated by a registered flag that tells whether the
+pick lies in that group. The CAM flags of the allocation (link, bypass and
+direct lookup) are copied in the same way. A copy therefore differs between
+groups, so synthesis keeps the copies apart and no such net drives all 64
+entries. None of the copies adds a cycle, so every entry sees the allocation,
+the eviction and the decisions in the same cycle as before.
+
 The room for an eviction is computed from the counters alone for each kind of
 allocation in the same cycle, and the allocation only selects one of the three
 flags, so no arithmetic lies between the allocation register and the victim
 check. Each flag requires a free tracker to be left after the allocation, so the
-CAM's free-tracker search is not consulted for the room. That search reads the
-valid bit of every entry and would otherwise lie in front of the victim
-decision. An assertion checks that the CAM finds an eviction tracker whenever
-the room flag is set.
+free-tracker picks are not consulted for the room. An assertion checks that an
+eviction tracker is free whenever the room flag is set.
 
 Flow of a tracker
 ~~~~~~~~~~~~~~~~~

@@ -766,13 +766,28 @@ module zci_trk_formal
   };
 
   // Lookup decision registered for the entry that applies it in this cycle, one copy per
-  // group of 16 entries as in the tracker
-  localparam int GROUPS = (TRACKERS + 15) / 16;
+  // group of entries as in the tracker
+  localparam int GROUPS = (TRACKERS + (1 << CMD_GROUP_W) - 1) >> CMD_GROUP_W;
   localparam int STAGE_V1 = 1;
 
   logic     decision_valid;
   trk_cmd_t decision;
   logic     decision_snoop;
+
+  // Lowest and highest free trackers, searched over the valid flags
+  trk_vec_t free_lowest;
+  trk_vec_t free_highest;
+
+  always_comb begin
+    free_lowest  = '0;
+    free_highest = '0;
+    for (int t = TRACKERS - 1; t >= 0; t--) begin
+      if (!valid[t]) free_lowest = pick(1'b1, trk_t'(t));
+    end
+    for (int t = 0; t < TRACKERS; t++) begin
+      if (!valid[t]) free_highest = pick(1'b1, trk_t'(t));
+    end
+  end
 
   always_comb begin
     decision_valid = u_trk.u_fanout.lkp_cmd_valid_r != '0;
@@ -831,6 +846,15 @@ module zci_trk_formal
       assert (int'(u_trk.u_alloc.mu_cnt_r) == $countones(mu));
       for (int p = 0; p < NUM_PORTS; p++) assert (int'(u_trk.u_alloc.port_cnt_r[p]) == port_count(p));
       assert (!i_alloc_valid || valid != '1);
+
+      // Check the registered free picks against the valid flags, the lowest free tracker
+      // for a request and the highest for an eviction
+      assert (u_trk.alloc_onehot == free_lowest);
+      assert (valid == '1 || u_trk.alloc_onehot == pick(1'b1, alloc_idx));
+      assert (u_trk.evict_onehot == (i_alloc_valid ? free_highest & ~free_lowest : free_highest));
+      assert (u_trk.u_cam.lowest_r[TRACKERS-1:0] == free_lowest);
+      assert (u_trk.u_cam.highest_r[TRACKERS-1:0] == free_highest);
+      assert (u_trk.u_cam.lowest_r >> TRACKERS == '0 && u_trk.u_cam.highest_r >> TRACKERS == '0);
 
       // Check that each queued request belongs to a live tracker that waits for it
       // A snoop sent straight from the decision is queued in the cycle its entry applies it
