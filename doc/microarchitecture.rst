@@ -1274,17 +1274,27 @@ bits in every cycle and maps them to 20,723 XNOR and XOR gates. The four
 cancel searches are the largest group, and they stay parallel for the reason
 given under Write cancel.
 
-Every tracker path through the CAM starts at an input port and ends at an
+Every line search of the CAM starts at an input port and ends at an
 output port, which the port budgets leave no time, so the CAM alone reports a
 negative worst setup slack (-613.9 ps mapped whole, -693.3 ps with the
-searches kept). The path itself is short. Mapped whole, the longest takes 564
-ps at the slow corner before placement, from the valid flags to the eviction
-pick. With the searches kept, the longest takes 643 ps, from the allocation
+searches kept, before the free-tracker picks were registered). The path itself
+is short. With the searches kept, the longest takes 643 ps, from the allocation
 line to the link index, including the buffers for the line's fan-out to three
 searches. In the tracker these paths run from the entry registers or the
 allocation input into the entries, where the receiving 60% of the period
 leaves about 690 ps for the entry's load select and the fan-out to 64
 entries.
+
+With the picks registered, the CAM mapped whole (``make synth
+SYN_DESIGN=zci_trk_cam``, slow corner, before placement) has 43,211 cells,
+2,390 flops and 6,088.1 um2. Its worst setup slack is -570.6 ps, on the
+allocation line to ``o_pred_valid``, a search from port to port as above. The
+worst path between its own registers is the pick loop, 668 ps from the
+registered allocation group through the next pick into ``highest_r``, at
++1,485.2 ps. The eviction input reaches the pick registers in 533 ps and a
+retirement in 519 ps, at +730.4 ps and +745.5 ps after the 40% of the period
+that the budget leaves outside. The valid flags now reach an output only
+through the snoop match.
 
 The timing report of a unit also lists the worst paths between the unit's own
 registers, because the input budgets make a path from a port the worst into
