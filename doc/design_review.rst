@@ -387,3 +387,100 @@ none exists yet.
      - A disabled port carries DVM Complete.
      - the ACE port's ``test_port_disabled`` and ``test_disabled_dvm`` at the
        top level
+
+Review of the tracker picks, quarantine timing, late snoops and lost poison
+---------------------------------------------------------------------------
+
+This release changed the plan in four places: the tracker's registered
+free-tracker picks with enables copied for each group of eight entries, the
+snoop engine's line buffer write pick that sees a quarantine one cycle late
+together with the registered line buffer notices at the ports, the end of a
+timed-out snoop at the ACE port whatever POLICY holds, and the rule for a set
+whose lost way held poison together with the degraded sets kept through a
+clear walk. A reviewer with no part in the changes worked cases through them,
+which added DR-31 to DR-34.
+
+No fault was found in the quarantine timing or in the late snoops. The cases
+were a quarantine in the cycle a CD beat is first offered to the line buffer,
+with and without the line buffer ready, a quarantine while another port's beat
+is held, a notice in the allocation cycle of its slot and in the cycle before,
+and a same-ID read allocated in the cycle of its predecessor's last beat. For
+the late snoops they were a CR taken one cycle before the engine's timeout, in
+that cycle and in the cycle after it, each with and without DataTransfer and
+with CD beats ahead of the CR, an AC that the master takes in the cycle of the
+timeout notice or later, a timeout that only logs followed by a quarantine and a
+RELEASE while the answer is owed, and a quarantine starting in the cycle of the
+timeout. With the registered notices ``test_latency`` measured a miss at 15
+cycles + L and a dirty hit at 22 cycles + d on every port and slice, as before
+the change, because a miss's first notice reaches the port one cycle ahead of
+its completion. In the tracker picks the cases were an allocation and a retirement in
+one cycle, back-to-back allocations, an eviction and an allocation in one cycle
+with one and with two trackers free, no tracker free, and reset, and none
+failed. DR-34 is about the structure of the picks only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 10 30 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-31
+     - Way 3 of set 5 in slice 0 held a poisoned entry and takes an
+       uncorrectable error. A DMA on an ACE-Lite port writes a 4 MiB buffer
+       with full-line WriteNoSnoop and reads it back with ReadNoSnoop. Sixteen
+       of its lines fall in that set, where at most 15 ways can hold them, so
+       at least one clean entry is a victim before the read-back, and that read
+       is answered SLVERR although memory holds the data just written. The
+       broken way is never free and never a victim because its poison copy is
+       set, so the set keeps this rule and its degraded flag until reset, and
+       no DEGRADED_CLEAR ends it. The specification says that a full-line write
+       clears such a false error.
+     - false errors until reset
+     - Open. The specification must say that the rule lasts until reset, that
+       at most 15 lines of the set can be cleared at one time, and that only a
+       reset ends it. Naming the lost line instead needs a separately
+       protected copy of the tag of every poisoned entry.
+     - none yet
+   * - DR-32
+     - Set 5 holds line Y owner-unique for port 1 in way 7 and a poisoned line
+       in way 3. Both words take uncorrectable errors, so Y has no entry and the
+       lost way held poison. An ACE-Lite port sends a full-line WriteNoSnoop to
+       Y, which misses, snoops nothing and leaves a clean entry with no holder.
+       Port 0's ReadUnique of Y then hits that entry, snoops nobody and is
+       given the line unique while port 1 still holds it dirty.
+     - data corruption (single writer)
+     - Open. A full-line WriteNoSnoop that misses in such a set must snoop
+       every ACE port with MakeInvalid, as a WriteLineUnique does, before it
+       leaves a clean entry.
+     - none yet
+   * - DR-33
+     - You flush and write DEGRADED_CLEAR. During the walk you flush again,
+       port 1 caches line L of set 900, and a lookup finds the word of L broken
+       in set 900 ahead of the walk, which is noted for the running walk. A
+       second lookup finds set 100 broken behind the walk, which is noted for
+       the next walk. You then write DEGRADED_CLEAR again, which restarts the
+       running walk over every set. The rule does not say which note the
+       restarted walk keeps. If it takes the note of the next walk, and the
+       broken way of set 900 is written again before the walk arrives, the
+       flag of set 900 is cleared while port 1 holds L with no entry, and a
+       ReadUnique of L from port 0 misses without a broadcast.
+     - specification, data corruption if built so
+     - Open. A DEGRADED_CLEAR during a clear walk must keep both notes for the
+       restarted walk and spoil it when both are taken.
+     - none yet
+   * - DR-34
+     - The design says that the picks are made with and without the eviction
+       and that the eviction only selects one. In the RTL the eviction selects
+       inside each group of eight, ahead of the choice of the group, and the
+       retirement grant, which the victim decision's hand-over gates, enters
+       ahead of both levels. The latest decision of the tracker therefore runs
+       through the whole two-level pick and its index encoder into the pick
+       registers. The tracker's timing table was measured before this change.
+     - minor, timing not measured
+     - Open. Choose the group with and without the eviction and select at the
+       end, or describe the path as built, and time the tracker again with
+       ``make synth SYN_DESIGN=zci_trk``.
+     - none yet
