@@ -1156,12 +1156,15 @@ Quarantine
 A quarantined port answers every new request locally with SLVERR and the right
 beat count, takes and drops CR and CD, receives no snoops or DVM messages and
 has its open responses dropped. A snoop open at the port ends at once as timed
-out, and CD data of that snoop that has not yet reached the line buffer is
-discarded. An AC that the port is offering when it is quarantined stays valid
-with the same ACADDR, ACSNOOP and ACPROT until the master takes it, as AXI
-requires, but no tracker waits for its answer, and the CR and CD that answer it
-are taken and dropped. Its owner-unique lines are poisoned, and a
-poisoned line returns SLVERR to reads until a full-line write
+out, and its CD data is discarded, except for at most one beat that the fabric
+took from the master before the quarantine. That beat is written into the line
+buffer in the first quarantine cycle, or up to two cycles later when the line
+buffer is busy, and a read served from that line can return it. An AC that the
+port is offering when it is quarantined stays valid with the same ACADDR,
+ACSNOOP and ACPROT until the master takes it, as AXI requires, but no tracker
+waits for its answer, and the CR and CD that answer it are taken and dropped.
+Its owner-unique lines are poisoned, and a poisoned line returns SLVERR to reads
+until a full-line write
 (WriteLineUnique, WriteUnique or WriteNoSnoop with every strobe set) or a
 MakeUnique clears it. A partial write to a poisoned line is performed, and the
 line stays poisoned.

@@ -669,8 +669,13 @@ offered snoop to stay. The port's own ACVALID towards the master is not
 withdrawn: ``zci_ace_snoop`` holds an AC it offers until the handshake, takes
 and drops the answer, and stays busy, so not drained, until the handshake. A snoop open at the port ends as timed out, without a
 fault event. Its queued CD beats are discarded, except a beat that the line
-buffer has already been offered, which must be written. The result waits for
-that write, so no CD write reaches a line after its result. A release must come
+buffer has been offered, which must be written. The result waits for that
+write, so no CD write reaches a line after its result. The line buffer write
+pick sees a quarantine one cycle late, through ``dead_r``, so that ``i_quar``
+does not run through the write, the line buffer's grant and back into the
+result in one cycle. A beat that the pick offers in the first quarantine cycle
+is therefore written like one offered before, and at most one beat of the open
+snoop is written after the quarantine starts. A release must come
 after the open snoop has ended, which the quarantine walk ensures.
 
 The port's ``o_cd_valid`` comes from registers only. A beat that it offers in the

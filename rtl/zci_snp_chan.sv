@@ -116,7 +116,7 @@ module zci_snp_chan
   logic     [   NUM_ACE-1:0]                 port_done;
   logic     [   NUM_ACE-1:0]                 port_timeout;
   logic     [   NUM_ACE-1:0]                 lbw_pop;
-  logic     [   NUM_ACE-1:0]                 lbw_held;
+  logic     [   NUM_ACE-1:0]                 lbw_offered;
   logic     [   NUM_ACE-1:0]                 quar_drop;
   logic     [   NUM_ACE-1:0]                 release_now;
   logic     [   NUM_ACE-1:0]                 gone;
@@ -127,6 +127,9 @@ module zci_snp_chan
   ace_t     [NUM_SLICES-1:0]                 lbw_hold_port_r;
   ace_t     [NUM_SLICES-1:0]                 lbw_rr_r;
   ace_t     [NUM_SLICES-1:0]                 lbw_port;
+  logic     [NUM_SLICES-1:0][   NUM_ACE-1:0] lbw_cand;
+  logic     [NUM_SLICES-1:0][   NUM_ACE-1:0] lbw_sel;
+  data_t    [   NUM_ACE-1:0]                 fifo_head;
 
   // Fault events
   logic     [   NUM_ACE-1:0]                 flt_err_r;
@@ -155,47 +158,67 @@ module zci_snp_chan
       release_now[p] = quar_r[p] && !i_quar[p];
       gone[p] = dead_r[p] || i_quar[p];
       skip[p] = gone[p] && !ac_valid_r[p] && !wait_r[p];
-      lbw_held[p] = lbw_hold_r[slice_r[p]] && lbw_hold_port_r[slice_r[p]] == ace_t'(p);
     end
   end
 
   // Choose the CD source for each slice
+  // The pick sees a quarantine one cycle late, through dead_r, so that QUAR does
+  // not reach the line buffer write and its grant. A beat offered in the first
+  // quarantine cycle is written like a held one.
   always_comb begin
+    for (int p = 0; p < NUM_ACE; p++) begin
+      fifo_head[p] = fifo_data_r[p][fifo_rd_ptr_r[p]];
+    end
+
     for (int s = 0; s < NUM_SLICES; s++) begin
       logic found;
 
+      for (int p = 0; p < NUM_ACE; p++) begin
+        lbw_cand[s][p] = fifo_cnt_r[p] != '0 && slice_r[p] == slice_t'(s) && !dead_r[p];
+      end
+
       found       = 1'b0;
+      lbw_sel[s]  = '0;
       lbw_port[s] = lbw_rr_r[s];
       for (int k = 0; k < NUM_ACE; k++) begin
         ace_t p;
 
         p = lbw_rr_r[s] + ace_t'(k);
-        if (!found && fifo_cnt_r[p] != '0 && slice_r[p] == slice_t'(s) && !gone[p]) begin
+        if (!found && lbw_cand[s][p]) begin
           found       = 1'b1;
+          lbw_sel[s]  = NUM_ACE'(1) << p;
           lbw_port[s] = p;
         end
       end
       if (lbw_hold_r[s]) begin
         found       = 1'b1;
+        lbw_sel[s]  = NUM_ACE'(1) << lbw_hold_port_r[s];
         lbw_port[s] = lbw_hold_port_r[s];
       end
-
       o_lbw_valid[s] = found;
-      o_lbw[s].trk   = trk_r[lbw_port[s]];
-      o_lbw[s].beat  = wr_cnt_r[lbw_port[s]][BEAT_W-1:0];
-      o_lbw[s].data  = fifo_data_r[lbw_port[s]][fifo_rd_ptr_r[lbw_port[s]]];
-      o_lbw[s].strb  = '1;
-      o_lbw[s].fill  = 1'b1;
-      o_lbw[s].err   = 1'b0;
+
+      // Select the payload with the one-hot pick
+      o_lbw[s] = '0;
+      for (int p = 0; p < NUM_ACE; p++) begin
+        if (lbw_sel[s][p]) begin
+          o_lbw[s].trk  = o_lbw[s].trk | trk_r[p];
+          o_lbw[s].beat = o_lbw[s].beat | wr_cnt_r[p][BEAT_W-1:0];
+          o_lbw[s].data = o_lbw[s].data | fifo_head[p];
+        end
+      end
+      o_lbw[s].strb = '1;
+      o_lbw[s].fill = 1'b1;
     end
   end
 
   // Pop the CD beat the line buffer took
   always_comb begin
-    lbw_pop = '0;
+    lbw_offered = '0;
+    lbw_pop     = '0;
     for (int s = 0; s < NUM_SLICES; s++) begin
-      if (o_lbw_valid[s] && i_lbw_ready[s]) begin
-        lbw_pop[lbw_port[s]] = 1'b1;
+      lbw_offered = lbw_offered | lbw_sel[s];
+      if (i_lbw_ready[s]) begin
+        lbw_pop = lbw_pop | lbw_sel[s];
       end
     end
   end
@@ -216,9 +239,9 @@ module zci_snp_chan
       fifo_push[p] = cd_take[p] && !dvm_at_r[p];
       fifo_pop[p] = lbw_pop[p];
 
-      // Drop the open snoop of a gone port. A beat already offered to the line
-      // buffer must still be written, so the drop waits for it.
-      fifo_keep[p] = lbw_held[p] && !lbw_pop[p];
+      // Drop the open snoop of a gone port. A beat offered to the line buffer
+      // must still be written, so the drop waits for it.
+      fifo_keep[p] = lbw_offered[p] && !lbw_pop[p];
       quar_drop[p] = gone[p] && (ac_valid_r[p] || wait_r[p]) && !fifo_keep[p];
 
       cr_now[p] = wait_r[p] && !gone[p] && !cr_seen_r[p] && i_cr_valid[p];
@@ -434,7 +457,10 @@ module zci_snp_chan
     assert property (@(posedge i_clk) disable iff (!i_rst_n) !(ac_valid_r[p] && wait_r[p]));
     a_no_snoop_to_dead :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        dead_r[p] |-> !ac_valid_r[p] && (!wait_r[p] || lbw_held[p]));
+        dead_r[p] |-> !ac_valid_r[p] && (!wait_r[p] || lbw_offered[p]));
+    a_dead_offer_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        dead_r[p] && lbw_offered[p] |-> lbw_hold_r[slice_r[p]]);
     a_gone_silent :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         gone[p] |-> !o_ac_valid[p] && !launch[p] && !fifo_push[p] && !cr_now[p]);

@@ -244,6 +244,8 @@ class SnpBench:
         self.quar_plan = deque()
         self.release_next = []
         self.late_writes = Counter()
+        self.drop_writes = Counter()
+        self.offer_from = [None] * NUM_SLICES
         self.drops = 0
 
     def fail(self, text):
@@ -377,10 +379,16 @@ class SnpBench:
             f = FLT.unpack(flt_word)
             self.faults_seen[(f["code"], f["port"], f["id"], f["addr"], f["chan"])] += 1
 
-        # Line buffer writes
+        # Line buffer writes, each with the cycle its offer started
         for s in range(NUM_SLICES):
-            if bit(lbw_valid, s) and lbw_ready[s]:
+            if not bit(lbw_valid, s):
+                self.offer_from[s] = None
+                continue
+            if self.offer_from[s] is None:
+                self.offer_from[s] = cycle
+            if lbw_ready[s]:
                 self.on_lbw(s, LBW.unpack(field(lbw_word, LBW.width, s)))
+                self.offer_from[s] = None
 
         # Request handshakes; slice 0 counts as older in a shared cycle
         for s in range(NUM_SLICES):
@@ -424,9 +432,22 @@ class SnpBench:
             return
         if w["strb"] != (1 << 16) - 1 or w["fill"] != 1 or w["err"] != 0:
             self.fail(f"line buffer write strobes {w['strb']:#x} fill {w['fill']} err {w['err']}")
+        # Only a beat offered by the first quarantine cycle may still be written.
+        # A write names no port, so the rule is checked on snoops of one target.
         for port in self.ports:
             if port.dropped is req and self.cycle >= port.dropped_at:
                 self.late_writes[port.index] += 1
+                if req.targets != 1 << port.index:
+                    continue
+                if self.offer_from[s] > port.dropped_at:
+                    self.fail(f"slice {s} trk {w['trk']} beat {w['beat']} of port {port.index} "
+                              f"offered in cycle {self.offer_from[s]}, after the quarantine "
+                              f"in cycle {port.dropped_at}")
+                key = (port.index, port.dropped_at)
+                self.drop_writes[key] += 1
+                if self.drop_writes[key] > 1:
+                    self.fail(f"port {port.index}: {self.drop_writes[key]} beats written "
+                              f"after the quarantine in cycle {port.dropped_at}")
         if w["data"] != beat_data(req.uid, w["beat"]):
             self.fail(f"slice {s} trk {w['trk']} beat {w['beat']}: wrong CD data")
         req.writes.append(w["beat"])
@@ -661,7 +682,7 @@ async def quarantine_masks_targets(dut):
     assert ac_count(bench, 0) > 0 and ac_count(bench, 2) > 0, "other targets were not snooped"
 
 
-async def drop_case(dut, name, plan, quar_after, lbw_low=0, ac_ready=1.0):
+async def drop_case(dut, name, plan, quar_after, lbw_low=0, ac_ready=1.0, fresh=0):
     """Start one snoop to port 2, quarantine the port while it is open, and check the result."""
     bench = SnpBench(dut, timeout=0, ac_ready_rate=ac_ready, cd_rate=1.0, lbw_ready_rate=1.0,
                      generate=False)
@@ -696,7 +717,7 @@ async def drop_case(dut, name, plan, quar_after, lbw_low=0, ac_ready=1.0):
         assert late == 1 and rsp > lbw_low, \
             f"{name}: the held beat must be written, and before the result"
     else:
-        assert late == 0, f"{name}: {late} beats written after quarantine"
+        assert late == fresh, f"{name}: {late} beats written after quarantine"
     return bench
 
 
@@ -710,14 +731,17 @@ async def quarantine_drops_open_snoop(dut):
     # AC offered but not taken: withdrawn
     await drop_case(dut, "AC pending", lambda port, req: ("normal", 2, 0, 0, 1), 3, ac_ready=0.0)
 
-    # CR not yet sent: its error is lost with it
+    # CR not yet sent: its error is lost with it. The beat taken ahead of the
+    # CR in the cycle before the quarantine is offered in the first quarantine
+    # cycle and written.
     bench = await drop_case(dut, "CR pending",
-                            lambda port, req: ("normal", 12, error_data, 0, 2), 4)
+                            lambda port, req: ("normal", 12, error_data, 0, 2), 4, fresh=1)
     assert not bench.faults_seen, "a CR that came after the quarantine was logged"
 
-    # CR taken with data, beats arriving: queued beats discarded
+    # CR taken with data, beats arriving: queued beats discarded but for the one
+    # offered in the first quarantine cycle
     bench = await drop_case(dut, "CD arriving",
-                            lambda port, req: ("normal", 1, error_data, 0, 3), 5)
+                            lambda port, req: ("normal", 1, error_data, 0, 3), 5, fresh=1)
     assert sum(bench.faults_seen.values()) == 1, "the CR error taken before quarantine was lost"
 
     # A beat held at the line buffer is written before the result
@@ -785,4 +809,7 @@ async def random_quarantine(dut):
                   f"AC per port {[ac_count(bench, p) for p in range(NUM_ACE)]}")
     assert bench.done > 1000
     assert bench.drops > 10, "too few open snoops met a quarantine"
+    written = sum(bench.drop_writes.values())
+    dut._log.info(f"{written} beats of one-target snoops written from their quarantine on")
+    assert written > 0, "no beat offered by the first quarantine cycle was written"
     assert all(ac_count(bench, p) > 100 for p in range(NUM_ACE))
