@@ -529,15 +529,18 @@ so a port sees at most four notices a cycle, two from each slice.
      - 2
      - beat of the line that was written; its bank is ``beat[0]``
 
-A port takes the notices addressed to it and sets the named beat in the slot's
-present mask. The mask is cleared when the slot is allocated and collects
-notices from then on, so a notice may come before or after the slot's
-completion, and CD beats written ahead of the completion of a dirty hit are not
-lost. The beat's error flag is not in the notice. It is read from the line
-buffer with the data. The completion cycle checks the notices of that cycle as
-well as the mask, so a beat written one cycle before its completion arrives is
-picked at once, as it was with the valid bits. The miss latency is therefore
-unchanged.
+A port registers the notices addressed to it and sets the named beat in the
+slot's present mask in the next cycle, so that the notice inputs, which arrive
+late in the cycle, do not run through the beat pick. The mask is cleared when
+the slot is allocated and collects notices from then on, so a notice may come
+before or after the slot's completion, and CD beats written ahead of the
+completion of a dirty hit are not lost. A notice that arrives in the allocation
+cycle of its slot belongs to the slot's previous read and is dropped at the
+register. The beat's error flag is not in the notice. It is read from the line
+buffer with the data. The completion cycle and every later pick check the
+registered notices as well as the mask. The notice of a miss's first beat
+reaches the port one cycle before its completion, so the beat is picked in the
+completion cycle and the miss latency is unchanged.
 
 A tracker can write beats that its read does not return, such as the other
 beats of a partial read, and memory may still write them after the slot's last

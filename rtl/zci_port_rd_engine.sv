@@ -144,10 +144,35 @@ module zci_port_rd_engine
     if (i_bar_pop) lresp_r[i_bar_slot] <= i_bar_resp;
   end
 
+  // Register the notices of this port
+  // The notices come late in the cycle, so they are used one cycle after they
+  // arrive to keep them off the beat pick. A notice that arrives in the
+  // allocation cycle of its slot belongs to the slot's previous read and is
+  // dropped here.
+  logic     [NUM_SLICES-1:0][LBUF_BANKS-1:0] note_valid_r;
+  rd_note_t [NUM_SLICES-1:0][LBUF_BANKS-1:0] note_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      note_valid_r <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLICES; s++) begin
+        for (int b = 0; b < LBUF_BANKS; b++) begin
+          note_valid_r[s][b] <= i_note_valid[s][b] && i_note[s][b].port == port_t'(PORT) &&
+              !(i_al_valid && i_note[s][b].slot == slot_t'(i_al_slot));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    note_r <= i_note;
+  end
+
   // Collect the line buffer beats written for each slot
   // Notices are taken from allocation on, so one may come before or after the
-  // completion. A notice can name a new slot only in its allocation cycle, when
-  // it belongs to the slot's previous read, so allocation clears it.
+  // completion. A notice of a slot's previous read comes no later than its
+  // allocation cycle, so it is dropped above or cleared by the allocation.
   logic [LINE_BEATS-1:0] present_r  [SLOTS];
   logic [LINE_BEATS-1:0] present_set[SLOTS];
   logic [LINE_BEATS-1:0] present_now[SLOTS];
@@ -157,9 +182,8 @@ module zci_port_rd_engine
       present_set[i] = '0;
       for (int s = 0; s < NUM_SLICES; s++) begin
         for (int b = 0; b < LBUF_BANKS; b++) begin
-          if (i_note_valid[s][b] && i_note[s][b].port == port_t'(PORT) &&
-              i_note[s][b].slot == slot_t'(i)) begin
-            present_set[i][i_note[s][b].beat] = 1'b1;
+          if (note_valid_r[s][b] && note_r[s][b].slot == slot_t'(i)) begin
+            present_set[i][note_r[s][b].beat] = 1'b1;
           end
         end
       end
@@ -178,7 +202,7 @@ module zci_port_rd_engine
   end
 
   // Offer a slot in its completion cycle, with the first beat checked against
-  // the notices of this cycle too, so the miss path gains no cycle
+  // the notices taken in this cycle too
   logic [SLOTS-1:0] fast_vec;
   logic [SLOTS-1:0] fast_upper;
   logic [SLOTS-1:0] fetch_vec;
@@ -220,7 +244,7 @@ module zci_port_rd_engine
       fetch_vec[i] = !i_local[i] && i_has_data[i];
       last_vec[i] = left_r[i] == LEFT_W'(1);
       cand[i] = i_pending[i] && !i_wait[i] && ((i_cdone[i] &&
-          (!fetch_vec[i] || present_r[i][off_r[i][LINE_OFS_W-1-:BEAT_W]])) || fast_vec[i]);
+          (!fetch_vec[i] || beat_here[i])) || fast_vec[i]);
     end
 
     // Without interleaving, a started burst keeps the channel to its last beat.
@@ -245,8 +269,9 @@ module zci_port_rd_engine
 
   assign room = iq_count < ICNT_W'(IDEPTH) &&
       RCNT_W'(iq_count) + RCNT_W'(p1_valid_r) + rf_count < RCNT_W'(RDEPTH);
+  // A grant implies a candidate, so the slot updates below need only room
   assign beat_go = room && |cand;
-  assign last_pick = beat_go ? beat_grant & last_vec : '0;
+  assign last_pick = room ? beat_grant & last_vec : '0;
   assign o_last_pick = last_pick;
 
   zci_rr_pick #(
@@ -320,7 +345,7 @@ module zci_port_rd_engine
       if (i_al_valid && i_al_slot == SW'(i)) begin
         off_r[i]  <= i_al_offset;
         left_r[i] <= i_al_left;
-      end else if (beat_go && beat_grant[i]) begin
+      end else if (room && beat_grant[i]) begin
         off_r[i]  <= next_off[i];
         left_r[i] <= left_r[i] - LEFT_W'(1);
       end

@@ -191,8 +191,13 @@ module zci_port_rd_slots
   // Keep same-ID order
   // A slot waits for the slot allocated before it with the same ID, and may
   // send its first beat in the cycle after that slot's last beat was picked.
+  // The last pick is registered and ends the wait from that register, so that
+  // the beat pick does not run into the wait and tail state. A slot allocated
+  // in the cycle of its predecessor's last pick therefore waits on it too.
   logic [SLOTS-1:0] tail_r;
   logic [SLOTS-1:0] wait_r;
+  logic [SLOTS-1:0] wait_end;
+  logic [SLOTS-1:0] last_pick_r;
   logic [SLOTS-1:0] pending_r;
   logic [SLOTS-1:0] cdone_r;
   logic [   SW-1:0] prev_r     [SLOTS];
@@ -200,26 +205,27 @@ module zci_port_rd_slots
   logic [   SW-1:0] tail_slot;
 
   always_comb begin
-    tail_match = i_al_valid ? o_alloc_match & tail_r & pending_r & ~i_last_pick : '0;
+    tail_match = i_al_valid ? o_alloc_match & tail_r & pending_r : '0;
     tail_slot  = '0;
     for (int i = 0; i < SLOTS; i++) begin
       if (tail_match[i]) tail_slot = tail_slot | SW'(i);
+      wait_end[i] = last_pick_r[prev_r[i]];
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tail_r    <= '0;
-      wait_r    <= '0;
-      pending_r <= '0;
-      cdone_r   <= '0;
+      tail_r      <= '0;
+      wait_r      <= '0;
+      last_pick_r <= '0;
+      pending_r   <= '0;
+      cdone_r     <= '0;
     end else begin
-      tail_r    <= (tail_r & ~tail_match & ~free_vec) | alloc_vec;
-      pending_r <= (pending_r & ~i_last_pick) | alloc_vec;
-      cdone_r   <= cdone_r | done_set;
-      for (int i = 0; i < SLOTS; i++) begin
-        if (i_last_pick[prev_r[i]]) wait_r[i] <= 1'b0;
-      end
+      tail_r      <= (tail_r & ~tail_match & ~free_vec) | alloc_vec;
+      wait_r      <= wait_r & ~wait_end;
+      last_pick_r <= i_last_pick;
+      pending_r   <= (pending_r & ~i_last_pick) | alloc_vec;
+      cdone_r     <= cdone_r | done_set;
       if (i_al_valid) begin
         wait_r[o_free_slot]  <= |tail_match;
         cdone_r[o_free_slot] <= i_al_local && !i_al_held;
@@ -232,7 +238,7 @@ module zci_port_rd_slots
   end
 
   assign o_pending = pending_r;
-  assign o_wait = wait_r;
+  assign o_wait = wait_r & ~wait_end;
   assign o_cdone = cdone_r;
 
   // RACK order and slot release
