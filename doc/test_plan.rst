@@ -272,10 +272,14 @@ Flows and interface rules
    * - F-23
      - Quarantine, release and the walker
      - ``TimeoutQuarantineTest``, ``SoftwareQuarantineTest``,
-       ``tb_trk_hold.same_cycle_victim_way`` (a quarantine in the cycle of a
-       victim's answer shows the victim way free to a second miss of the set
-       in the cycle of the victim take, and the second miss replays and takes
-       another way)
+       ``tb_snp.quarantine_drops_open_snoop`` and ``tb_snp.random_quarantine``
+       (the CD data of a snoop open at the quarantine is discarded, except
+       one beat that the line buffer is offered by the first quarantine cycle,
+       which is written in that cycle when the beat was taken in the cycle
+       before), ``tb_trk_hold.same_cycle_victim_way`` (a quarantine in the
+       cycle of a victim's answer shows the victim way free to a second miss
+       of the set in the cycle of the victim take, and the second miss replays
+       and takes another way)
      - covered, the last case at unit level with the quarantine applied by
        the testbench's filter model
    * - F-24
