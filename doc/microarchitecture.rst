@@ -853,7 +853,9 @@ clear. The snoop engine sets it for every CD beat, so that the W data of a
 partial WriteUnique, moved in first, survives the CD merge. The memory interface
 sets ``err`` from RRESP, and the flag comes back with every response read. The
 three write sources (memory interface, snoop engine, arbiter) are picked round
-robin in each bank.
+robin in each bank. The snoop engine's ready tells whether it would win the bank
+of its beat, whatever its valid, so that its CD write and that ready do not
+form one path through both units.
 
 Response return has one read port per bank, and the memory interface reads the
 data of its writes through the same banks. In a bank, a memory read wins once it

@@ -89,21 +89,36 @@ module zci_lbuf
     end
   end
 
-  // Pick one write per bank
-  for (genvar b = 0; b < LBUF_BANKS; b++) begin : g_wr_pick
-    zci_rr_pick #(
-        .N(WR_SRCS)
-    ) u_wr_pick (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_req    (wr_req[b]),
-        .i_advance(1'b1),
-        .o_grant  (wr_grant[b])
-    );
+  // Pick one write per bank, round robin from the source after the last grant
+  // The snoop source is told whether it would win the bank of its beat, which
+  // does not depend on its own valid, so that the snoop unit's line buffer write
+  // and its ready do not form one path through both units.
+  logic [LBUF_BANKS-1:0][WR_SRCS-1:0] pick_mask_r;
+  logic [LBUF_BANKS-1:0][WR_SRCS-1:0] pick_mask_nxt;
+  logic [LBUF_BANKS-1:0]              snp_win;
+
+  function automatic logic [WR_SRCS-1:0] rr_first(logic [WR_SRCS-1:0] req, logic [WR_SRCS-1:0] mask);
+    logic [WR_SRCS-1:0] pool;
+    pool = (req & mask) != '0 ? req & mask : req;
+    return pool & ~(pool - WR_SRCS'(1));
+  endfunction
+
+  always_comb begin
+    for (int b = 0; b < LBUF_BANKS; b++) begin
+      wr_grant[b]      = rr_first(wr_req[b], pick_mask_r[b]);
+      snp_win[b]       = rr_first(wr_req[b] | WR_SRCS'(1 << WR_SNP), pick_mask_r[b])[WR_SNP];
+      pick_mask_nxt[b] = pick_mask_r[b];
+      if (wr_grant[b] != '0) pick_mask_nxt[b] = ~(wr_grant[b] | (wr_grant[b] - WR_SRCS'(1)));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pick_mask_r <= '1;
+    else pick_mask_r <= pick_mask_nxt;
   end
 
   assign o_mem_wr_ready = wr_grant[0][WR_MEM] || wr_grant[1][WR_MEM];
-  assign o_snp_wr_ready = wr_grant[0][WR_SNP] || wr_grant[1][WR_SNP];
+  assign o_snp_wr_ready = snp_win[i_snp_wr.beat[0]];
   assign o_mov_wr_ready = wr_grant[0][WR_MOV] || wr_grant[1][WR_MOV];
 
   // Fill writes skip bytes already written, unless the line is cleared in this cycle
@@ -235,6 +250,9 @@ module zci_lbuf
     i_mem_wr_valid && !o_mem_wr_ready |=> i_mem_wr_valid && $stable(
       i_mem_wr
   ));
+  a_snp_ready_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_snp_wr_valid |-> o_snp_wr_ready == wr_grant[i_snp_wr.beat[0]][WR_SNP]);
   a_snp_wr_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_snp_wr_valid && !o_snp_wr_ready |=> i_snp_wr_valid && $stable(
