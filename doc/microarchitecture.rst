@@ -530,15 +530,18 @@ so a port sees at most four notices a cycle, two from each slice.
      - 2
      - beat of the line that was written; its bank is ``beat[0]``
 
-A port takes the notices addressed to it and sets the named beat in the slot's
-present mask. The mask is cleared when the slot is allocated and collects
-notices from then on, so a notice may come before or after the slot's
-completion, and CD beats written ahead of the completion of a dirty hit are not
-lost. The beat's error flag is not in the notice. It is read from the line
-buffer with the data. The completion cycle checks the notices of that cycle as
-well as the mask, so a beat written one cycle before its completion arrives is
-picked at once, as it was with the valid bits. The miss latency is therefore
-unchanged.
+A port registers the notices addressed to it and sets the named beat in the
+slot's present mask in the next cycle, so that the notice inputs, which arrive
+late in the cycle, do not run through the beat pick. The mask is cleared when
+the slot is allocated and collects notices from then on, so a notice may come
+before or after the slot's completion, and CD beats written ahead of the
+completion of a dirty hit are not lost. A notice that arrives in the allocation
+cycle of its slot belongs to the slot's previous read and is dropped at the
+register. The beat's error flag is not in the notice. It is read from the line
+buffer with the data. The completion cycle and every later pick check the
+registered notices as well as the mask. The notice of a miss's first beat
+reaches the port one cycle before its completion, so the beat is picked in the
+completion cycle and the miss latency is unchanged.
 
 A tracker can write beats that its read does not return, such as the other
 beats of a partial read, and memory may still write them after the slot's last
@@ -670,8 +673,13 @@ offered snoop to stay. The port's own ACVALID towards the master is not
 withdrawn: ``zci_ace_snoop`` holds an AC it offers until the handshake, takes
 and drops the answer, and stays busy, so not drained, until the handshake. A snoop open at the port ends as timed out, without a
 fault event. Its queued CD beats are discarded, except a beat that the line
-buffer has already been offered, which must be written. The result waits for
-that write, so no CD write reaches a line after its result. A release must come
+buffer has been offered, which must be written. The result waits for that
+write, so no CD write reaches a line after its result. The line buffer write
+pick sees a quarantine one cycle late, through ``dead_r``, so that ``i_quar``
+does not run through the write, the line buffer's grant and back into the
+result in one cycle. A beat that the pick offers in the first quarantine cycle
+is therefore written like one offered before, and at most one beat of the open
+snoop is written after the quarantine starts. A release must come
 after the open snoop has ended, which the quarantine walk ensures.
 
 The port's ``o_cd_valid`` comes from registers only. A beat that it offers in the
@@ -846,7 +854,9 @@ clear. The snoop engine sets it for every CD beat, so that the W data of a
 partial WriteUnique, moved in first, survives the CD merge. The memory interface
 sets ``err`` from RRESP, and the flag comes back with every response read. The
 three write sources (memory interface, snoop engine, arbiter) are picked round
-robin in each bank.
+robin in each bank. The snoop engine's ready tells whether it would win the bank
+of its beat, whatever its valid, so that its CD write and that ready do not
+form one path through both units.
 
 Response return has one read port per bank, and the memory interface reads the
 data of its writes through the same banks. In a bank, a memory read wins once it
