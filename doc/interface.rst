@@ -1097,8 +1097,8 @@ channel and the ID of the half, with address 0, because a barrier's address is
 ignored. A LATE_ACK event names the port and channel R for a RACK or B for a
 WACK, with ID and address 0, because the transaction it belonged to has
 already retired. A LATE_SNOOP event names the port and channel CR for a
-late CR, or CD for a late CD line whose CR was on time, with ID and address 0. Any other event names the port and ID of the request and its
-address.
+late CR, or CD for a late CD line whose CR was on time, with ID and address 0.
+Any other event names the port and ID of the request and its address.
 
 A back-invalidation has no request of its own. When the memory write of its
 victim's dirty data fails, ``MEM_WRITE_ERROR`` names the port that passed the
@@ -1138,7 +1138,14 @@ a timeout. The event names channel CR when the CR is missing and CD when the
 data is. A port whose snoop has timed out is not snooped again until its
 quarantine is released or the fabric is reset, because CR carries no ID and a
 late CR would be taken as the answer to the next snoop. Later requests count it
-as not holding the line at once, and a CR or CD that it sends late is dropped.
+as not holding the line at once.
+
+The port ends the timed-out snoop at once, whatever POLICY holds, and owes the
+answer that the event names as missing. A late CR is logged as LATE_SNOOP on
+channel CR, and the CD line that follows it is absorbed without a further
+event. The rest of a line whose CR was on time is logged on channel CD at its
+first late beat. An AC that the master had not yet taken stays valid until it
+does, and its whole answer is owed.
 
 With POLICY bit 13 set, as after reset, the timeout quarantines the port. If
 you clear that bit, the timeout is only logged and the port stays out of
@@ -1180,7 +1187,9 @@ answered itself, at a snoop timeout or a quarantine, and absorbs them when they
 arrive, logging each as LATE_SNOOP. While the port is quarantined, owed answers
 are taken as lost once SNOOP_TIMEOUT cycles pass with no AC, CR or CD handshake
 at the port and no further answer becoming owed, because the master has been
-reset. The release
+reset. Only cycles of the quarantine count, so answers owed by a snoop timeout
+that did not quarantine the port never lapse before it is quarantined, and
+then not before SNOOP_TIMEOUT cycles of the quarantine have passed. The release
 waits until no answer is owed or the owed ones are taken as lost, and the
 counts start from zero after it. A master taking the offered AC after its reset
 therefore has its answer to it absorbed, even when the release is written

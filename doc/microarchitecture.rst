@@ -668,7 +668,9 @@ out the requester is the tracker's job. An AC that waits for the port when
 offered snoop to stay. The port's own ACVALID towards the master is not
 withdrawn: ``zci_ace_snoop`` holds an AC it offers until the handshake, takes
 and drops the answer, and stays busy, so not drained, until the handshake. A snoop open at the port ends as timed out, without a
-fault event. Its queued CD beats are discarded, except a beat that the line
+fault event. The engine tells the port of each snoop timeout on
+``o_timed_out``, a register set in the cycle after the timeout, when the port
+is already out. Its queued CD beats are discarded, except a beat that the line
 buffer has already been offered, which must be written. The result waits for
 that write, so no CD write reaches a line after its result. A release must come
 after the open snoop has ended, which the quarantine walk ensures.
@@ -678,22 +680,35 @@ first quarantine cycle therefore stays valid for that cycle, and the engine,
 which sees the same ``i_quar``, holds CD ready and drops the beat without
 writing it. From the next cycle the port offers no CD until the release.
 
-A snoop that the port ends at a quarantine still has an answer coming, because
-the master sends a CR for every AC it has taken and a CD line for every CR with
-DataTransfer, unless it is reset first. ``zci_ace_snoop`` counts these answers
-in two registers. The CR count rises when a quarantine ends a snoop whose CR has
-not arrived, and when the master takes an AC during a quarantine. The CD count
-is kept in beats. It rises by four at a late CR with DataTransfer, and by the
-beats still missing when a quarantine cuts the line of a snoop whose CR came in
-time. The master answers in AC order, so every CR is late while the CR count is
+``zci_ace_snoop`` ends its open snoop in the first cycle of a quarantine and
+in the cycle that ``i_timed_out`` is high, whatever POLICY holds. Such a snoop
+still has an answer coming, because the master sends a CR for every AC it has
+taken and a CD line for every CR with DataTransfer, unless it is reset first.
+``zci_ace_snoop`` counts these answers in two registers. The CR count rises
+when a snoop ends before its CR has arrived, and when the master takes an AC
+during a quarantine or after the timeout of its snoop, which ``orphan_r``
+marks while the AC is offered. The CD count is kept in beats. It rises by four
+at a late CR with DataTransfer, less any beats taken ahead of it, and by the
+beats still missing when a snoop ends after its CR. The master answers in AC order, so every CR is late while the CR count is
 not zero, and every CD beat is late while the CD count is not zero. A late
 answer is taken and dropped and never reaches the engine, and the next snoop
 waits for an answer of its own.
 
+The engine sees a CR one cycle after its handshake and times the snoop out
+without it, so a CR that the port takes in the timeout cycle or in the cycle
+that ``i_timed_out`` is high is late for the engine. The port logs such a CR
+as late on channel CR at once, owes the rest of its line without a mark, and
+does not pass it on. A CR taken a cycle earlier has reached the engine, whose
+timeout then names channel CD, and the port cuts the line as above. Beats
+still queued for an ended snoop are dropped, and ``o_cd_valid`` falls in the
+next cycle.
+
 The master of a quarantined port is reset before the release, and after its
 reset it sends nothing for an AC taken before it. ``quiet_r`` counts the cycles
 since the port's last AC, CR or CD handshake and holds at its maximum, and
-``silent_r`` is set while that count has reached SNOOP_TIMEOUT. In a quarantined
+``silent_r`` is set while that count has reached SNOOP_TIMEOUT. The first cycle
+of a quarantine restarts the count as a handshake does, so that answers owed
+since an earlier timeout get SNOOP_TIMEOUT cycles in the quarantine. In a quarantined
 cycle with ``silent_r`` set and no handshake, every owed answer is taken as
 lost, and the counts, ``ahead_r`` and the mark are cleared. An owed answer that
 arrives exactly SNOOP_TIMEOUT cycles after the last handshake is still
@@ -705,9 +720,9 @@ release waits until every owed answer has arrived.
 drained and the release waits until the owed answers have arrived or lapsed.
 A master that takes the offered AC after its reset therefore has its answer
 absorbed, even when RELEASE is written before that answer arrives. The counts are zero when ``i_quar`` falls,
-which an assertion checks, and the release does not clear them itself. The
-counts rise only in a quarantine, so they are zero whenever the port is not
-quarantined, and nothing lapses there.
+which an assertion checks, and the release does not clear them itself. After
+a timeout that only logs, nothing lapses, so the counts hold until the late
+answer arrives, a quarantine lets it lapse, or the fabric is reset.
 
 .. list-table::
    :header-rows: 1
@@ -723,30 +738,28 @@ quarantined, and nothing lapses there.
      - beats taken ahead of an owed CR, up to one line
    * - ``mark_r``
      - one late line whose CR came in time
+   * - ``orphan_r``
+     - an offered AC whose snoop has ended, which owes its whole answer
 
 A CD beat that arrives while a CR but no CD beat is owed belongs to the owed CR
 if that CR has DataTransfer, and otherwise to a later snoop. The port takes such
 a beat only while no snoop of its own is open, and it counts up to one line of
 them in ``ahead_r`` against the next late CR with DataTransfer. CDREADY stays
 low for a snoop of the port's own while a CR is owed, but no such snoop is
-open then, because answers are owed only in a quarantine.
+open then, because a port that owes answers is out of snoops.
 
-A quarantine owes at most the answer of the one snoop open or offered at the
-port, and the counts are zero when a quarantine starts, because the release
-waits for them. The CR count is therefore one bit and the CD count is sized for
-one line, and assertions check both bounds. Each late CR raises LATE_SNOOP on
+Only the one snoop open or offered when the port leaves snoops owes an answer,
+because the engine sends it no further snoop until a release, and the release
+waits for the counts. The CR count is therefore one bit and the CD count is
+sized for one line, and assertions check both bounds. Each late CR raises LATE_SNOOP on
 channel CR. A late line whose CR came in time raises LATE_SNOOP on channel CD at
-its first beat. That line is cut in the first quarantine cycle, when nothing is
-owed yet, so no owed beat comes ahead of it and the mark needs no position. The
+its first beat. That line is cut when its snoop ends, when nothing is owed
+yet, so no owed beat comes ahead of it and the mark needs no position. The
 two events go to ``zci_port_flt`` on two sources of their own. Each is held in a
 register until its source has room, and an assertion checks that no second
-event of the same kind arrives while one is held. One quarantine raises at most
-one of each, and a quarantine lasts at least one filter walk.
-
-The port learns of a snoop timeout only through the quarantine that POLICY
-normally raises. With the timeout only logged, the snoop stays open at the port
-and takes the late answer as its own, which the engine then ignores, and no
-LATE_SNOOP is raised.
+event of the same kind arrives while one is held. One ended snoop raises at
+most one of each, and the next can end only after a release, which follows a
+filter walk.
 
 Barrier and DVM unit
 ~~~~~~~~~~~~~~~~~~~~

@@ -10,6 +10,7 @@ module zci_ace_snoop
     input logic     i_init_done,
     input logic     i_quar,
     input timeout_t i_snoop_timeout,
+    input logic     i_timed_out,
 
     input  logic i_snp_valid,
     input  ac_t  i_snp,
@@ -50,8 +51,8 @@ module zci_ace_snoop
   localparam int CD_CNT_W = $clog2(CD_DEPTH + 1);
   localparam logic [CD_CNT_W-1:0] LINE = CD_CNT_W'(LINE_BEATS);
 
-  // A quarantine owes at most the answer of the one snoop open or offered
-  // at the port, and the counts are zero when a quarantine starts.
+  // Only the one snoop open or offered when the port leaves snoops owes an
+  // answer, because the port gets no snoop until the owed answers are gone.
   localparam int OWED_CR_MAX = 1;
   localparam int OWED_CD_MAX = LINE_BEATS;
   localparam int OWED_CR_W = $clog2(OWED_CR_MAX + 1);
@@ -78,6 +79,7 @@ module zci_ace_snoop
   logic                 cd_pop;
   logic                 cd_fwd;
   logic                 cd_valid;
+  logic                 cd_owned;
   logic [ CD_CNT_W-1:0] cd_count;
   cd_t                  cd_head;
   logic                 finish;
@@ -87,6 +89,10 @@ module zci_ace_snoop
   logic                 quar_r;
 
   // Answers owed by snoops answered locally
+  logic                 close;
+  logic                 orphan_r;
+  logic                 orphan_ac;
+  logic                 cr_missed;
   logic                 cr_late;
   logic                 cr_own;
   logic                 cd_late;
@@ -124,6 +130,9 @@ module zci_ace_snoop
   logic                 silent_r;
   logic                 lapse;
 
+  // End the open snoop at a quarantine or at its timeout in the engine
+  assign close = i_quar || i_timed_out;
+
   // Take a snoop only when the previous one has fully finished
   assign snp_hs = i_snp_valid && snp_ready_r;
   assign ac_hs = acvalid_r && i_acready;
@@ -141,30 +150,38 @@ module zci_ace_snoop
 
   // The snoop ends at its CR, or at its last CD beat passed on when it moves
   // data. Stray CD beats of a snoop without data are flushed before the next one.
-  // A quarantined port drops its open snoop and every CR and CD it sends, but
-  // keeps an offered AC until its handshake, because AXI forbids withdrawing it.
+  // A closed snoop is dropped with every CR and CD it sends, but an offered AC
+  // stays until its handshake, because AXI forbids withdrawing it.
   assign finish = cr_done_r && (data_r ? cd_fwd && cd_head.last : !cd_valid);
-  assign busy_nxt = (!i_quar && (snp_hs || (busy_r && !finish))) || (acvalid_r && !ac_hs);
-  assign cr_wait_nxt = !i_quar && (ac_hs || (cr_wait_r && !cr_own));
-  assign cd_open_nxt = !i_quar &&
-                       (ac_hs || (cd_open_r && !(own_cd && i_cdlast) && !(cr_own && !i_crresp[0])));
+  assign orphan_ac = close || orphan_r;
+  assign busy_nxt = (!orphan_ac && (snp_hs || (busy_r && !finish))) || (acvalid_r && !ac_hs);
+  assign cr_wait_nxt = !close && ((ac_hs && !orphan_r) || (cr_wait_r && !cr_own));
+  assign cd_open_nxt = !close && ((ac_hs && !orphan_r) ||
+                                  (cd_open_r && !(own_cd && i_cdlast) && !(cr_own && !i_crresp[0])));
 
-  // Count the CD beats of the open snoop, which its line still lacks at a quarantine
+  // Count the CD beats of the open snoop, which its line still lacks when it closes
   assign own_beats_now = own_beats_r + CD_CNT_W'(own_cd && own_beats_r != LINE);
 
-  // A quarantine owes the open snoop's CR, or the rest of its line after a CR
-  // with data. An AC taken in quarantine owes its whole answer.
-  assign drop_cr = i_quar && ((cr_wait_r && !cr_own) || ac_hs);
-  assign drop_cd = i_quar && cd_open_r && !(own_cd && i_cdlast) &&
+  // A closed snoop owes its CR, or the rest of its line after a CR with data.
+  // An AC taken in quarantine or after its snoop was closed owes its whole answer.
+  assign drop_cr = (close && cr_wait_r && !cr_own) || (orphan_ac && ac_hs);
+  assign drop_cd = close && cd_open_r && !(own_cd && i_cdlast) &&
                    ((cr_done_r && data_r) || (cr_own && i_crresp[CR_DATA_TRANSFER]));
   assign drop_cd_beats = drop_cd ? LINE - own_beats_now : '0;
+
+  // The engine times a snoop out when it has not seen the CR, which it sees a
+  // cycle after the handshake, and the port hears of it a cycle later. A CR
+  // taken in either of those cycles is therefore late, and its line with it.
+  assign cr_missed = i_timed_out && (cr_own || cr_valid_r);
 
   // Time the silence since the last AC, CR or CD handshake or the last answer
   // owed. A quarantined port takes owed answers as lost once the silence
   // exceeds SNOOP_TIMEOUT, because its master has been reset and will not send
   // them. The owing itself restarts the count, because a snoop ended by its
-  // timeout has been silent for SNOOP_TIMEOUT cycles already.
-  assign quiet_restart = ac_hs || cr_hs || cd_hs || drop_cr || drop_cd;
+  // timeout has been silent for SNOOP_TIMEOUT cycles already, and so does the
+  // start of a quarantine, because answers owed since a timeout that only
+  // logged may have been silent for longer while the master was not reset.
+  assign quiet_restart = ac_hs || cr_hs || cd_hs || drop_cr || drop_cd || (i_quar && !quar_r);
   assign quiet_nxt = quiet_restart ? TIMEOUT_W'(1) : quiet_r + TIMEOUT_W'(quiet_r != '1);
   assign lapse = i_quar && silent_r && !quiet_restart;
 
@@ -196,13 +213,13 @@ module zci_ace_snoop
   end
 
   // Log a late line whose CR was on time at its first beat. The line is cut
-  // in the first quarantine cycle, when nothing is owed yet, so no owed beat
-  // comes ahead of it.
+  // when its snoop closes, when nothing is owed yet, so no owed beat comes
+  // ahead of it.
   assign mark_hit = mark_r && cd_late;
-  assign mark_nxt = !lapse && ((mark_r && !mark_hit) || drop_cd_beats != '0);
+  assign mark_nxt = !lapse && ((mark_r && !mark_hit) || (drop_cd_beats != '0 && !cr_missed));
 
   // Hold each late answer event until its fault queue has room
-  assign late_event = {mark_hit, cr_late};
+  assign late_event = {mark_hit, cr_late || cr_missed};
   assign late_wait_nxt = late_wait_r | late_event;
   assign late_send_nxt = late_wait_nxt & i_flt_room;
 
@@ -218,6 +235,7 @@ module zci_ace_snoop
       cdready_r   <= 1'b0;
       cr_valid_r  <= 1'b0;
       quar_r      <= 1'b0;
+      orphan_r    <= 1'b0;
       own_beats_r <= '0;
       owed_cr_r   <= '0;
       owed_cd_r   <= '0;
@@ -235,7 +253,7 @@ module zci_ace_snoop
       else if (ac_hs) acvalid_r <= 1'b0;
       cr_wait_r <= cr_wait_nxt;
       crready_r <= i_init_done && (cr_wait_nxt || i_quar || owed_cr_nxt != '0);
-      if (snp_hs || i_quar) cr_done_r <= 1'b0;
+      if (snp_hs || close) cr_done_r <= 1'b0;
       else if (cr_own) cr_done_r <= 1'b1;
       cd_open_r <= cd_open_nxt;
 
@@ -248,8 +266,9 @@ module zci_ace_snoop
         cdready_r <= i_init_done && (i_quar || (cd_open_nxt &&
                      (cd_count + CD_CNT_W'(cd_push) - CD_CNT_W'(cd_pop)) < CD_CNT_W'(CD_DEPTH)));
 
-      cr_valid_r <= cr_own && !i_quar;
+      cr_valid_r <= cr_own && !close;
       quar_r <= i_quar;
+      orphan_r <= orphan_ac && acvalid_r && !ac_hs;
       if (ac_hs) own_beats_r <= '0;
       else own_beats_r <= own_beats_now;
       owed_cr_r   <= owed_cr_nxt;
@@ -286,13 +305,13 @@ module zci_ace_snoop
   assign o_cr_valid  = cr_valid_r;
   assign o_cr        = cr_r;
   assign o_snp_line  = ac_r.addr[ADDR_W-1:LINE_OFS_W];
-  // An AC held over a quarantine holds back no B, because the port's answers are dropped
-  assign o_snp_open  = (acvalid_r || cr_wait_r) && !i_quar;
+  // An AC held over a quarantine or a timeout holds back no B, because its answer is dropped
+  assign o_snp_open  = ((acvalid_r && !orphan_r) || cr_wait_r) && !close;
   // Hold the release until no answer is owed
   assign o_idle      = !busy_r && !cd_valid && owed_cr_r == '0 && owed_cd_r == '0;
 
   // Buffer a whole line of CD so that data sent ahead of CR never stalls
-  assign cd_push     = own_cd && !i_quar;
+  assign cd_push     = own_cd && !close;
 
   zci_fifo #(
       .WIDTH($bits(cd_t)),
@@ -308,13 +327,15 @@ module zci_ace_snoop
       .o_count(cd_count)
   );
 
-  // Pass CD on after the CR pulse, and drop it when CR moved no data. A beat
-  // offered in the first quarantine cycle is taken and dropped by the snoop
-  // engine, which sees the same quarantine, so the valid is left to registers.
+  // Pass CD on after the CR pulse, and drop it when CR moved no data or its
+  // snoop was closed. A beat offered in the cycle that closes the snoop is
+  // taken and dropped by the snoop engine, which has then left the port out,
+  // so the valid is left to registers.
+  assign cd_owned = cr_wait_r || cr_done_r;
   assign o_cd_valid = cd_valid && cr_done_r && data_r;
   assign o_cd = cd_head;
   assign cd_fwd = o_cd_valid && i_cd_ready;
-  assign cd_pop = cd_fwd || (cd_valid && ((cr_done_r && !data_r) || i_quar || quar_r));
+  assign cd_pop = cd_fwd || (cd_valid && ((cr_done_r && !data_r) || i_quar || quar_r || !cd_owned));
 
   // Late answer events name no ID or address, because their snoop has ended
   always_comb begin
@@ -379,9 +400,11 @@ module zci_ace_snoop
   a_owed_cd_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    owed_cd_sum <= (OWED_CD_W + 2)'(OWED_CD_MAX));
-  a_owed_zero_at_quar :
+  a_owed_only_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_quar && !quar_r |-> owed_cr_r == '0 && owed_cd_r == '0);
+                   owed_cr_r != '0 || owed_cd_r != '0 |-> !cr_wait_r && !cd_open_r);
+  a_orphan_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) orphan_r |-> acvalid_r);
   a_late_event_not_lost :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (late_wait_r & late_event) == '0);
   a_owed_cr_ready :
@@ -395,6 +418,10 @@ module zci_ace_snoop
   )) || i_quar);
   a_no_cd_after_quar :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) quar_r |-> !o_cd_valid);
+  a_no_cd_after_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_timed_out |=> !o_cd_valid);
+  a_no_cr_after_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_timed_out |=> !o_cr_valid);
   a_cr_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cr_valid |=> !o_cr_valid);
   a_no_ready_before_init :

@@ -24,6 +24,7 @@ module zci_snp
     input  logic [NUM_ACE-1:0] i_cd_valid,
     input  cd_t  [NUM_ACE-1:0] i_cd,
     output logic [NUM_ACE-1:0] o_cd_ready,
+    output logic [NUM_ACE-1:0] o_timed_out,
 
     // Line buffer writes, per slice
     output logic     [NUM_SLICES-1:0] o_lbw_valid,
@@ -240,6 +241,7 @@ module zci_snp
       .i_cd_valid     (i_cd_valid),
       .i_cd           (i_cd),
       .o_cd_ready     (o_cd_ready),
+      .o_timed_out    (o_timed_out),
       .o_lbw_valid    (o_lbw_valid),
       .o_lbw          (o_lbw),
       .i_lbw_ready    (i_lbw_ready),

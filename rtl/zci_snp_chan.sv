@@ -39,6 +39,7 @@ module zci_snp_chan
     input  logic [NUM_ACE-1:0] i_cd_valid,
     input  cd_t  [NUM_ACE-1:0] i_cd,
     output logic [NUM_ACE-1:0] o_cd_ready,
+    output logic [NUM_ACE-1:0] o_timed_out,
 
     // Line buffer writes, per slice
     output logic     [NUM_SLICES-1:0] o_lbw_valid,
@@ -115,6 +116,7 @@ module zci_snp_chan
   logic     [   NUM_ACE-1:0]                 master_done;
   logic     [   NUM_ACE-1:0]                 port_done;
   logic     [   NUM_ACE-1:0]                 port_timeout;
+  logic     [   NUM_ACE-1:0]                 timed_out_r;
   logic     [   NUM_ACE-1:0]                 lbw_pop;
   logic     [   NUM_ACE-1:0]                 lbw_held;
   logic     [   NUM_ACE-1:0]                 quar_drop;
@@ -333,6 +335,12 @@ module zci_snp_chan
     end
   end
 
+  // Timeouts for the ports, a cycle after the engine has left the port out
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) timed_out_r <= '0;
+    else timed_out_r <= port_timeout;
+  end
+
   always_ff @(posedge i_clk) begin
     ac_r <= ac_nxt;
   end
@@ -407,6 +415,8 @@ module zci_snp_chan
     flt_r <= flt_nxt;
   end
 
+  // Tell the port of a timeout, so that it ends the snoop and absorbs the late answer
+  assign o_timed_out    = timed_out_r;
   assign o_ac_valid     = ac_valid_r & ~gone;
   assign o_ac           = ac_r;
   assign o_flt_valid    = flt_valid_r;
@@ -441,6 +451,9 @@ module zci_snp_chan
     a_gone_flushed :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         gone[p] && !fifo_keep[p] |=> fifo_cnt_r[p] == '0);
+    a_timeout_leaves_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        timed_out_r[p] |-> dead_r[p] && !wait_r[p] && !ac_valid_r[p]);
     a_release_idle :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         release_now[p] |-> !ac_valid_r[p] && !wait_r[p]);

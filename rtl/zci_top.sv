@@ -240,6 +240,7 @@ module zci_top
   logic [NUM_ACE-1:0]                   cd_valid;
   cd_t [NUM_ACE-1:0]                    cd;
   logic [NUM_ACE-1:0]                   cd_ready;
+  logic [NUM_ACE-1:0]                   snp_timed_out;
 
   // Arbiter to trackers
   logic [NUM_SLICES-1:0]                alloc_valid;
@@ -455,6 +456,7 @@ module zci_top
       .i_snp_valid        (ac_valid[p]),
       .i_snp              (ac[p]),
       .o_snp_ready        (ac_ready[p]),
+      .i_snp_timed_out    (snp_timed_out[p]),
       .o_cr_valid         (cr_valid[p]),
       .o_cr               (cr[p]),
       .o_cd_valid         (cd_valid[p]),
@@ -805,6 +807,7 @@ module zci_top
     .i_cd_valid           (cd_valid),
     .i_cd                 (cd),
     .o_cd_ready           (cd_ready),
+    .o_timed_out          (snp_timed_out),
     .o_lbw_valid          (lb_snp_wr_valid),
     .o_lbw                (lb_snp_wr),
     .i_lbw_ready          (lb_snp_wr_ready),

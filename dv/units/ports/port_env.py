@@ -398,7 +398,7 @@ class PortEnv:
         if self.ace:
             for name in ("i_rack", "i_wack", "i_acready", "i_crvalid", "i_crresp", "i_cdvalid",
                          "i_cddata", "i_cdlast", "i_snp_valid", "i_snp", "i_cd_ready",
-                         "i_ack_timeout"):
+                         "i_snp_timed_out", "i_ack_timeout"):
                 getattr(dut, name).value = 0
             dut.i_snoop_timeout.value = self.snoop_timeout
             if self.has_dvm:

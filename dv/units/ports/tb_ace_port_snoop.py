@@ -66,6 +66,10 @@ class SnoopScript:
         self.cd_offers = []
         self.release_pending = False
         self.released_at = None
+        # A snoop timeout in the engine leaves the port out until its quarantine is released
+        self.timeout_pending = False
+        self.timeout_cycle = None
+        self.out = False
         env.snoop_hook = self.step
 
     def snoop(self, answer, addr=0x1000, snoop=0b0001, prot=0):
@@ -79,6 +83,10 @@ class SnoopScript:
             if not a.cr_sent or (a.has_data and a.cd_sent < 4):
                 a.lost = True
         self.env.dut._log.info("cycle %d: master reset", self.env.cycle)
+
+    def time_out(self):
+        """Time the open snoop out in the engine, which tells the port in the next cycle."""
+        self.timeout_pending = True
 
     def request_release(self):
         """Write RELEASE, which takes effect once the port reports itself drained."""
@@ -124,10 +132,20 @@ class SnoopScript:
             self.env.quar = 0
             self.release_pending = False
             self.released_at = self.env.cycle
+            self.out = False
+
+        # Engine: report a timeout in the cycle after it, when the port is already out
+        dut.i_snp_timed_out.value = int(self.timeout_pending)
+        if self.timeout_pending:
+            self.timeout_pending = False
+            self.timeout_cycle = self.env.cycle
+            self.out = True
+            self.open = None
 
         # Engine: offer snoops and collect what the port passes on. In a
-        # quarantined cycle the engine ignores CR and takes and drops CD.
-        gone = bool(self.env.quar)
+        # quarantined cycle, or once the port's snoop has timed out, the
+        # engine ignores CR and takes and drops CD.
+        gone = bool(self.env.quar) or self.out
         if self.cur is None and self.offer:
             self.cur = self.offer.popleft()
         dut.i_snp_valid.value = int(self.cur is not None)
@@ -728,4 +746,193 @@ async def test_random_late_answers(dut):
     dut._log.info("random late answers: %d snoops, %d dropped, %d lost at a master reset, "
                   "%d lapsed, %d late CR and %d late CD events", len(plans), len(dropped), lost,
                   lapses, got_cr, got_cd)
+    env.finish()
+
+
+async def timeout_and_hear(env, script):
+    """Time the open snoop out and return the cycle in which the port hears of it."""
+    script.time_out()
+    await env.step()
+    return script.timeout_cycle
+
+
+async def release_and_check_own(env, script, what, resp=0b00001):
+    """Quarantine the port, release it with nothing owed, and check that the next snoop gets its own answer."""
+    if not int(env.dut.o_drained.value):
+        env.error(f"{what}: port not drained after the late answer")
+    await quarantine(env, 5)
+    asked = env.cycle
+    await release(env, script, limit=20)
+    script.cr_out = []
+    script.cd_out = []
+    own = script.snoop(Answer(env.rng, resp, cr_ok=False, cd_ok=0))
+    await wait_for(env, lambda: own.taken_at is not None, what=f"{what}: next AC")
+    await env.run(5, until_idle=False)
+    own.cr_ok = True
+    own.cd_ok = 4
+    await check_own_answer(env, script, own)
+    env.dut._log.info("%s: released %d cycles after RELEASE, next snoop answered %s", what,
+                      script.released_at - asked, script.cr_out)
+
+
+@cocotb.test()
+async def test_timeout_late_answers(dut):
+    """Without a quarantine, a snoop that timed out in the engine ends at the port, and its late CR,
+    or the late rest of a line whose CR was on time, is absorbed and logged as LATE_SNOOP."""
+    env, script = await make(dut, 53)
+    for kind, resp in (("late CR and line", 0b00001), ("late line", 0b00001), ("late clean CR", 0b01000)):
+        on_time_cr = kind == "late line"
+        late = script.snoop(Answer(env.rng, resp, cr_ok=on_time_cr, cd_ok=1 if on_time_cr else 0))
+        await wait_for(env, lambda: late.taken_at is not None, what=f"{kind}: AC")
+        if on_time_cr:
+            await wait_for(env, lambda: late.cr_seen and late.cd_sent == 1, what=f"{kind}: CR and first beat")
+        await env.run(10, until_idle=False)
+        passed_cr = list(script.cr_out)
+        passed_cd = len(script.cd_out)
+        heard = await timeout_and_hear(env, script)
+        expect_late(env, CHAN_CD if on_time_cr else CHAN_CR)
+
+        # Nothing lapses without a quarantine, so the port waits for the late answer
+        await env.run(4 * SNOOP_TIMEOUT, until_idle=False)
+        if int(dut.o_drained.value):
+            env.error(f"{kind}: port drained with its late answer owed")
+        if env.expect_flt != [(SYN_LATE_SNOOP, env.port, 0, 0, CHAN_CD if on_time_cr else CHAN_CR)]:
+            env.error(f"{kind}: fault events before the late answer, still expected {env.expect_flt}")
+        late.cr_ok = True
+        late.cd_ok = 4
+        await settle_answers(env, script)
+        if env.expect_flt:
+            env.error(f"{kind}: no LATE_SNOOP for the answer after the timeout")
+        if script.cr_out != passed_cr or len(script.cd_out) != passed_cd:
+            env.error(f"{kind}: late answer passed on, CR {script.cr_out[len(passed_cr):]}, "
+                      f"{len(script.cd_out) - passed_cd} CD beats")
+        dut._log.info("%s: timeout heard at cycle %d, late answer at %d to %s", kind, heard,
+                      late.cr_cycle, late.cd_cycles[-1:] or "no data")
+        await release_and_check_own(env, script, kind)
+    env.finish()
+
+
+@cocotb.test()
+async def test_timeout_cr_race(dut):
+    """The engine times a snoop out without its CR if the CR reaches it a cycle too late. A CR taken in the
+    timeout cycle or in the next, when the port hears of it, is late with its line; one taken a cycle
+    earlier is the snoop's own, and then the rest of the line is late."""
+    env, script = await make(dut, 54)
+    for offset, chan in ((-1, CHAN_CR), (0, CHAN_CR), (-2, CHAN_CD)):
+        what = f"CR {offset} cycles from the timeout report"
+        late = script.snoop(Answer(env.rng, 0b00001, cr_ok=False, cd_ok=0))
+        await wait_for(env, lambda: late.taken_at is not None, what=f"{what}: AC")
+        await env.run(10, until_idle=False)
+        passed_cr = list(script.cr_out)
+        passed_cd = len(script.cd_out)
+        late.cr_ok = True
+        for _ in range(-offset):
+            await env.step()
+        heard = await timeout_and_hear(env, script)
+        expect_late(env, chan)
+        if late.cr_cycle != heard + offset:
+            env.error(f"{what}: CR taken at cycle {late.cr_cycle}, timeout heard at {heard}")
+        await env.run(10, until_idle=False)
+        late.cd_ok = 4
+        await settle_answers(env, script)
+        own_cr = passed_cr + [late.crresp] if chan == CHAN_CD else passed_cr
+        if script.cr_out != own_cr or len(script.cd_out) != passed_cd:
+            env.error(f"{what}: passed on CR {script.cr_out}, {len(script.cd_out) - passed_cd} CD beats, "
+                      f"expected CR {own_cr} and no CD")
+        if env.expect_flt:
+            env.error(f"{what}: LATE_SNOOP on {'CR' if chan == CHAN_CR else 'CD'} not logged")
+        await release_and_check_own(env, script, what)
+    env.finish()
+
+
+@cocotb.test()
+async def test_timeout_ac_offered(dut):
+    """A snoop that times out while its AC is still offered keeps the AC until the master takes it,
+    and the answer to it is then owed, absorbed and logged."""
+    env, script = await make(dut, 55)
+    script.ac_accept = False
+    late = script.snoop(Answer(env.rng, 0b00001, cr_ok=False, cd_ok=0, cd_first=2))
+    await wait_for(env, lambda: int(dut.o_acvalid.value), what="AC offered")
+    await env.run(5, until_idle=False)
+    await timeout_and_hear(env, script)
+    await env.run(3 * SNOOP_TIMEOUT, until_idle=False)
+    if not int(dut.o_acvalid.value) or int(dut.o_drained.value):
+        env.error("offered AC withdrawn or port drained after the timeout")
+    script.ac_accept = True
+    await wait_for(env, lambda: script.taken, what="AC taken after the timeout")
+
+    # Two beats come ahead of the CR and count against its line
+    expect_late(env, CHAN_CR)
+    late.cd_ok = 2
+    await wait_for(env, lambda: late.cd_sent == 2, what="beats ahead of the late CR")
+    await env.run(SNOOP_TIMEOUT, until_idle=False)
+    if int(dut.o_drained.value):
+        env.error("port drained with the CR and two beats owed")
+    late.cr_ok = True
+    late.cd_ok = 4
+    await settle_answers(env, script)
+    if script.cr_out or script.cd_out:
+        env.error(f"answer to the timed-out AC passed on: CR {script.cr_out}, {len(script.cd_out)} CD beats")
+    await release_and_check_own(env, script, "AC offered at the timeout", resp=0b01001)
+    env.finish()
+
+
+@cocotb.test()
+async def test_timeout_then_quarantine(dut):
+    """Answers owed by a timed-out snoop are absorbed and logged in a later quarantine, lapse only after
+    SNOOP_TIMEOUT of silence within the quarantine, hold the release until then, and are cleared by a reset."""
+    env, script = await make(dut, 56)
+
+    # A timeout that also quarantines: the late CR and its line come in the quarantine
+    late = script.snoop(Answer(env.rng, 0b00001, cr_ok=False, cd_ok=0))
+    await wait_for(env, lambda: late.taken_at is not None, what="first AC")
+    await timeout_and_hear(env, script)
+    await env.run(3, until_idle=False)
+    await quarantine(env, 5)
+    script.request_release()
+    expect_late(env, CHAN_CR)
+    await env.run(SNOOP_TIMEOUT // 2, until_idle=False)
+    late.cr_ok = True
+    await wait_for(env, lambda: late.cr_sent, what="late CR")
+    await env.run(SNOOP_TIMEOUT // 2, until_idle=False)
+    if script.released_at is not None:
+        env.error("release took effect with the line of the late CR owed")
+    late.cd_ok = 4
+    await wait_for(env, lambda: script.released_at is not None, what="release")
+    check_release(env, script, late.cd_cycles[-1] + 1, late.cd_cycles[-1] + 8)
+    if env.expect_flt:
+        env.error("late CR in the quarantine not logged")
+    script.cr_out = []
+    own = script.snoop(Answer(env.rng, 0b00000))
+    await check_own_answer(env, script, own)
+
+    # A software quarantine long after the timeout: the owed CR lapses SNOOP_TIMEOUT cycles into it
+    lost = script.snoop(Answer(env.rng, 0b01000, cr_ok=False))
+    await wait_for(env, lambda: lost.taken_at is not None, what="second AC")
+    await timeout_and_hear(env, script)
+    await env.run(4 * SNOOP_TIMEOUT, until_idle=False)
+    await quarantine(env, 5)
+    script.reset_master()
+    quiet_from = quiet_start(env, script)
+    await release(env, script)
+    check_release(env, script, quiet_from + SNOOP_TIMEOUT + 2, quiet_from + SNOOP_TIMEOUT + 2)
+    script.cr_out = []
+    own = script.snoop(Answer(env.rng, 0b01000))
+    await check_own_answer(env, script, own)
+
+    # A fabric reset clears what a timeout left owed
+    script.snoop(Answer(env.rng, 0b00001, cr_ok=False, cd_ok=0))
+    await wait_for(env, lambda: len(script.taken) == 5, what="third AC")
+    await timeout_and_hear(env, script)
+    await env.run(10, until_idle=False)
+    env.finish()
+    env = await env.restart(20)
+    env.snoop_timeout = SNOOP_TIMEOUT
+    script = SnoopScript(env)
+    if not int(dut.o_drained.value):
+        env.error("port not drained after the reset")
+    own = script.snoop(Answer(env.rng, 0b00101, cd_first=2))
+    await check_own_answer(env, script, own)
+    dut._log.info("timeout then quarantine: lapse at %d, reset cleared the owed answer",
+                  quiet_from + SNOOP_TIMEOUT + 1)
     env.finish()

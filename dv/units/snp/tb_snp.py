@@ -232,6 +232,7 @@ class SnpBench:
         self.script = deque()
         self.faults_expected = Counter()
         self.faults_seen = Counter()
+        self.timed_out_seen = Counter()
         self.done = 0
         self.drop = {}
         self.generate = generate
@@ -368,6 +369,10 @@ class SnpBench:
         rsp_word = int(dut.o_rsp.value)
         flt_valid = int(dut.o_flt_valid.value)
         flt_word = int(dut.o_flt.value)
+        timed_out = int(dut.o_timed_out.value)
+        for p in range(NUM_ACE):
+            if bit(timed_out, p):
+                self.timed_out_seen[p] += 1
 
         # Results and faults seen in this cycle
         for s in range(NUM_SLICES):
@@ -490,6 +495,14 @@ class SnpBench:
             missing = self.faults_expected - self.faults_seen
             extra = self.faults_seen - self.faults_expected
             self.fail(f"fault events: missing {dict(missing)}, unexpected {dict(extra)}")
+
+        # Every snoop timeout is reported to its port once
+        timeouts = Counter()
+        for key, count in self.faults_expected.items():
+            if key[0] == SYN_SNOOP_TIMEOUT:
+                timeouts[key[1]] += count
+        if +self.timed_out_seen != +timeouts:
+            self.fail(f"timeouts reported to the ports {dict(self.timed_out_seen)}, expected {dict(+timeouts)}")
         self.dut._log.info(f"{self.done} snoops completed, {sum(self.faults_seen.values())} "
                            f"fault events, {len(self.errors)} errors")
         assert not self.errors, self.errors[0]
