@@ -452,10 +452,16 @@ Flows and interface rules
        logged as LATE_SNOOP on channel CR or CD, the next reader gets SLVERR
        on the poisoned line and the current data on the shared one, and
        after a software quarantine and release the port's next snoop takes
-       its own CR and CD
-     - ``LateSnoopLoggedTest``
-     - fails, no LATE_SNOOP is logged in any case, listed in the README
-       known issues
+       its own CR and CD. At unit level, the port ends a snoop when the engine
+       reports its timeout, takes a CR that reaches it in the timeout cycle or
+       the next as late, keeps an AC that the master has not taken and owes
+       its answer, and keeps owed answers through a later quarantine until
+       SNOOP_TIMEOUT cycles of it have passed or a reset
+     - ``LateSnoopLoggedTest``, ``tb_ace_port_snoop.test_timeout_late_answers``,
+       ``test_timeout_cr_race``, ``test_timeout_ac_offered``,
+       ``test_timeout_then_quarantine``, and in ``tb_snp`` the check that
+       every snoop timeout is reported to its port once
+     - covered
    * - F-43
      - An R beat of an ACE port and a B of an ACE-Lite port that the master
        never takes stay offered through a software quarantine and the
