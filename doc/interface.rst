@@ -483,17 +483,41 @@ WriteEvict and Evict do not broadcast. A WriteBack or WriteClean that misses in
 a degraded set is written to memory and leaves the filter unchanged, so that a
 cache flush before DEGRADED_CLEAR keeps its data.
 
-While the lost way was poisoned, every line of that set that has no entry is
-rebuilt poisoned by its next snooping request, because the broken word may have
-named it. A MakeUnique, a WriteLineUnique or a WriteUnique with every strobe set
-clears the poison of a line in such a set, whether its lookup hits a rebuilt
-entry or misses and broadcasts. It is answered OKAY, and the line keeps an
-entry even when no cache holds it, so that later reads are answered OKAY with
-the written data. A WriteNoSnoop with every strobe set does the same for a line
-that has an entry. It never snoops, so it cannot rebuild a missing entry, and a
-line without one is still rebuilt poisoned after it. An entry kept for a line
-that no cache holds can be chosen as a victim like any other, and the line is
-then rebuilt poisoned again by its next snooping request.
+When the way that an uncorrectable error destroyed held poison, the filter can
+no longer tell which line of the set was poisoned. Every line of that set that
+has no entry is then treated as possibly poisoned, so that no read returns its
+data with OKAY and every full-line write can clear it. The outcome of a
+request that misses in such a set is given below.
+
+=============================================== ===================================================
+Request that misses in the set                  Outcome
+=============================================== ===================================================
+Snooping read, CleanUnique, CleanShared,        every ACE port snooped, entry rebuilt poisoned, and
+CleanInvalid or MakeInvalid                     the request answered SLVERR
+ReadNoSnoop                                     SLVERR, with no memory read and no entry written
+WriteLineUnique, full-line WriteUnique and      every ACE port snooped, and a clean entry left
+MakeUnique                                      with the requester as its only holder, or with no
+                                                holder after a write
+Full-line WriteNoSnoop                          memory written, no snoop, and a clean entry with no
+                                                holder left, in a free way or over a victim
+Partial WriteUnique                             every ACE port snooped, memory written, and entry
+                                                rebuilt poisoned
+Partial WriteNoSnoop                            memory written, no entry written
+WriteBack, WriteClean, WriteEvict and Evict     as in any degraded set, no entry written
+=============================================== ===================================================
+
+The SLVERR of a read that misses there logs no POISON_READ, because the error
+was already counted as ECC_UNCORRECTABLE when the set broke. A later read that
+finds the rebuilt poisoned entry logs POISON_READ. A full-line WriteNoSnoop
+finds no way when every way of the set is poisoned, and then writes memory
+without an entry.
+
+A clean entry left by a full-line write can be chosen as a victim like any
+other, and its line is then treated as possibly poisoned again. Note that a line
+whose memory copy was current when its set broke, for example one written back
+by its last holder, is answered SLVERR in the same way, and is rebuilt poisoned
+by its next snooping read. Such a false error follows only a second fault, and a
+full-line write clears it.
 
 Write-pending snoops
 ~~~~~~~~~~~~~~~~~~~~
@@ -1113,8 +1137,8 @@ in memory, with OKAY. A WriteUnique or WriteLineUnique that finds no entry for
 its line behaves in the same way. One that hits an entry, or rebuilds one in a
 degraded set, poisons the line when its memory write fails, partial or not,
 because its snoop may have taken the only current copy of the line. A
-full-line write that was to clear a poisoned line leaves it poisoned when it
-fails.
+full-line write that was to clear a poisoned line, or a line of a set whose
+lost way held poison, leaves it poisoned when it fails.
 
 Filter events name no port. They never increment a port's fault counter and
 never quarantine a port, whatever POLICY holds. Each filter error is counted
@@ -1193,18 +1217,23 @@ arrived or are taken as lost, and no filter walk runs in either slice, and the p
 slice and never more than 38,915 cycles under a lookup every cycle.
 
 A set is degraded by an uncorrectable filter error. A miss in a degraded set is
-resolved by snooping every ACE port, and a line rebuilt in a set whose lost way
-held poison is poisoned again. To clear every degraded set, you must flush the
-caches of all ACE masters and then write 1 to DEGRADED_CLEAR. The filters then
-walk every set and clear its degraded flag, except in a set that still holds an
-uncorrectable word, because that word may name a line cached after the flush.
-Such a set stays degraded until its broken way is allocated again, and you can
-repeat the clear. A set in which a lookup finds an uncorrectable word before the
-walk has reached it also stays degraded, even when its broken way is written
-again before the walk arrives. The walk keeps one such set. If a second one
-breaks, the walk clears no further flag, and you must repeat the clear.
-STATUS.DEGRADED reads 1 until a clear walk finds no degraded set and no set
-breaks ahead of it.
+resolved by snooping every ACE port. To clear every degraded set, you must flush
+the caches of all ACE masters and then write 1 to DEGRADED_CLEAR. The filters
+then walk every set and clear its degraded flag, except in a set that still
+holds an uncorrectable word, because that word may name a line cached after the
+flush. Such a set stays degraded until its broken way is allocated again, and
+you can then repeat the flush and the clear.
+
+A set in which a lookup finds an uncorrectable word after the last clear walk
+read it also stays degraded through the next clear walk, even when its broken
+way is written again before that walk arrives, because the fabric cannot tell
+whether the word broke before or after your flush. This holds for a lookup made
+before you write DEGRADED_CLEAR as well as for one made during the walk, so the
+first clear after such an error normally leaves the set degraded, and you must
+flush and clear again. Each slice keeps one such set for the running walk and
+one for the next walk. If a second set is found, that walk clears no further
+flag, and you must repeat the clear. STATUS.DEGRADED reads 1 until a clear walk
+leaves no set degraded.
 
 Registers
 ---------
