@@ -631,12 +631,17 @@ uncorrectable word in a set that is not degraded sets its flag and raises
 ECC_UNCORRECTABLE, and a step counts each corrected word it writes back. A
 degraded flag that a held repair sets for the same set is left to that repair.
 A step of a clear walk also writes the degraded flag, set when the set holds an
-uncorrectable word. A lookup that finds an uncorrectable word in a set the clear
-walk has not read yet notes that set, and the walk keeps its flag set when it
-gets there, because the broken way may have been written again in between. The
-walk notes one set, and a second one spoils it, after which it writes no zero
-flag. ``o_degraded`` is set by every degraded flag written and cleared at the
-end of a clear walk that wrote none and was not spoiled.
+uncorrectable word. A lookup that finds an uncorrectable word notes its set,
+and the next clear walk to read that set keeps its flag set, because the broken
+way may have been written again in between. The walker holds two notes: one for
+a set ahead of the running clear walk, and one for a set found behind it or
+while no clear walk runs, which becomes the note of the next clear walk when
+``i_degraded_clear`` starts it. Each note holds one set, and a second set
+spoils the walk it belongs to, after which that walk writes no zero flag. When
+a clear walk starts while notes of both kinds are held for different sets, the
+new walk is spoiled from its start. ``o_degraded`` is set by every degraded
+flag written and cleared at the end of a clear walk that wrote none and was not
+spoiled.
 
 Under a lookup every cycle a step takes at most 19 cycles, which bounds a walk
 to 38,915 cycles. The walk takes at most one macro cycle in 16 for its reads,

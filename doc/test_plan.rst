@@ -295,8 +295,13 @@ Flows and interface rules
      - A correctable filter error is corrected, counted in ECC_CORRECTED and
        scrubbed. An uncorrectable one degrades its set, counts, raises the
        interrupt and is rebuilt by broadcast snoops, and DEGRADED_CLEAR
-       clears the set
-     - ``FilterEccTest``, ``DegradedMissRequesterTest``,
+       clears the set. A set found broken since the last clear walk read it
+       stays degraded through the next clear walk
+     - ``FilterEccTest`` (the first clear after the lookup keeps the set,
+       the second clears it), ``tb_sf.test_lost_poison_and_degraded_clear``,
+       ``tb_sf.test_clear_error_ahead`` and ``tb_sf.test_clear_window`` (sets
+       found before the clear, ahead of the walker and behind it, and walks
+       spoiled by a second set), ``DegradedMissRequesterTest``,
        ``tb_trk_flows.degraded_rebuild`` and ``degraded_miss_requester``
        (the requester and owner-unique bit of an entry rebuilt by ReadOnce,
        the upgrades, the cache maintenance types and the unique writes)
@@ -503,8 +508,7 @@ Flows and interface rules
        of the line from a third port still snoops the dirty holder and gets
        its data
      - ``DegradedClearWindowTest``
-     - fails, the flag clears and the read gets stale data, listed in the
-       README known issues
+     - covered
    * - F-48
      - In a set whose broken way held poison, a line written back by its
        last holder, a line evicted by its last holder, a line read only by

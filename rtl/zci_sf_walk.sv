@@ -146,19 +146,25 @@ module zci_sf_walk
     s1_set_r <= o_rd_set;
   end
 
-  // Note an uncorrectable word that a lookup finds in a set the clear walk has not yet read.
-  // Its broken way may be written again before the walker gets there, and the line it lost
-  // may be cached, so the walker must keep that set degraded. One set is held, and a second
-  // one spoils the walk, which then clears no flag and leaves the slice degraded.
+  // Note every set in which a lookup finds an uncorrectable word. Its broken way may be written
+  // again before a clear walk reads the set, and the line it lost may have been cached after the
+  // flush, so that walk must keep the set degraded. A set ahead of a running clear walk is held for
+  // that walk, and any other set for the next one. Each walk holds one set, and a second one spoils
+  // the walk, which then clears no further flag and leaves the slice degraded.
   logic    found_ahead;
+  logic    found_later;
   logic    held_r;
   sf_set_t held_set_r;
   logic    held_hit;
   logic    spoiled_r;
+  logic    next_r;
+  sf_set_t next_set_r;
+  logic    next_spoiled_r;
   sf_set_t found_offset;
 
   assign found_offset = i_found_set - ptr_r;
   assign found_ahead  = i_found_valid && clear_active && LEFT_W'(found_offset) < clear_left_r;
+  assign found_later  = i_found_valid && !found_ahead;
   assign held_hit     = s1_clear_r && held_r && held_set_r == s1_set_r;
 
   // Choose the ways to rewrite. A way written by an update or repair in this
@@ -288,22 +294,61 @@ module zci_sf_walk
     end
   end
 
-  // Hold the noted set until the walker reads it, and forget both at a new or finished walk
+  // Merge the notes into a new clear walk, which reads every set after them
+  logic    start_keep;
+  logic    start_next;
+  logic    start_found;
+  logic    start_held;
+  sf_set_t start_set;
+  logic    start_clash;
+
+  assign start_keep  = held_r && !held_hit;
+  assign start_next  = next_r;
+  assign start_found = i_found_valid;
+  assign start_held  = start_keep || start_next || start_found;
+  assign start_set   = start_keep ? held_set_r : (start_next ? next_set_r : i_found_set);
+  assign start_clash = (start_next && next_set_r != start_set)
+                     || (start_found && i_found_set != start_set);
+
+  // Hold the noted set until the walker reads it
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_degraded_clear || clear_done) begin
+    if (!i_rst_n) begin
       held_r    <= 1'b0;
       spoiled_r <= 1'b0;
-    end else if (found_ahead && (!held_r || held_hit)) begin
-      held_r <= 1'b1;
-    end else if (found_ahead && held_set_r != i_found_set) begin
-      spoiled_r <= 1'b1;
-    end else if (held_hit) begin
-      held_r <= 1'b0;
+    end else if (i_degraded_clear) begin
+      held_r    <= start_held;
+      spoiled_r <= spoiled_r || next_spoiled_r || start_clash;
+    end else begin
+      if (clear_done) spoiled_r <= 1'b0;
+      if (found_ahead && (!held_r || held_hit)) begin
+        held_r <= 1'b1;
+      end else if (found_ahead && held_set_r != i_found_set) begin
+        spoiled_r <= 1'b1;
+      end else if (held_hit) begin
+        held_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (found_ahead && (!held_r || held_hit)) held_set_r <= i_found_set;
+    if (i_degraded_clear) held_set_r <= start_set;
+    else if (found_ahead && (!held_r || held_hit)) held_set_r <= i_found_set;
+  end
+
+  // Hold a set found behind the walker, or with no clear walk running, for the next walk
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_degraded_clear) begin
+      next_r         <= 1'b0;
+      next_spoiled_r <= 1'b0;
+    end else if (found_later && !next_r) begin
+      next_r <= 1'b1;
+    end else if (found_later && next_set_r != i_found_set) begin
+      next_spoiled_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (found_later && !next_r) next_set_r <= i_found_set;
   end
 
   assign o_busy     = want || s1_valid_r || wr_valid_r;

@@ -685,6 +685,17 @@ class FilterEccTest(FlowTest):
             for addr in list(master.cache.lines):
                 await master.evict(addr)
         await env.quiesce()
+
+        # The lookup found the broken word before the clear, so the first walk keeps the set degraded
+        await env.regs.write(REG_DEGRADED_CLEAR, 1)
+        await ClockCycles(env.dut.clk, DEGRADED_CLEAR_LIMIT)
+        status = await env.regs.read(REG_STATUS)
+        self.expect(status & STATUS_DEGRADED, f"{what}: the first DEGRADED_CLEAR after the lookup that found the "
+                    f"broken word cleared STATUS.DEGRADED")
+        self.log(f"STATUS.DEGRADED read 0x{status & STATUS_DEGRADED:x} {DEGRADED_CLEAR_LIMIT} cycles after the "
+                 f"first DEGRADED_CLEAR")
+
+        # Nothing was cached since the flush, so the second clear clears every set
         await env.regs.write(REG_DEGRADED_CLEAR, 1)
         start = now()
         status = await env.regs.read(REG_STATUS)

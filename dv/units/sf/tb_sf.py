@@ -98,7 +98,7 @@ class Harness:
         )
         self.counts.update(dict.fromkeys(
             ("held scrub dropped", "flag written after read", "walker flag planned",
-             "found ahead of the clear"), 0))
+             "found ahead of the clear", "found for the next clear"), 0))
         self.walk_counts = dict.fromkeys(
             ("idle read", "forced read", "write", "cancelled way", "held repair", "masked lookup"), 0
         )
@@ -113,6 +113,8 @@ class Harness:
         self.flag_writes = {}
         self.held_set = None
         self.spoiled = False
+        self.next_set = None
+        self.next_spoiled = False
 
         # Quarantine mask and degraded clear driven by the test
         self.quar = 0
@@ -437,6 +439,7 @@ class Harness:
         item = self.inflight.get(t - 2)
         lookup_event = None
         found = None
+        found_ahead = False
         if item is not None:
             item.expect, item.scrub, _ = expect_lookup(item.req, item.words, item.side, quar)
             if quar:
@@ -468,20 +471,36 @@ class Harness:
                                 "addr": item.req["line"] << 6}
             if scrub is not None or item.new_degraded:
                 self.repairs[t + 1] = (item.set, scrub, item.new_degraded)
-            if uncorr and clear_left and (item.set - walk_ptr) % SETS < clear_left:
+            if uncorr:
                 found = item.set
-                self.counts["found ahead of the clear"] += 1
+                if clear_left and (item.set - walk_ptr) % SETS < clear_left:
+                    found_ahead = True
+                    self.counts["found ahead of the clear"] += 1
+                else:
+                    self.counts["found for the next clear"] += 1
 
-        # Set noted ahead of the clear walk, and whether the walk is spoiled
-        if clear or clear_done:
-            self.held_set, self.spoiled = None, False
-        elif found is not None and (self.held_set is None or held_hit):
-            self.held_set = found
-        elif found is not None and self.held_set != found:
-            self.spoiled = True
-            self.walk_counts["clear spoiled"] += 1
-        elif held_hit:
-            self.held_set = None
+        # Sets noted for the running clear walk and for the next one, and whether each is spoiled
+        if clear:
+            notes = [s for s in (None if held_hit else self.held_set, self.next_set, found) if s is not None]
+            self.spoiled = self.spoiled or self.next_spoiled or len(set(notes)) > 1
+            self.held_set = notes[0] if notes else None
+            self.next_set, self.next_spoiled = None, False
+        else:
+            if clear_done:
+                self.spoiled = False
+            if found_ahead and (self.held_set is None or held_hit):
+                self.held_set = found
+            elif found_ahead and self.held_set != found:
+                self.spoiled = True
+                self.walk_counts["clear spoiled"] += 1
+            elif held_hit:
+                self.held_set = None
+            if found is not None and not found_ahead:
+                if self.next_set is None:
+                    self.next_set = found
+                elif self.next_set != found:
+                    self.next_spoiled = True
+                    self.walk_counts["clear spoiled"] += 1
 
         # ECC event of the next cycle: an uncorrectable one, else one corrected word owed
         self.check(lookup_event is None or walk_event is None, "two uncorrectable events at once")
@@ -1176,6 +1195,15 @@ async def test_lost_poison_and_degraded_clear(dut):
     cycles = await wait_walk(harness, WALK_BOUND)
     await harness.drain()
     dut._log.info("clear walk took %d cycles", cycles)
+    # Three sets were found broken before the walk, so it holds one and clears no flag
+    for set_index in (kept, fixed, plain):
+        assert flag_of(harness, set_index), f"set {set_index} cleared by a walk that three finds spoiled"
+    assert int(dut.o_degraded.value)
+
+    dut._log.info("clearing again with no new find")
+    harness.clear_pulse = True
+    await wait_walk(harness, WALK_BOUND)
+    await harness.drain()
     for set_index in (kept, fixed, plain):
         side = harness.side_word(set_index)
         assert side >> SIDE_DEGRADED & 1 == int(set_index == kept), (set_index, hex(side))
@@ -1184,9 +1212,14 @@ async def test_lost_poison_and_degraded_clear(dut):
     await harness.drain()
     assert again.rsp["degraded"] == 1 and again.rsp["lost_poison"] == 1
 
-    dut._log.info("rewriting the last broken way and clearing again")
+    dut._log.info("rewriting the last broken way; the next clear keeps the set that the lookup found")
     harness.update(kept, 2, tag=0x42, presence=1, poison=1)
     await harness.drain()
+    harness.clear_pulse = True
+    await wait_walk(harness, WALK_BOUND)
+    await harness.drain()
+    assert flag_of(harness, kept), "a clear walk cleared a set found broken since the previous walk"
+    assert int(dut.o_degraded.value)
     harness.clear_pulse = True
     await wait_walk(harness, WALK_BOUND)
     await harness.drain()
@@ -1404,4 +1437,63 @@ async def test_clear_error_ahead(dut):
     assert not int(dut.o_degraded.value)
     assert not harness.model.any_degraded()
     assert check_arrays(harness) == 0
+    finish(harness)
+
+
+@cocotb.test()
+async def test_clear_window(dut):
+    """A set found broken before a clear, or behind its walker, stays degraded through that walk."""
+    harness = await setup(dut, seed=47)
+    rng = random.Random(47)
+
+    async def break_and_rewrite(set_index, way):
+        """Break a way, let a lookup find it, then write the way again."""
+        harness.inject(way, set_index, (1 << 4) | (1 << 21))
+        await RisingEdge(dut.i_clk)
+        item = harness.lookup(set_index, 0x999)
+        await harness.drain()
+        assert item.rsp["ecc_uncorrectable"] == 1 and item.rsp["degraded"] == 1
+        harness.update(set_index, way, tag=0xA0 + way, presence=2)
+        await harness.drain()
+        assert ecc_decode(harness.ram_word(way, set_index))[2] is False
+
+    dut._log.info("a set breaks and its way is written again before the clear")
+    before = (harness.walk_ptr + 700) % SETS
+    fill_sets(harness, rng, (before,))
+    await harness.drain()
+    await break_and_rewrite(before, 5)
+    harness.clear_pulse = True
+    await wait_walk(harness, WALK_BOUND)
+    await harness.drain()
+    assert flag_of(harness, before), "the clear walk cleared a set found broken before it started"
+    assert int(dut.o_degraded.value)
+
+    dut._log.info("a set breaks behind the walker of the next clear")
+    behind = harness.walk_ptr
+    fill_sets(harness, rng, (behind,))
+    await harness.drain()
+    harness.clear_pulse = True
+    while harness.walk_ptr == behind or (harness.walk_ptr - behind) % SETS < 8:
+        await RisingEdge(dut.i_clk)
+    await break_and_rewrite(behind, 2)
+    await wait_walk(harness, WALK_BOUND)
+    await harness.drain()
+    assert not flag_of(harness, before), "a clear with no find left the earlier set degraded"
+    assert flag_of(harness, behind), "the set found behind the walker lost its flag"
+    assert int(dut.o_degraded.value)
+
+    dut._log.info("the next clear keeps the set found behind the last walker")
+    harness.clear_pulse = True
+    await wait_walk(harness, WALK_BOUND)
+    await harness.drain()
+    assert flag_of(harness, behind), "a clear walk cleared a set found after the previous walk passed it"
+
+    dut._log.info("a clear with no find since the last one clears every set")
+    harness.clear_pulse = True
+    await wait_walk(harness, WALK_BOUND)
+    await harness.stop()
+    assert not int(dut.o_degraded.value)
+    assert not harness.model.any_degraded()
+    assert check_arrays(harness) == 0
+    assert harness.counts["found for the next clear"] > 0
     finish(harness)
