@@ -1487,7 +1487,14 @@ presence bit, which removes the victim from the array before its eviction
 tracker can retire.
 
 A lost poisoned way poisons every later rebuild in its set, so an entry of that
-set must not be dropped when a full-line write clears its poison. When a
+set must not be dropped when a full-line write clears its poison. The decision
+answers a ReadNoSnoop that misses in such a set with SLVERR at once, with no
+memory read and no filter write. A full-line WriteNoSnoop that misses there
+wants a way like a read miss. It locks a free way, or holds for the victim
+check, and then writes a clean entry with no presence bit after its memory
+write, without snooping. An exclusive one holds back its EXOKAY and monitor
+clear until the victim check takes the way, as a broadcasting exclusive write
+does. When a
 full-line WriteUnique or WriteLineUnique, or a full-line WriteNoSnoop that hits
 a poisoned entry, leaves no holder in such a set, the update writes the entry
 with owner-unique set and no presence bit. A MakeUnique always leaves its

@@ -139,7 +139,12 @@ Flows and interface rules
        ``degraded_clear_write_unique``, ``degraded_clear_make_unique`` and
        ``degraded_clear_write_no_snoop`` (each clearing type on a line rebuilt
        poisoned from a lost way, by a hit, a hit with a holder and a
-       broadcasting miss, with partial writes that leave the poison)
+       broadcasting miss, with partial writes that leave the poison), and
+       ``tb_trk_flows.degraded_lost_no_snoop`` (in a set with a lost poisoned
+       way, a ReadNoSnoop miss gets SLVERR without a memory read, snoop, entry
+       or POISON_READ, a full-line WriteNoSnoop miss leaves a clean entry in a
+       free way and over a victim without snooping, a partial one leaves the
+       line refused, and a failed full-line one leaves it poisoned)
      - covered
    * - F-6
      - Memory read error answers SLVERR on its own beat, memory write error of a WriteBack

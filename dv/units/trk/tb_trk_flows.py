@@ -11,7 +11,7 @@ from tb_trk import FULL_STRB, LINE_A, LINE_B, LINE_C, expect, fill_set, merge, s
 from trk_model import (  # noqa: E402
     CLEAN_INVALID, CLEAN_SHARED, CLEAN_UNIQUE, MAKE_INVALID, MAKE_UNIQUE, OKAY, READ_NO_SNOOP,
     READ_ONCE, READ_SHARED, READ_UNIQUE, SLVERR, SNP_CLEAN_INVALID, SNP_CLEAN_SHARED,
-    SNP_MAKE_INVALID, SYN_MEM_WRITE_ERROR, WRITE_BACK, WRITE_CLEAN, WRITE_EVICT,
+    SNP_MAKE_INVALID, SYN_MEM_WRITE_ERROR, SYN_POISON_READ, WRITE_BACK, WRITE_CLEAN, WRITE_EVICT,
     WRITE_LINE_UNIQUE, WRITE_NO_SNOOP, WRITE_UNIQUE, EVICT,
     line_data, line_of, set_of,
 )
@@ -800,6 +800,77 @@ async def degraded_clear_write_no_snoop(dut):
     await expect_still_lost(h, line_of(base, 0x9101), "WriteNoSnoop hit")
     h.finish()
 
+
+
+@cocotb.test()
+async def degraded_lost_no_snoop(dut):
+    """In a set with a lost poisoned way, a ReadNoSnoop miss is refused and a full-line WriteNoSnoop clears it."""
+    h = await start(dut)
+    base = 96
+
+    def poison_reads():
+        return [f for f in h.faults if f["code"] == SYN_POISON_READ]
+
+    dut._log.info("ReadNoSnoop miss in a set with a lost poisoned way")
+    line = line_of(base, 0xB100)
+    h.filter.lose(line, lost_poison=1)
+    reads, snoops, logged = len(h.mem_reads), len(h.snoops), len(poison_reads())
+    rd = await h.run_one(4, READ_NO_SNOOP, line)
+    expect(h, rd.cpl is not None and rd.cpl["resp"] & 3 == SLVERR, f"ReadNoSnoop miss {rd.cpl}, expected SLVERR")
+    expect(h, len(h.mem_reads) == reads and len(h.snoops) == snoops,
+           f"ReadNoSnoop miss read memory {h.mem_reads[reads:]} or snooped {h.snoops[snoops:]}")
+    expect(h, entry_of(h, line) is None, f"ReadNoSnoop miss left entry {entry_of(h, line)}")
+    expect(h, len(poison_reads()) == logged, f"ReadNoSnoop miss logged {poison_reads()[logged:]}")
+
+    dut._log.info("Full-line WriteNoSnoop miss in the set takes a free way")
+    snoops = len(h.snoops)
+    await full_write(h, 7, WRITE_NO_SNOOP, line, "WriteNoSnoop miss")
+    expect(h, len(h.snoops) == snoops, f"WriteNoSnoop miss snooped {h.snoops[snoops:]}")
+    await expect_cleared(h, line, "WriteNoSnoop miss")
+    rd = await h.run_one(5, READ_NO_SNOOP, line)
+    expect(h, rd.cpl["resp"] & 3 == OKAY and rd.data == h.history.latest(line),
+           f"ReadNoSnoop after the WriteNoSnoop {rd.cpl}")
+    await expect_still_lost(h, line_of(base, 0xB101), "WriteNoSnoop miss")
+
+    dut._log.info("Partial WriteNoSnoop miss leaves the line refused")
+    line = line_of(base, 0xB102)
+    strobes = [FULL_STRB, 0, 0x00FF, 0]
+    part = h.issue(6, WRITE_NO_SNOOP, line, strobes=strobes)
+    old = h.history.latest(line)
+    h.history.store(line, h.cycle, tuple(merge(old[b], part.value[b], strobes[b]) for b in range(4)))
+    await h.wait_for([part])
+    expect(h, part.cpl["resp"] & 3 == OKAY and entry_of(h, line) is None,
+           f"partial WriteNoSnoop {part.cpl}, entry {entry_of(h, line)}")
+    rd = await h.run_one(4, READ_NO_SNOOP, line)
+    expect(h, rd.cpl["resp"] & 3 == SLVERR, f"ReadNoSnoop after a partial WriteNoSnoop {rd.cpl}")
+
+    dut._log.info("Full-line WriteNoSnoop miss in a full set takes a victim")
+    lines = fill_set(h, base + 1, dirty_way=None)
+    line = line_of(base + 1, 0xB200)
+    h.filter.lose(line, lost_poison=1)
+    snoops = len(h.snoops)
+    await full_write(h, 5, WRITE_NO_SNOOP, line, "WriteNoSnoop over a victim")
+    own = [s for s in h.snoops[snoops:] if s[2] == line]
+    expect(h, not own, f"WriteNoSnoop over a victim snooped its own line {own}")
+    evicted = [old for old in lines if entry_of(h, old) is None]
+    expect(h, len(evicted) == 1 and h.cache_state(1, evicted[0]) == "I",
+           f"victims {evicted}, expected one line evicted from port 1")
+    await expect_cleared(h, line, "WriteNoSnoop over a victim")
+
+    dut._log.info("Failed full-line WriteNoSnoop miss leaves the line poisoned")
+    line = line_of(base, 0xB103)
+    h.write_error_lines.add(line)
+    wr = await h.run_one(7, WRITE_NO_SNOOP, line)
+    h.write_error_lines.clear()
+    expect(h, wr.cpl["resp"] & 3 == SLVERR, f"failed WriteNoSnoop {wr.cpl}")
+    entry = entry_of(h, line)
+    expect(h, entry is not None and entry["poison"] == 1 and entry["presence"] == 0,
+           f"failed WriteNoSnoop left entry {entry}, expected poisoned with no holder")
+    logged = len(poison_reads())
+    rd = await h.run_one(4, READ_NO_SNOOP, line)
+    expect(h, rd.cpl["resp"] & 3 == SLVERR and len(poison_reads()) == logged + 1,
+           f"ReadNoSnoop of the poisoned line {rd.cpl}, POISON_READ {poison_reads()[logged:]}")
+    h.finish()
 
 def write_errors(h, line):
     return [f for f in h.faults if f["code"] == SYN_MEM_WRITE_ERROR and f["addr"] >> 6 == line]
