@@ -1061,6 +1061,9 @@ other tests are kept, and their results go to ``test-results-partial.xml``,
 which decides for the tests it holds. Files that hold only instances and
 continuous assignments (``zci_top``, ``zci_lite_port``, ``zci_port_core`` and
 ``zci_trk_cam_line``) have no line or branch point, and the report names them.
+The bit position functions of ``zci_sf_ecc_enc`` and ``zci_sf_ecc_dec`` are
+left out of the count with ``coverage_off``, because they are evaluated only at
+elaboration to build constant masks and never run in simulation.
 
 The functional bins are sampled at the ports by the top-level testbench. At
 every AR and AW handshake of a line type, the request type and the port kind
@@ -1132,10 +1135,6 @@ by a test.
 
    * - Place
      - Reason
-   * - ``zci_sf_ecc_enc`` and ``zci_sf_ecc_dec``, the bit position functions
-       (6 lines and 8 branches)
-     - constant functions evaluated at elaboration, never at run time. They
-       keep ``zci_sf`` at 87.5% of its branches.
    * - ``zci_sf`` saturation of the owed corrected-event count
      - the count holds 65,535 events, and the tests raise far fewer
    * - ``zci_ace_snoop`` saturation of the owed CD-line count, ``zci_port_ack``

@@ -12,6 +12,9 @@ module zci_sf_ecc_dec
   localparam int HAMMING_W = SF_ECC_W - 1;
   localparam int LAST_POSITION = SF_ENTRY_W + HAMMING_W;
 
+  // Leave the position functions out of coverage, because they run only at elaboration
+  // to build constant masks and never in simulation.
+  /* verilator coverage_off */
   // Place entry bits as the encoder does
   function automatic int entry_position(int index);
     int result;
@@ -26,6 +29,7 @@ module zci_sf_ecc_dec
     end
     return result;
   endfunction
+  /* verilator coverage_on */
 
   sf_entry_t                  data;
   logic      [  SF_ECC_W-1:0] check;

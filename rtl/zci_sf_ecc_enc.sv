@@ -9,6 +9,9 @@ module zci_sf_ecc_enc
 
   localparam int HAMMING_W = SF_ECC_W - 1;
 
+  // Leave the position functions out of coverage, because they run only at elaboration
+  // to build constant masks and never in simulation.
+  /* verilator coverage_off */
   // Place entry bits at the codeword positions that are not powers of two
   function automatic int data_position(int index);
     int result;
@@ -32,6 +35,7 @@ module zci_sf_ecc_enc
     end
     return mask;
   endfunction
+  /* verilator coverage_on */
 
   logic [HAMMING_W-1:0] hamming;
 
