@@ -139,7 +139,12 @@ Flows and interface rules
        ``degraded_clear_write_unique``, ``degraded_clear_make_unique`` and
        ``degraded_clear_write_no_snoop`` (each clearing type on a line rebuilt
        poisoned from a lost way, by a hit, a hit with a holder and a
-       broadcasting miss, with partial writes that leave the poison)
+       broadcasting miss, with partial writes that leave the poison), and
+       ``tb_trk_flows.degraded_lost_no_snoop`` (in a set with a lost poisoned
+       way, a ReadNoSnoop miss gets SLVERR without a memory read, snoop, entry
+       or POISON_READ, a full-line WriteNoSnoop miss leaves a clean entry in a
+       free way and over a victim without snooping, a partial one leaves the
+       line refused, and a failed full-line one leaves it poisoned)
      - covered
    * - F-6
      - Memory read error answers SLVERR on its own beat, memory write error of a WriteBack
@@ -299,8 +304,13 @@ Flows and interface rules
      - A correctable filter error is corrected, counted in ECC_CORRECTED and
        scrubbed. An uncorrectable one degrades its set, counts, raises the
        interrupt and is rebuilt by broadcast snoops, and DEGRADED_CLEAR
-       clears the set
-     - ``FilterEccTest``, ``DegradedMissRequesterTest``,
+       clears the set. A set found broken since the last clear walk read it
+       stays degraded through the next clear walk
+     - ``FilterEccTest`` (the first clear after the lookup keeps the set,
+       the second clears it), ``tb_sf.test_lost_poison_and_degraded_clear``,
+       ``tb_sf.test_clear_error_ahead`` and ``tb_sf.test_clear_window`` (sets
+       found before the clear, ahead of the walker and behind it, and walks
+       spoiled by a second set), ``DegradedMissRequesterTest``,
        ``tb_trk_flows.degraded_rebuild`` and ``degraded_miss_requester``
        (the requester and owner-unique bit of an entry rebuilt by ReadOnce,
        the upgrades, the cache maintenance types and the unique writes)
@@ -513,8 +523,7 @@ Flows and interface rules
        of the line from a third port still snoops the dirty holder and gets
        its data
      - ``DegradedClearWindowTest``
-     - fails, the flag clears and the read gets stale data, listed in the
-       README known issues
+     - covered
    * - F-48
      - In a set whose broken way held poison, a line written back by its
        last holder, a line evicted by its last holder, a line read only by
@@ -1062,6 +1071,9 @@ other tests are kept, and their results go to ``test-results-partial.xml``,
 which decides for the tests it holds. Files that hold only instances and
 continuous assignments (``zci_top``, ``zci_lite_port``, ``zci_port_core`` and
 ``zci_trk_cam_line``) have no line or branch point, and the report names them.
+The bit position functions of ``zci_sf_ecc_enc`` and ``zci_sf_ecc_dec`` are
+left out of the count with ``coverage_off``, because they are evaluated only at
+elaboration to build constant masks and never run in simulation.
 
 The functional bins are sampled at the ports by the top-level testbench. At
 every AR and AW handshake of a line type, the request type and the port kind
@@ -1135,10 +1147,6 @@ by a test.
 
    * - Place
      - Reason
-   * - ``zci_sf_ecc_enc`` and ``zci_sf_ecc_dec``, the bit position functions
-       (6 lines and 8 branches)
-     - constant functions evaluated at elaboration, never at run time. They
-       keep ``zci_sf`` at 87.5% of its branches.
    * - ``zci_sf`` saturation of the owed corrected-event count
      - the count holds 65,535 events, and the tests raise far fewer
    * - ``zci_ace_snoop`` saturation of the owed CD-line count, ``zci_port_ack``
