@@ -22,9 +22,10 @@ from tb_top_more import filler  # noqa: E402
 from tb_top_review import ReviewTest  # noqa: E402
 
 from ace_defs import (  # noqa: E402
-    IRQ_OVERFLOW, LINE_BEATS, LINE_BYTES, REG_ACK_TIMEOUT, REG_DEGRADED_CLEAR, REG_IRQ_STATUS, REG_STATUS,
+    IRQ_OVERFLOW, LINE_BEATS, LINE_BYTES, NUM_SLICES, REG_ACK_TIMEOUT, REG_DEGRADED_CLEAR, REG_IRQ_STATUS, REG_STATUS,
     REG_SYN_ADDR_HI, REG_SYN_ADDR_LO, REG_SYN_COUNT, REG_SYN_INFO, REG_SYN_POP, RESP_DECERR, RESP_OKAY, RESP_SLVERR,
-    STATUS_DEGRADED, SYN_BAR_PROTOCOL, SYN_ECC_UNCORRECTABLE, SYN_TYPE_NOT_ALLOWED, Txn, line_address, line_of,
+    STATUS_DEGRADED, SYN_BAR_PROTOCOL, SYN_ECC_UNCORRECTABLE, SYN_MEM_WRITE_ERROR, SYN_TYPE_NOT_ALLOWED, Txn,
+    line_address, line_of,
 )
 from fault_ace import CHAN_CD, CHAN_CR, SYN_LATE_SNOOP, SYN_POISON_READ, SYN_SNOOP_TIMEOUT, Fault  # noqa: E402
 from fault_lite import FaultLite  # noqa: E402
@@ -35,6 +36,7 @@ LOCAL_LIMIT = 2000
 HOLD_WINDOW = 3000
 LONE_HALVES = 4
 CLEAR_WALK_WAIT = 6000
+MEM_ADDR_BITS = 40
 
 
 class ReasonTest(ProtoFaultTest):
@@ -801,8 +803,10 @@ class QuarantineBinsTest(ZciTest):
 @pyuvm.test()
 class DegradedClearWindowTest(ZciTest):
     """After the caches are flushed, M0 takes a line dirty and its filter word breaks. Misses from M1 then degrade
-    the set until one of them is allocated into the broken way, and DEGRADED_CLEAR is written. The set must stay
-    degraded, so a read of the line from M2 still snoops M0 and gets its data."""
+    the set until one of them is allocated into the broken way, and DEGRADED_CLEAR is written. A lookup found the
+    broken word before that clear, so the set must stay degraded through its walk, and a read of the line from M2
+    still snoops M0 and gets its data. After a second flush, no lookup has found a broken word since the first
+    walk read the set, so a second clear leaves no set degraded."""
 
     timeout_us = 20000
     slice_index = 1
@@ -849,8 +853,8 @@ class DegradedClearWindowTest(ZciTest):
         self.log(f"STATUS.DEGRADED {status >> 1 & 1} {CLEAR_WALK_WAIT} cycles after DEGRADED_CLEAR")
 
         # The line's only current copy is still in M0, so the set must stay degraded and its reader snoop M0
-        self.expect(status & STATUS_DEGRADED, f"STATUS.DEGRADED clear after the walk, while M0 still holds "
-                    f"0x{lost:x} dirty and its entry was lost")
+        self.expect(status & STATUS_DEGRADED, f"STATUS.DEGRADED clear after the first walk, although a lookup found "
+                    f"the broken word before DEGRADED_CLEAR was written and M0 still holds 0x{lost:x} dirty")
         mark = len(m0.snoops)
         await m2.load(lost)
         snooped = [record for record in m0.snoops[mark:] if record.addr == lost]
@@ -858,91 +862,344 @@ class DegradedClearWindowTest(ZciTest):
         self.expect(m2.cache.data(lost) == env.ref.value(lost), f"M2 read of 0x{lost:x} returned stale data")
         self.log(f"M2 read of 0x{lost:x}: {len(snooped)} snoop(s) of M0")
 
+        # Flush every ACE cache and clear again, which must leave no set degraded
+        for master in self.masters:
+            for addr in list(master.cache.lines):
+                await master.evict(addr)
+        await env.quiesce()
+        await regs.write(REG_DEGRADED_CLEAR, 1)
+        await ClockCycles(env.dut.clk, CLEAR_WALK_WAIT)
+        status = await regs.read(REG_STATUS)
+        self.log(f"STATUS.DEGRADED {status >> 1 & 1} {CLEAR_WALK_WAIT} cycles after the second DEGRADED_CLEAR")
+        self.expect(not status & STATUS_DEGRADED, f"STATUS 0x{status:x} after the second clear walk, although no "
+                    f"lookup found a broken word after the first walk read set 0x{self.set_index:x}")
+
         # Leave the filter check to the lines that kept an entry, and take the set breaks from the log
         for entry in await regs.syndromes():
             self.expect(entry["code"] == SYN_ECC_UNCORRECTABLE, f"unexpected syndrome code {entry['code']} port "
                         f"{entry['port']} addr 0x{entry['addr']:x}")
 
 
-# Lines of a set whose lost way held poison
+# Requests that miss in a set whose lost way held poison
+class MemoryReads:
+    """Lines of the memory ARs that the fabric issues, ahead of the latency stage."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.lines = []
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            valid, ready = int(dut.mem_arvalid.value), int(dut.mem_arready.value)
+            if not valid & ready:
+                continue
+            addrs = int(dut.mem_araddr.value)
+            for slice_index in range(NUM_SLICES):
+                if valid >> slice_index & ready >> slice_index & 1:
+                    self.lines.append(line_of(addrs >> (MEM_ADDR_BITS * slice_index) & (1 << MEM_ADDR_BITS) - 1))
+
+    def count(self, addr):
+        return self.lines.count(line_of(addr))
+
+
+LOST_SET_LINES = ("poisoned", "written_back", "write_back_miss", "evict_miss", "maintained", "no_snoop_read",
+                  "line_unique", "unique", "made_unique", "no_snoop_write", "failed_no_snoop_write",
+                  "partial_no_snoop", "partial_unique")
+HALF_LINE = LINE_BYTES // 2
+HALF_STRB = (1 << HALF_LINE) - 1
+
+
 @pyuvm.test()
 class LostPoisonedSetTest(ReviewTest):
-    """In a set whose broken way held poison, a line written back or evicted by its last holder is rebuilt
-    poisoned by its next snooping request although memory is current, a ReadNoSnoop of a line without an entry
-    returns memory data with OKAY, and a full-line WriteNoSnoop of such a line leaves it to be rebuilt poisoned."""
+    """A poisoned filter word breaks, and every request kind then misses in its set in each slice. Reads and
+    maintenance are answered SLVERR without POISON_READ and rebuild the line poisoned, a ReadNoSnoop reads no
+    memory, full-line writes and MakeUnique leave the line readable with their data, and partial writes,
+    memory updates and evictions leave it possibly poisoned. A line written back by its last holder before
+    the break is answered SLVERR in the same way."""
 
-    timeout_us = 20000
+    timeout_us = 30000
+
+    def snoop_marks(self):
+        return [len(master.snoops) for master in self.masters]
+
+    def snooped(self, addr, marks):
+        """Ports of the ACE masters that took a snoop of the line since the marks."""
+        return {master.port for master, mark in zip(self.masters, marks)
+                if any(record.addr == line_of(addr) for record in master.snoops[mark:])}
+
+    def expect_broadcast(self, addr, marks, requester, what):
+        expected = {master.port for master in self.masters} - {requester}
+        seen = self.snooped(addr, marks)
+        self.expect(seen >= expected, f"{what}: snoops of ports {sorted(seen)}, expected every ACE port "
+                    f"{sorted(expected)}")
+
+    def expect_no_snoop(self, addr, marks, what):
+        seen = self.snooped(addr, marks)
+        self.expect(not seen, f"{what}: snooped ports {sorted(seen)}, expected no snoop")
+
+    async def expect_no_syndrome(self, what):
+        entries = await self.env.regs.syndromes()
+        self.expect(not entries, f"{what}: logged {[describe(entry) for entry in entries]}, expected nothing")
+
+    async def expect_poison_read(self, addr, what):
+        """The line has a poisoned entry: a ReadOnce is answered SLVERR and logs POISON_READ."""
+        env = self.env
+        lite = env.lite[0]
+        entry = env.read_filter(addr)
+        self.expect(entry is not None and entry.poison, f"{what}: filter entry {entry}, expected poisoned")
+        resp, _, _, _ = await lite.read(addr, LINE_BYTES, Txn.READ_ONCE)
+        self.expect(resp == RESP_SLVERR, f"{what}: port {lite.port} ReadOnce of the poisoned entry got {resp}")
+        entries = await self.take_syndromes({SYN_POISON_READ})
+        self.expect(any(e["code"] == SYN_POISON_READ and e["port"] == lite.port and e["addr"] == addr
+                        for e in entries), f"{what}: no POISON_READ of port {lite.port}, log {entries}")
 
     async def rebuilt_poisoned(self, addr, what):
-        """The line has no entry, so its next snooping request rebuilds it poisoned over current memory.
-
-        The specification does not say whether the rebuilding read logs POISON_READ, so only the later read
-        of the poisoned entry must log it.
-        """
+        """The line has no entry: an ACE ReadShared snoops every other ACE port, is answered SLVERR without
+        POISON_READ and rebuilds the line poisoned over what memory holds."""
         env = self.env
-        m1, lite = self.masters[1], env.lite[0]
+        m1 = self.masters[1]
         env.ref.lose_line(addr, env.mem.line(addr))
+        marks = self.snoop_marks()
         op = await m1.read(addr, Txn.READ_SHARED, on_complete=filler(env, m1, Txn.READ_SHARED))
-        self.expect(op.resp == RESP_SLVERR, f"{what}: rebuilding M1 ReadShared got RRESP {op.resp}, expected SLVERR")
         await env.quiesce()
-        entry = env.read_filter(addr)
-        self.expect(entry is not None and entry.poison, f"{what}: entry {entry} after the rebuild, expected poisoned")
-        resp, _, _, _ = await lite.read(addr, LINE_BYTES, Txn.READ_ONCE)
-        self.expect(resp == RESP_SLVERR, f"{what}: port {lite.port} ReadOnce of the rebuilt line got {resp}")
-        entries = await self.take_syndromes({SYN_POISON_READ})
-        self.expect(any(e["code"] == SYN_POISON_READ and e["port"] == lite.port and e["addr"] == addr for e in entries),
-                    f"{what}: no POISON_READ for port {lite.port}, log {entries}")
+        self.expect(op.resp == RESP_SLVERR, f"{what}: M1 ReadShared got RRESP {op.resp}, expected SLVERR")
+        self.expect_broadcast(addr, marks, m1.port, f"{what}: M1 ReadShared")
+        await self.expect_no_syndrome(f"{what}: M1 ReadShared that missed")
+        await self.expect_poison_read(addr, f"{what}, after the rebuild")
 
-    async def round(self, slice_index):
+    async def reads_back(self, addr, payload, what, no_snoop=True):
+        """The line was cleared: reads from an ACE-Lite port and an ACE port are answered OKAY with the data."""
         env = self.env
-        m0, m3 = self.masters[0], self.masters[3]
-        lite = env.lite[2]
-        set_index = 0x3F8 + slice_index
-        p, clean, dirty, fresh, written = [line_address(slice_index, set_index, 0x5A0 + k) for k in range(5)]
-        what = f"set 0x{set_index:x} of slice {slice_index}"
+        lite, m2 = env.lite[0], self.masters[2]
+        self.expect(env.ref.value(addr) == payload, f"{what}: the model does not hold the written data")
+        if no_snoop:
+            self.expect(env.mem.line(addr) == payload, f"{what}: memory does not hold the written data")
+            resp, data, _, _ = await lite.read(addr, LINE_BYTES, Txn.READ_NO_SNOOP)
+            self.expect(resp == RESP_OKAY and data == payload, f"{what}: ReadNoSnoop got {resp}, data "
+                        f"{'written' if data == payload else 'not the written data'}")
+        resp, data, _, _ = await lite.read(addr, LINE_BYTES, Txn.READ_ONCE)
+        self.expect(resp == RESP_OKAY and data == payload, f"{what}: ReadOnce got {resp}, data "
+                    f"{'written' if data == payload else 'not the written data'}")
+        loaded = await m2.load(addr)
+        self.expect(loaded == payload, f"{what}: M2 ReadShared did not fill the written data")
+        await self.expect_no_syndrome(f"{what}: reads after the clearing request")
 
-        # Cache a clean and a dirty line of the set, poison another and break the poisoned word
-        await m0.load(clean)
-        self.expect(await m3.store(dirty, self.rng.randbytes(LINE_BYTES)), f"{what}: M3 store to 0x{dirty:x} failed")
-        await self.poison_by_write_back(p)
-        env.flip_filter_bits(p, [0, 10])
-        resp, _, _, _ = await lite.read(p, LINE_BYTES, Txn.READ_ONCE)
+    async def break_poisoned_way(self, slice_index, line, what):
+        """Poison a line, break its filter word and look it up with a ReadOnce."""
+        env = self.env
+        lite = env.lite[2]
+        poisoned = line["poisoned"]
+        await self.poison_by_write_back(poisoned)
+        way = env.flip_filter_bits(poisoned, [0, 10])
+        marks = self.snoop_marks()
+        resp, _, _, _ = await lite.read(poisoned, LINE_BYTES, Txn.READ_ONCE)
         await env.quiesce()
-        self.expect(resp == RESP_SLVERR, f"{what}: ReadOnce of the broken line 0x{p:x} got {resp}, expected SLVERR")
+        self.expect(resp == RESP_SLVERR, f"{what}: ReadOnce of the broken line got {resp}, expected SLVERR")
+        self.expect_broadcast(poisoned, marks, lite.port, f"{what}: ReadOnce of the broken line")
         status = await env.regs.read(REG_STATUS)
         if not status & STATUS_DEGRADED:
             raise AssertionError(f"{what}: STATUS 0x{status:x}, the set was not made degraded")
-        await self.take_syndromes({SYN_ECC_UNCORRECTABLE, SYN_POISON_READ})
-        self.log(f"{what}: poisoned way of 0x{p:x} broken, set degraded")
+        entries = await env.regs.syndromes()
+        broken = [e for e in entries if e["code"] == SYN_ECC_UNCORRECTABLE]
+        self.expect(len(broken) == 1 and len(entries) == 1 and broken[0]["addr"] == poisoned
+                    and broken[0]["port"] == 0 and broken[0]["id"] & 0xF == way,
+                    f"{what}: log {[describe(entry) for entry in entries]}, expected exactly one ECC_UNCORRECTABLE "
+                    f"of 0x{poisoned:x}, way {way}, and no POISON_READ")
+        await self.expect_poison_read(poisoned, f"{what}, broken line after its rebuild")
+        self.log(f"{what}: poisoned way {way} of 0x{poisoned:x} broken, set degraded")
 
-        # Write back and evict the cached lines, then read each of them again
-        await m3.write_line(dirty, Txn.WRITE_BACK)
-        await m0.write_line(clean, Txn.EVICT)
+    async def memory_updates(self, line, what):
+        """A WriteBack and an Evict that miss, and a WriteBack that hit before the break."""
+        env = self.env
+        m0, m3 = self.masters[0], self.masters[3]
+        for addr, master, txn in ((line["write_back_miss"], m3, Txn.WRITE_BACK),
+                                  (line["evict_miss"], m0, Txn.EVICT),
+                                  (line["written_back"], m3, Txn.WRITE_BACK)):
+            step = f"{what}, M{master.port} {txn.value} of 0x{addr:x}"
+            marks = self.snoop_marks()
+            await master.write_line(addr, txn)
+            await env.quiesce()
+            self.expect(not master.cache.holds(addr), f"{step}: the master still holds the line")
+            self.expect_no_snoop(addr, marks, step)
+            self.expect(env.read_filter(addr) is None, f"{step}: entry {env.read_filter(addr)}, expected none")
+            self.expect(env.mem.line(addr) == env.ref.value(addr), f"{step}: memory is not current")
+            await self.expect_no_syndrome(step)
+            await self.rebuilt_poisoned(addr, step)
+
+    async def maintenance(self, line, what):
+        env = self.env
+        lite = env.lite[1]
+        addr = line["maintained"]
+        step = f"{what}, port {lite.port} CleanInvalid of 0x{addr:x}"
+        env.ref.lose_line(addr, env.mem.line(addr))
+        marks = self.snoop_marks()
+        await self.lite_cmo(lite, addr, Txn.CLEAN_INVALID, expect_resp=RESP_SLVERR)
         await env.quiesce()
-        for addr, how in ((dirty, "written back"), (clean, "evicted")):
-            self.expect(env.read_filter(addr) is None, f"{what}: 0x{addr:x} keeps an entry after it was {how}")
-            self.expect(env.mem.line(addr) == env.ref.value(addr), f"{what}: memory of 0x{addr:x} is not current")
-            await self.rebuilt_poisoned(addr, f"{what}, 0x{addr:x} {how}")
+        self.expect_broadcast(addr, marks, lite.port, step)
+        await self.expect_no_syndrome(step)
+        await self.expect_poison_read(addr, f"{step}, after the rebuild")
 
-        # Read a line without an entry without snooping: memory data with OKAY
-        resp, data, _, _ = await lite.read(fresh, LINE_BYTES, Txn.READ_NO_SNOOP)
-        self.expect(resp == RESP_OKAY and data == env.mem.line(fresh),
-                    f"{what}: ReadNoSnoop of 0x{fresh:x} without an entry got {resp} or not memory data")
-        await self.rebuilt_poisoned(fresh, f"{what}, 0x{fresh:x} after a ReadNoSnoop")
+    async def no_snoop_read(self, line, reads, what):
+        env = self.env
+        lite = env.lite[1]
+        addr = line["no_snoop_read"]
+        step = f"{what}, port {lite.port} ReadNoSnoop of 0x{addr:x}"
+        marks, before = self.snoop_marks(), reads.count(addr)
+        resp, _, _, _ = await lite.read(addr, LINE_BYTES, Txn.READ_NO_SNOOP)
+        await env.quiesce()
+        self.expect(resp == RESP_SLVERR, f"{step}: got {resp}, expected SLVERR")
+        self.expect(reads.count(addr) == before, f"{step}: {reads.count(addr) - before} memory read(s) of the "
+                    f"line, expected none")
+        self.expect_no_snoop(addr, marks, step)
+        self.expect(env.read_filter(addr) is None, f"{step}: entry {env.read_filter(addr)}, expected none")
+        await self.expect_no_syndrome(step)
+        await self.rebuilt_poisoned(addr, f"{step}, line left possibly poisoned")
 
-        # A full-line WriteNoSnoop reaches memory but leaves the line to be rebuilt poisoned
+    async def full_line_writes(self, line, what):
+        """WriteLineUnique, full-line WriteUnique, MakeUnique and full-line WriteNoSnoop each clear the line."""
+        env = self.env
+        lite, m1 = env.lite[3], self.masters[1]
+
+        # Write a whole line from an ACE-Lite port and from an ACE port
+        for addr, requester, txn in ((line["line_unique"], lite.port, Txn.WRITE_LINE_UNIQUE),
+                                     (line["unique"], m1.port, Txn.WRITE_UNIQUE)):
+            step = f"{what}, {self.what(requester)} {txn.value} of 0x{addr:x}"
+            payload = self.rng.randbytes(LINE_BYTES)
+            marks = self.snoop_marks()
+            if requester == lite.port:
+                resp = await self.lite_unique_write(lite, addr, payload, txn)
+            else:
+                resp = (await m1.write_unique(addr, txn, payload)).bresp
+            await env.quiesce()
+            self.expect(resp == RESP_OKAY, f"{step}: got BRESP {resp}, expected OKAY")
+            self.expect_broadcast(addr, marks, requester, step)
+            await self.reads_back(addr, payload, step)
+
+        # Claim a whole line with MakeUnique, which leaves M1 its only holder
+        addr = line["made_unique"]
+        step = f"{what}, M1 MakeUnique of 0x{addr:x}"
         payload = self.rng.randbytes(LINE_BYTES)
-        start = now()
-        resp, _, end = await lite.write(written, payload, Txn.WRITE_NO_SNOOP)
-        self.expect(resp == RESP_OKAY, f"{what}: full-line WriteNoSnoop of 0x{written:x} got BRESP {resp}")
-        env.ref.lite_write(written, payload, FULL_STRB, start, end)
+        marks = self.snoop_marks()
+        m1.make_unique = 1.0
+        stored = await m1.store(addr, payload)
+        m1.make_unique = 0.0
         await env.quiesce()
-        self.expect(env.mem.line(written) == payload, f"{what}: the WriteNoSnoop of 0x{written:x} is not in memory")
-        await self.rebuilt_poisoned(written, f"{what}, 0x{written:x} after a full-line WriteNoSnoop")
-        self.log(f"{what}: written-back, evicted, read and written lines all rebuilt poisoned")
-        await env.check_quiescent([clean, dirty, fresh, written])
+        self.expect(stored and m1.upgrades and m1.upgrades[-1].txn == Txn.MAKE_UNIQUE
+                    and m1.upgrades[-1].addr == addr, f"{step}: the store did not complete through MakeUnique")
+        self.expect_broadcast(addr, marks, m1.port, step)
+        entry = env.read_filter(addr)
+        self.expect(entry is not None and entry.presence == {m1.port} and entry.owner_unique and not entry.poison,
+                    f"{step}: entry {entry}, expected M1 alone, owner-unique and not poisoned")
+        await self.reads_back(addr, payload, step, no_snoop=False)
+
+        # Write a whole line without snooping
+        addr = line["no_snoop_write"]
+        step = f"{what}, port {lite.port} full-line WriteNoSnoop of 0x{addr:x}"
+        payload = self.rng.randbytes(LINE_BYTES)
+        marks = self.snoop_marks()
+        resp, start, end = await lite.write(addr, payload, Txn.WRITE_NO_SNOOP)
+        env.ref.lite_write(addr, payload, FULL_STRB, start, end)
+        await env.quiesce()
+        self.expect(resp == RESP_OKAY, f"{step}: got BRESP {resp}, expected OKAY")
+        self.expect_no_snoop(addr, marks, step)
+        await self.reads_back(addr, payload, step)
+
+    async def failed_full_line_write(self, line, what):
+        """A full-line WriteNoSnoop whose memory write fails leaves the line poisoned."""
+        env = self.env
+        lite = env.lite[3]
+        addr = line["failed_no_snoop_write"]
+        step = f"{what}, port {lite.port} full-line WriteNoSnoop of 0x{addr:x} with a memory write error"
+        before = env.mem.line(addr)
+        env.mem.fail_writes(addr)
+        resp, _, _ = await lite.write(addr, self.rng.randbytes(LINE_BYTES), Txn.WRITE_NO_SNOOP)
+        await env.quiesce()
+        self.expect(resp == RESP_SLVERR, f"{step}: got BRESP {resp}, expected SLVERR")
+        self.expect(env.mem.line(addr) == before, f"{step}: memory changed")
+        entries = await self.take_syndromes({SYN_MEM_WRITE_ERROR})
+        self.expect(any(e["code"] == SYN_MEM_WRITE_ERROR and e["port"] == lite.port and e["addr"] == addr
+                        for e in entries), f"{step}: no MEM_WRITE_ERROR of port {lite.port}, log {entries}")
+
+        # Take either a poisoned entry or none as poisoned, so the first read may or may not log POISON_READ
+        env.ref.lose_line(addr, env.mem.line(addr))
+        resp, _, _, _ = await env.lite[0].read(addr, LINE_BYTES, Txn.READ_ONCE)
+        await env.quiesce()
+        self.expect(resp == RESP_SLVERR, f"{step}: ReadOnce after the failed write got {resp}, expected SLVERR")
+        await self.take_syndromes({SYN_POISON_READ})
+        await self.expect_poison_read(addr, f"{step}, second read")
+
+    async def partial_writes(self, line, what):
+        env = self.env
+        lite = env.lite[3]
+
+        # A partial WriteNoSnoop reaches memory and leaves the line possibly poisoned
+        addr = line["partial_no_snoop"]
+        step = f"{what}, port {lite.port} partial WriteNoSnoop of 0x{addr:x}"
+        half = self.rng.randbytes(HALF_LINE)
+        expected = half + env.mem.line(addr)[HALF_LINE:]
+        marks = self.snoop_marks()
+        resp, start, end = await lite.write(addr, half, Txn.WRITE_NO_SNOOP)
+        env.ref.lite_write(addr, half + bytes(HALF_LINE), HALF_STRB, start, end)
+        await env.quiesce()
+        self.expect(resp == RESP_OKAY, f"{step}: got BRESP {resp}, expected OKAY")
+        self.expect(env.mem.line(addr) == expected, f"{step}: memory does not hold the merged line")
+        self.expect_no_snoop(addr, marks, step)
+        self.expect(env.read_filter(addr) is None, f"{step}: entry {env.read_filter(addr)}, expected none")
+        await self.expect_no_syndrome(step)
+        await self.rebuilt_poisoned(addr, step)
+
+        # A partial WriteUnique is snooped, reaches memory and rebuilds the line poisoned
+        addr = line["partial_unique"]
+        step = f"{what}, port {lite.port} partial WriteUnique of 0x{addr:x}"
+        half = self.rng.randbytes(HALF_LINE)
+        expected = half + env.mem.line(addr)[HALF_LINE:]
+        marks = self.snoop_marks()
+        resp, start, end = await lite.write(addr, half, Txn.WRITE_UNIQUE)
+        await env.quiesce()
+        self.expect(resp == RESP_SLVERR, f"{step}: got BRESP {resp}, expected SLVERR")
+        self.expect(env.mem.line(addr) == expected, f"{step}: memory does not hold the merged line")
+        self.expect_broadcast(addr, marks, lite.port, step)
+        await self.expect_no_syndrome(step)
+        env.ref.lose_line(addr, env.mem.line(addr))
+        await self.expect_poison_read(addr, f"{step}, after the write")
+
+    async def round(self, slice_index, reads):
+        env = self.env
+        m0, m3 = self.masters[0], self.masters[3]
+        set_index = 0x3F8 + slice_index
+        line = {name: line_address(slice_index, set_index, 0x5A0 + number)
+                for number, name in enumerate(LOST_SET_LINES)}
+        what = f"set 0x{set_index:x} of slice {slice_index}"
+
+        # Cache lines for the memory updates, then break the poisoned way
+        await m0.load(line["evict_miss"])
+        for name in ("written_back", "write_back_miss"):
+            self.expect(await m3.store(line[name], self.rng.randbytes(LINE_BYTES)),
+                        f"{what}: M3 store to 0x{line[name]:x} failed")
+        await env.quiesce()
+        await self.break_poisoned_way(slice_index, line, what)
+
+        # Break the words of the lines that will miss on their memory updates
+        env.flip_filter_bits(line["write_back_miss"], [5, 11])
+        env.flip_filter_bits(line["evict_miss"], [2, 11])
+
+        # Send every request kind into the set
+        await self.memory_updates(line, what)
+        await self.maintenance(line, what)
+        await self.no_snoop_read(line, reads, what)
+        await self.full_line_writes(line, what)
+        await self.failed_full_line_write(line, what)
+        await self.partial_writes(line, what)
+        self.log(f"{what}: every request kind checked")
+        await env.check_quiescent(list(line.values()))
 
     async def body(self):
         await self.env.regs.syndromes()
-        for slice_index in range(2):
-            await self.round(slice_index)
+        reads = MemoryReads(self.env.dut)
+        for slice_index in range(NUM_SLICES):
+            await self.round(slice_index, reads)
+        reads.task.cancel()
