@@ -906,6 +906,11 @@ class MemoryReads:
         return self.lines.count(line_of(addr))
 
 
+def syndrome_text(entries):
+    return [f"code {e['code']} port {e['port']} chan {e['chan']} id 0x{e['id']:x} addr 0x{e['addr']:x}"
+            for e in entries]
+
+
 LOST_SET_LINES = ("poisoned", "written_back", "write_back_miss", "evict_miss", "maintained", "no_snoop_read",
                   "line_unique", "unique", "made_unique", "no_snoop_write", "failed_no_snoop_write",
                   "partial_no_snoop", "partial_unique")
@@ -943,7 +948,7 @@ class LostPoisonedSetTest(ReviewTest):
 
     async def expect_no_syndrome(self, what):
         entries = await self.env.regs.syndromes()
-        self.expect(not entries, f"{what}: logged {[describe(entry) for entry in entries]}, expected nothing")
+        self.expect(not entries, f"{what}: logged {syndrome_text(entries)}, expected nothing")
 
     async def expect_poison_read(self, addr, what):
         """The line has a poisoned entry: a ReadOnce is answered SLVERR and logs POISON_READ."""
@@ -1007,7 +1012,7 @@ class LostPoisonedSetTest(ReviewTest):
         broken = [e for e in entries if e["code"] == SYN_ECC_UNCORRECTABLE]
         self.expect(len(broken) == 1 and len(entries) == 1 and broken[0]["addr"] == poisoned
                     and broken[0]["port"] == 0 and broken[0]["id"] & 0xF == way,
-                    f"{what}: log {[describe(entry) for entry in entries]}, expected exactly one ECC_UNCORRECTABLE "
+                    f"{what}: log {syndrome_text(entries)}, expected exactly one ECC_UNCORRECTABLE "
                     f"of 0x{poisoned:x}, way {way}, and no POISON_READ")
         await self.expect_poison_read(poisoned, f"{what}, broken line after its rebuild")
         self.log(f"{what}: poisoned way {way} of 0x{poisoned:x} broken, set degraded")
