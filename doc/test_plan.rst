@@ -511,19 +511,25 @@ Flows and interface rules
        set and is allocated into the broken way, and DEGRADED_CLEAR is
        written. The set stays degraded after the clear walk, so a ReadShared
        of the line from a third port still snoops the dirty holder and gets
-       its data
+       its data. After a second flush, a second clear leaves no set degraded
      - ``DegradedClearWindowTest``
      - covered
    * - F-48
-     - In a set whose broken way held poison, a line written back by its
-       last holder, a line evicted by its last holder, a line read only by
-       a ReadNoSnoop (which returns memory data with OKAY) and a line
-       written by a full-line WriteNoSnoop have no entry, so the next
-       ReadShared of each rebuilds it poisoned and gets SLVERR although
-       memory is current, and a later ReadOnce logs POISON_READ, in both
-       slices
+     - In a set whose broken way held poison, in both slices, every request
+       kind misses. A ReadShared, a ReadOnce and a CleanInvalid snoop every
+       ACE port, get SLVERR without POISON_READ and rebuild the line
+       poisoned, and a later ReadOnce logs POISON_READ. A ReadNoSnoop gets
+       SLVERR with no memory read, snoop or entry. A WriteLineUnique, a
+       full-line WriteUnique, a MakeUnique and a full-line WriteNoSnoop
+       leave the line readable with OKAY and their data, and a failed
+       full-line WriteNoSnoop leaves it poisoned. A partial WriteNoSnoop, a
+       WriteBack and an Evict that miss leave no entry, and a partial
+       WriteUnique is snooped, written to memory, answered SLVERR and
+       rebuilds the line poisoned. A line written back by its last holder
+       before the break is answered SLVERR in the same way
      - ``LostPoisonedSetTest``
-     - covered
+     - fails, the partial WriteUnique is answered OKAY, listed in the
+       README known issues
 
 Corner cases of the requirements
 --------------------------------
