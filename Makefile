@@ -223,3 +223,31 @@ pnr-retime:
 	rm -f $(PNR_DIR)/reports/asap7/$(SYN_DESIGN)/base/6_retime.rpt
 	$(PNR_FLOW) RUN_SCRIPT=$(CURDIR)/syn/layout/retime.tcl RUN_LOG_NAME_STEM=retime run
 	$(PYTHON) syn/layout_report.py $(PNR_DIR) $(SYN_DESIGN) --retimed
+
+# Gate-level checks of the unit netlists of a synth-hier run. gate-x takes
+# every variant netlist of a unit from X through reset in Icarus, and gate-top
+# runs the top-level test once for each unit with its netlists in place of
+# its RTL, because the joined netlist is too large for either simulator.
+GATE_SYN_DIR ?= $(SYN_DIR)
+GATE_UNITS   ?= zci_resp zci_bar_dvm zci_arb zci_mem_if zci_snp zci_regs zci_lbuf zci_sf \
+                zci_lite_port zci_ace_port zci_trk
+GATE_TEST    ?= tb_top:RandomTest
+GATE_RUN      = ZCI_BUILD=$(ZCI_BUILD) PYTHONUNBUFFERED=1 $(PYTHON) dv/gate/gate.py \
+                --syn-dir $(GATE_SYN_DIR) --platform $(FLOW_HOME)/platforms/asap7
+
+.PHONY: gate gate-x gate-top
+
+gate:
+	@$(MAKE) --no-print-directory gate-x; x=$$?; \
+	 $(MAKE) --no-print-directory gate-top; top=$$?; \
+	 test $$x -eq 0 && test $$top -eq 0
+
+gate-x:
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	@echo "gate: reset from X of $(GATE_UNITS) from $(GATE_SYN_DIR)"
+	$(GATE_RUN) x $(GATE_UNITS)
+
+gate-top:
+	@test -n "$(FLOW_HOME)" || { echo "gate: FLOW_HOME is not set"; exit 1; }
+	@echo "gate: $(GATE_TEST) with the netlist of each of $(GATE_UNITS) from $(GATE_SYN_DIR)"
+	$(GATE_RUN) top --test $(GATE_TEST) $(GATE_UNITS)

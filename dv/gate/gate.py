@@ -1,0 +1,270 @@
+#!/usr/bin/env python3
+"""Gate-level checks of the unit netlists of a synth-hier run."""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+REPO = HERE.parents[1]
+sys.path.insert(0, str(REPO / "dv" / "common"))
+sys.path.insert(0, str(REPO / "syn"))
+
+import hier  # noqa: E402
+
+BUILD_ROOT = Path(os.environ.get("ZCI_BUILD", REPO / "build"))
+MACROS = sorted((REPO / "dv" / "macros").glob("*.sv"))
+CELL_GROUPS = ["AO", "INVBUF", "OA", "SIMPLE"]
+PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?(\w+)\s*;", re.M)
+CONTROL_RE = re.compile(r"^o_\w*(valid|ready|irq|pslverr)\w*$")
+REQUEST_RE = re.compile(r"^i_\w*(valid|psel|penable)\w*$")
+
+CONNECT_RE = re.compile(r"\.(\w+)\s*\(\s*([A-Za-z_]\w*)")
+
+RESET_CYCLES = 16
+KNOWN_FROM = 2
+AFTER_CYCLES = 32
+
+
+def log(message):
+    print(f"gate: {message}", flush=True)
+
+
+def cell_models(platform):
+    """The PDK's standard-cell Verilog models, sequential cells last."""
+    folder = Path(platform) / "verilog" / "stdcell"
+    models = [folder / f"asap7sc7p5t_{group}_RVT_TT_201020.v" for group in CELL_GROUPS]
+    models.append(folder / "asap7sc7p5t_SEQ_RVT_TT_220101.v")
+    missing = [str(path) for path in models if not path.exists()]
+    if missing:
+        raise RuntimeError(f"cell models not found: {', '.join(missing)}")
+    return models
+
+
+def variants(syn_dir, unit):
+    """Labels, parameters and netlist paths of every variant of a unit in the run's plan."""
+    plan = Path(syn_dir) / "variants.mk"
+    if not plan.exists():
+        raise RuntimeError(f"no synth-hier plan {plan}")
+    table = {}
+    for line in plan.read_text().splitlines():
+        name, _, value = line.partition(" := ")
+        table[name] = value.split()
+    found = []
+    for label in table.get("SYN_VARIANTS", []):
+        if table[f"SYN_VARIANT_{label}"][0] != unit:
+            continue
+        words = table.get(f"SYN_PARAMS_{label}", [])
+        params = [(words[i], int(words[i + 1])) for i in range(0, len(words), 2)]
+        netlist = Path(syn_dir) / "results" / "asap7" / unit / label / "1_2_yosys.v"
+        if not netlist.exists():
+            raise RuntimeError(f"missing netlist {netlist} of {label}")
+        found.append((label, params, netlist))
+    if not found:
+        raise RuntimeError(f"{unit} has no variant in {plan}")
+    return found
+
+
+def ports(text, module):
+    """Direction, width and name of every port of a module in a Yosys netlist."""
+    start = re.search(rf"^module {re.escape(module)}\(", text, re.M)
+    if not start:
+        raise RuntimeError(f"module {module} not found in the netlist")
+    end = text.index("\nendmodule", start.end())
+    return [(direction, int(msb) - int(lsb) + 1 if msb else 1, name)
+            for direction, msb, lsb, name in PORT_RE.findall(text[start.end():end])]
+
+
+def write_unit(unit, found, out):
+    """Write every variant netlist under its own name and a module of the unit's name that picks one."""
+    parts = []
+    port_list = None
+    for label, _, netlist in found:
+        text, _ = hier.rename_modules(netlist.read_text(), unit, label)
+        parts.append(text)
+        port_list = ports(text, label)
+    params = found[0][1]
+    header = ",\n".join(f"  parameter {key} = {value}" for key, value in params)
+    declarations = ",\n".join(f"  {direction} wire [{width - 1}:0] {name}" for direction, width, name in port_list)
+    connections = ",\n".join(f"      .{name}({name})" for _, _, name in port_list)
+    lines = [f"module {unit}" + (f" #(\n{header}\n)" if params else "") + f" (\n{declarations}\n);\n"]
+    for index, (label, values, _) in enumerate(found):
+        condition = " && ".join(f"{key} == {value}" for key, value in values) or "1"
+        keyword = "if" if index == 0 else "end else if"
+        lines.append(f"  {keyword} ({condition}) begin : g_{label}\n    {label} u_gate (\n{connections}\n    );\n")
+    lines.append("  end else begin : g_missing\n"
+                 f"    initial $fatal(1, \"{unit}: no netlist for these parameters\");\n  end\n")
+    lines.append("endmodule\n")
+    parts.append("".join(lines))
+    out.parent.mkdir(parents=True, exist_ok=True)
+    out.write_text("\n".join(parts))
+    return out
+
+
+# Top-level test with one unit's netlist in place of its RTL
+def run_top(unit, syn_dir, platform, test_module, testcase):
+    import zci_runner
+
+    found = variants(syn_dir, unit)
+    work = BUILD_ROOT / "gate" / unit
+    gate = write_unit(unit, found, work / f"{unit}_gate.v")
+    rtl = REPO / "rtl" / f"{unit}.sv"
+    sources = [source for source in zci_runner.read_filelist("dv/sim.f") if source != rtl]
+    if len(sources) == len(zci_runner.read_filelist("dv/sim.f")):
+        raise RuntimeError(f"{rtl.name} is not in the simulation file list")
+    sources += [REPO / name for name in zci_runner.TOP_BENCH]
+    sources = cell_models(platform) + MACROS + [gate] + sources
+    log(f"{unit}: {testcase} with {', '.join(label for label, _, _ in found)}")
+
+    # Compile the C++ without optimization, because the netlist makes it several times larger than
+    # that of the RTL model and the build would take longer than the test
+    if "-O0" not in zci_runner.VERILATOR_ARGS:
+        zci_runner.VERILATOR_ARGS = zci_runner.VERILATOR_ARGS + ["-CFLAGS", "-O0"]
+    tests, failures = zci_runner.run("zci_tb_top", sources, f"gate/{unit}/top", test_module,
+                                     testcase=testcase, test_dir=REPO / "dv" / "tests")
+    if tests != 1 or failures:
+        raise RuntimeError(f"{testcase}: {tests} ran, {failures} failed")
+
+
+# Reset from X in Icarus
+def instance_blocks(unit):
+    """Port connections of every instance of a unit in the RTL of zci_top."""
+    text = (REPO / "rtl" / "zci_top.sv").read_text()
+    blocks = re.findall(rf"^\s*{unit}\b\s*(?:#\(.*?\)\s*)?u_\w+\s*\((.*?)\n\s*\);", text, re.M | re.S)
+    return [dict(CONNECT_RE.findall(block)) for block in blocks]
+
+
+def register_nets():
+    """Nets of zci_top driven by the configuration outputs of zci_regs, with the output names."""
+    blocks = instance_blocks("zci_regs")
+    if len(blocks) != 1:
+        raise RuntimeError(f"found {len(blocks)} instances of zci_regs in zci_top")
+    return {net: port for port, net in blocks[0].items() if port.startswith("o_") and not net.startswith("o_")}
+
+
+def held_inputs(unit):
+    """Inputs that zci_top drives from a reset register of zci_regs, so they are known after reset."""
+    nets = register_nets()
+    return sorted({port for block in instance_blocks(unit) for port, net in block.items()
+                   if port.startswith("i_") and net in nets})
+
+
+def write_harness(label, port_list, out, extra_controls, held):
+    """Testbench that drives every input as X except clock and reset and checks the control outputs."""
+    controls = [(width, name) for direction, width, name in port_list
+                if direction == "output" and (CONTROL_RE.match(name) or name in extra_controls)]
+    if not controls:
+        raise RuntimeError(f"{label} has no control output")
+    inputs = [(width, name) for direction, width, name in port_list
+              if direction == "input" and name not in ("i_clk", "i_rst_n")]
+    lines = ["`timescale 1ns/1ps", "module zci_gate_x;", "  reg i_clk = 0;", "  reg i_rst_n = 0;",
+             "  integer cycle = 0;", "  integer errors = 0;"]
+    lines += [f"  reg [{width - 1}:0] {name} = {width}'bx;" for width, name in inputs]
+    lines += [f"  wire [{width - 1}:0] {name};" for direction, width, name in port_list
+              if direction == "output"]
+    connections = ",\n".join(f"    .{name}({name})" for _, _, name in port_list)
+    lines.append(f"  {label} u_dut (\n{connections}\n  );")
+    lines.append("  always #1 i_clk = ~i_clk;")
+
+    # Check the control outputs just before every rising edge
+    lines.append("  task check;\n  begin")
+    for width, name in controls:
+        lines.append(f"    if (^{name} === 1'bx) begin\n"
+                     f"      errors = errors + 1;\n"
+                     f"      if (errors <= 20) $display(\"xcheck: cycle %0d {name} = %b\", cycle, {name});\n"
+                     "    end")
+    lines.append("  end\n  endtask")
+
+    # Hold reset with every input X, then drive the requests low as a master in reset must
+    requests = [name for width, name in inputs if REQUEST_RE.match(name) or name in held]
+    lines.append("  initial begin")
+    lines.append(f"    repeat ({KNOWN_FROM}) begin\n      @(negedge i_clk);\n      cycle = cycle + 1;\n    end")
+    lines += [f"    {name} = 0;" for name in requests]
+    lines.append(f"    repeat ({RESET_CYCLES - KNOWN_FROM}) begin\n      @(negedge i_clk);\n      cycle = cycle + 1;\n"
+                 "      check;\n    end")
+
+    # Release reset with the requests still low and the rest X
+    lines.append("    i_rst_n = 1;")
+    lines.append(f"    repeat ({AFTER_CYCLES}) begin\n      @(negedge i_clk);\n      cycle = cycle + 1;\n"
+                 "      check;\n    end")
+    lines.append(f"    $display(\"xcheck: {len(controls)} control outputs, %0d unknown samples\", errors);")
+    lines.append("    if (errors == 0) $display(\"xcheck: PASS\");\n    else $display(\"xcheck: FAIL\");")
+    lines.append("    $finish;\n  end\nendmodule\n")
+    out.write_text("\n".join(lines))
+    return [name for _, name in controls], requests
+
+
+def run_x(unit, syn_dir, platform):
+    found = variants(syn_dir, unit)
+    cells = cell_models(platform)
+    held = held_inputs(unit)
+
+    # Check the register outputs that the other units take as known after reset
+    extra_controls = set(register_nets().values()) if unit == "zci_regs" else set()
+    failed = []
+    for label, _, netlist in found:
+        work = BUILD_ROOT / "gate" / unit / "x" / label
+        work.mkdir(parents=True, exist_ok=True)
+        text, _ = hier.rename_modules(netlist.read_text(), unit, label)
+        gate = work / f"{label}.v"
+        gate.write_text(text)
+        controls, requests = write_harness(label, ports(text, label), work / "zci_gate_x.v", extra_controls, held)
+        log(f"{label}: {len(controls)} control outputs, known from reset cycle {KNOWN_FROM + 1}: {' '.join(requests) or 'none'}")
+        image = work / "sim.vvp"
+        image.unlink(missing_ok=True)
+        build = subprocess.run(["iverilog", "-g2012", "-o", str(image), "-s", "zci_gate_x",
+                                *map(str, cells + MACROS), str(gate), str(work / "zci_gate_x.v")],
+                               capture_output=True, text=True)
+        (work / "build.log").write_text(build.stdout + build.stderr)
+        if build.returncode or not image.exists():
+            failed.append(f"{label} did not build in Icarus (see {work / 'build.log'})")
+            continue
+        sim = subprocess.run(["vvp", "-n", str(image)], capture_output=True, text=True, cwd=work)
+        (work / "sim.log").write_text(sim.stdout + sim.stderr)
+        for line in sim.stdout.splitlines():
+            if line.startswith("xcheck:"):
+                print(f"  {label} {line}", flush=True)
+        verdicts = [line for line in sim.stdout.splitlines() if line in ("xcheck: PASS", "xcheck: FAIL")]
+        if sim.returncode or verdicts != ["xcheck: PASS"]:
+            failed.append(f"{label} left a control output unknown or did not finish (see {work / 'sim.log'})")
+    if failed:
+        raise RuntimeError("; ".join(failed))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("check", choices=["top", "x"])
+    parser.add_argument("units", nargs="+")
+    parser.add_argument("--syn-dir", required=True, help="folder of a make synth-hier run")
+    parser.add_argument("--platform", required=True, help="the flow's ASAP7 platform folder")
+    parser.add_argument("--test", default="tb_top:RandomTest", help="cocotb module and test of the top-level run")
+    args = parser.parse_args()
+
+    results = []
+    for unit in args.units:
+        start = time.monotonic()
+        try:
+            if args.check == "top":
+                module, _, testcase = args.test.partition(":")
+                run_top(unit, args.syn_dir, args.platform, module, testcase)
+            else:
+                run_x(unit, args.syn_dir, args.platform)
+            verdict = "pass"
+        except Exception as error:  # every failure of one unit is reported and the next unit still runs
+            verdict = f"FAIL: {error}"
+        seconds = time.monotonic() - start
+        log(f"{unit} {args.check}: {verdict} ({seconds:.0f} s)")
+        results.append((unit, verdict, seconds))
+
+    print(f"\n{'unit':<16} {'check':<6} {'time':>7}  result")
+    for unit, verdict, seconds in results:
+        print(f"{unit:<16} {args.check:<6} {seconds:>6.0f}s  {verdict}")
+    sys.exit(1 if any(verdict != "pass" for _, verdict, _ in results) else 0)
+
+
+if __name__ == "__main__":
+    main()
