@@ -23,6 +23,7 @@ PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?(\w+)\s
 CONTROL_RE = re.compile(r"^o_\w*(valid|ready|irq|pslverr)\w*$")
 REQUEST_RE = re.compile(r"^i_\w*(valid|psel|penable)\w*$")
 
+MACRO_RE = re.compile(r"^\s*fakeram7_(\d+)x(\d+)\s+\\((\w+)\[(\d+)\]\.(\w+))\.g_row\[0\]\.g_col\[0\]\.u_macro\s", re.M)
 CONNECT_RE = re.compile(r"\.(\w+)\s*\(\s*([A-Za-z_]\w*)")
 
 RESET_CYCLES = 16
@@ -92,10 +93,28 @@ def write_unit(unit, found, out):
     declarations = ",\n".join(f"  {direction} wire [{width - 1}:0] {name}" for direction, width, name in port_list)
     connections = ",\n".join(f"      .{name}({name})" for _, _, name in port_list)
     lines = [f"module {unit}" + (f" #(\n{header}\n)" if params else "") + f" (\n{declarations}\n);\n"]
+
+    # Give the testbench the RAM contents at their RTL path, as a copy of each macro
+    macros = {}
+    for (label, _, _), text in zip(found, parts):
+        for depth, width, path, block, index, name in MACRO_RE.findall(text):
+            macros.setdefault((block, name, int(depth), int(width)), {}).setdefault(label, []).append((int(index), path))
+    for (block, name, depth, width), by_label in macros.items():
+        count = max(index for paths in by_label.values() for index, _ in paths) + 1
+        lines.append(f"  logic [{width - 1}:0] {block}_{name}_copy[{count}][{depth}];\n"
+                     f"  for (genvar i = 0; i < {count}; i++) begin : {block}\n"
+                     f"    if (1) begin : {name}\n"
+                     f"      logic [{width - 1}:0] mem[{depth}]  /* verilator public_flat_rw */;\n"
+                     f"      assign mem = {block}_{name}_copy[i];\n    end\n  end\n")
+
     for index, (label, values, _) in enumerate(found):
         condition = " && ".join(f"{key} == {value}" for key, value in values) or "1"
         keyword = "if" if index == 0 else "end else if"
         lines.append(f"  {keyword} ({condition}) begin : g_{label}\n    {label} u_gate (\n{connections}\n    );\n")
+        for (block, name, _, _), by_label in macros.items():
+            for macro_index, path in by_label.get(label, []):
+                lines.append(f"    assign {block}_{name}_copy[{macro_index}] = "
+                             f"u_gate.\\{path}.g_row[0].g_col[0].u_macro .mem;\n")
     lines.append("  end else begin : g_missing\n"
                  f"    initial $fatal(1, \"{unit}: no netlist for these parameters\");\n  end\n")
     lines.append("endmodule\n")
