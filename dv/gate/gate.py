@@ -16,11 +16,13 @@ sys.path.insert(0, str(REPO / "syn"))
 
 import hier  # noqa: E402
 
+TOP_RTL = REPO / "rtl" / "zci_top.sv"
 BUILD_ROOT = Path(os.environ.get("ZCI_BUILD", REPO / "build"))
 MACROS = sorted((REPO / "dv" / "macros").glob("*.sv"))
 CELL_GROUPS = ["AO", "INVBUF", "OA", "SIMPLE"]
 PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?(\w+)\s*;", re.M)
 CONTROL_RE = re.compile(r"^o_\w*(valid|ready|irq|pslverr)\w*$")
+STATUS_RE = re.compile(r"^o_\w*(done|busy|_ok|drained|degraded|can_alloc|wait|lost)\w*$")
 REQUEST_RE = re.compile(r"^i_\w*(valid|psel|penable)\w*$")
 
 MACRO_RE = re.compile(r"^\s*fakeram7_(\d+)x(\d+)\s+\\((\w+)\[(\d+)\]\.(\w+))\.g_row\[0\]\.g_col\[0\]\.u_macro\s", re.M)
@@ -150,38 +152,52 @@ def run_top(unit, syn_dir, platform, test_module, testcase):
 
 
 # Reset from X in Icarus
-def instance_blocks(unit):
-    """Port connections of every instance of a unit in the RTL of zci_top."""
-    text = (REPO / "rtl" / "zci_top.sv").read_text()
-    blocks = re.findall(rf"^\s*{unit}\b\s*(?:#\(.*?\)\s*)?u_\w+\s*\((.*?)\n\s*\);", text, re.M | re.S)
-    return [dict(CONNECT_RE.findall(block)) for block in blocks]
+def instances():
+    """Unit name and port connections of every unit instance in the RTL of zci_top."""
+    text = TOP_RTL.read_text()
+    blocks = re.findall(r"^\s*(zci_\w+)\s*(?:#\(.*?\)\s*)?u_\w+\s*\((.*?)\n\s*\);", text, re.M | re.S)
+    if not blocks:
+        raise RuntimeError("no unit instance found in zci_top")
+    return [(unit, dict(CONNECT_RE.findall(block))) for unit, block in blocks]
 
 
-def register_nets():
-    """Nets of zci_top driven by the configuration outputs of zci_regs, with the output names."""
-    blocks = instance_blocks("zci_regs")
-    if len(blocks) != 1:
-        raise RuntimeError(f"found {len(blocks)} instances of zci_regs in zci_top")
-    return {net: port for port, net in blocks[0].items() if port.startswith("o_") and not net.startswith("o_")}
+def checked_outputs(unit, names):
+    """Outputs that the check requires to be known: control outputs, status flags and the register settings."""
+    payload = {name for name in names for valid in names if valid.endswith("_valid") and name != valid
+               and (name == valid[:-len("_valid")] or name.startswith(valid[:-len("valid")]))}
+    return {name for name in names if CONTROL_RE.match(name) or (name not in payload and (
+        STATUS_RE.match(name) or (unit == "zci_regs" and name != "o_prdata")))}
 
 
 def held_inputs(unit):
-    """Inputs that zci_top drives from a reset register of zci_regs, so they are known after reset."""
-    nets = register_nets()
-    return sorted({port for block in instance_blocks(unit) for port, net in block.items()
-                   if port.startswith("i_") and net in nets})
+    """Inputs that zci_top drives from an output that the check of another unit requires to be known."""
+    known = set()
+    for other, block in instances():
+        if other != unit:
+            outputs = [port for port in block if port.startswith("o_")]
+            known |= {block[port] for port in checked_outputs(other, outputs) if not block[port].startswith("o_")}
+
+    # Follow the glue of zci_top, a net that is a function of known nets only
+    for net, expression in re.findall(r"^\s*assign\s+(\w+)\s*=\s*(.*?);", TOP_RTL.read_text(), re.M | re.S):
+        if set(re.findall(r"[A-Za-z_]\w*", expression)) <= known:
+            known.add(net)
+    blocks = [block for name, block in instances() if name == unit]
+    if not blocks:
+        raise RuntimeError(f"{unit} is not instantiated in zci_top")
+    return sorted({port for block in blocks for port, net in block.items() if port.startswith("i_") and net in known})
 
 
-def write_harness(label, port_list, out, extra_controls, held):
+def write_harness(unit, label, port_list, out, held):
     """Testbench that drives every input as X except clock and reset and checks the control outputs."""
-    controls = [(width, name) for direction, width, name in port_list
-                if direction == "output" and (CONTROL_RE.match(name) or name in extra_controls)]
+    names = [name for direction, _, name in port_list if direction == "output"]
+    checked = checked_outputs(unit, names)
+    controls = [(width, name) for direction, width, name in port_list if direction == "output" and name in checked]
     if not controls:
         raise RuntimeError(f"{label} has no control output")
     inputs = [(width, name) for direction, width, name in port_list
               if direction == "input" and name not in ("i_clk", "i_rst_n")]
     lines = ["`timescale 1ns/1ps", "module zci_gate_x;", "  reg i_clk = 0;", "  reg i_rst_n = 0;",
-             "  integer cycle = 0;", "  integer errors = 0;"]
+             "  integer cycle = 0;", "  integer errors = 0;", "  reg ones;"]
     lines += [f"  reg [{width - 1}:0] {name} = {width}'bx;" for width, name in inputs]
     lines += [f"  wire [{width - 1}:0] {name};" for direction, width, name in port_list
               if direction == "output"]
@@ -201,8 +217,10 @@ def write_harness(label, port_list, out, extra_controls, held):
     # Hold reset with every input X, then drive the requests low as a master in reset must
     requests = [name for width, name in inputs if REQUEST_RE.match(name) or name in held]
     lines.append("  initial begin")
+    lines.append("    ones = $test$plusargs(\"ones\");")
     lines.append(f"    repeat ({KNOWN_FROM}) begin\n      @(negedge i_clk);\n      cycle = cycle + 1;\n    end")
-    lines += [f"    {name} = 0;" for name in requests]
+    lines += [f"    {name} = 0;" if REQUEST_RE.match(name) else f"    {name} = ones ? ~{width}'b0 : {width}'b0;"
+              for width, name in inputs if name in requests]
     lines.append(f"    repeat ({RESET_CYCLES - KNOWN_FROM}) begin\n      @(negedge i_clk);\n      cycle = cycle + 1;\n"
                  "      check;\n    end")
 
@@ -221,9 +239,6 @@ def run_x(unit, syn_dir, platform):
     found = variants(syn_dir, unit)
     cells = cell_models(platform)
     held = held_inputs(unit)
-
-    # Check the register outputs that the other units take as known after reset
-    extra_controls = set(register_nets().values()) if unit == "zci_regs" else set()
     failed = []
     for label, _, netlist in found:
         work = BUILD_ROOT / "gate" / unit / "x" / label
@@ -231,8 +246,9 @@ def run_x(unit, syn_dir, platform):
         text, _ = hier.rename_modules(netlist.read_text(), unit, label)
         gate = work / f"{label}.v"
         gate.write_text(text)
-        controls, requests = write_harness(label, ports(text, label), work / "zci_gate_x.v", extra_controls, held)
-        log(f"{label}: {len(controls)} control outputs, known from reset cycle {KNOWN_FROM + 1}: {' '.join(requests) or 'none'}")
+        controls, requests = write_harness(unit, label, ports(text, label), work / "zci_gate_x.v", held)
+        log(f"{label}: {len(controls)} control outputs, known from reset cycle {KNOWN_FROM + 1}: "
+            f"{' '.join(requests) or 'none'}")
         image = work / "sim.vvp"
         image.unlink(missing_ok=True)
         build = subprocess.run(["iverilog", "-g2012", "-o", str(image), "-s", "zci_gate_x",
@@ -242,14 +258,18 @@ def run_x(unit, syn_dir, platform):
         if build.returncode or not image.exists():
             failed.append(f"{label} did not build in Icarus (see {work / 'build.log'})")
             continue
-        sim = subprocess.run(["vvp", "-n", str(image)], capture_output=True, text=True, cwd=work)
-        (work / "sim.log").write_text(sim.stdout + sim.stderr)
-        for line in sim.stdout.splitlines():
-            if line.startswith("xcheck:"):
-                print(f"  {label} {line}", flush=True)
-        verdicts = [line for line in sim.stdout.splitlines() if line in ("xcheck: PASS", "xcheck: FAIL")]
-        if sim.returncode or verdicts != ["xcheck: PASS"]:
-            failed.append(f"{label} left a control output unknown or did not finish (see {work / 'sim.log'})")
+
+        # Run with the inputs from other units at zeros, then at ones
+        for level in ("zeros", "ones"):
+            sim = subprocess.run(["vvp", "-n", str(image), f"+{level}"], capture_output=True, text=True, cwd=work)
+            (work / f"sim_{level}.log").write_text(sim.stdout + sim.stderr)
+            for line in sim.stdout.splitlines():
+                if line.startswith("xcheck:"):
+                    print(f"  {label} {level} {line}", flush=True)
+            verdicts = [line for line in sim.stdout.splitlines() if line in ("xcheck: PASS", "xcheck: FAIL")]
+            if sim.returncode or verdicts != ["xcheck: PASS"]:
+                failed.append(f"{label} with {level} left a control output unknown or did not finish "
+                              f"(see {work / f'sim_{level}.log'})")
     if failed:
         raise RuntimeError("; ".join(failed))
 
