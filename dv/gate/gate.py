@@ -82,14 +82,19 @@ def ports(text, module):
             for direction, msb, lsb, name in PORT_RE.findall(text[start.end():end])]
 
 
+def netlist_name(label):
+    """Module name of a variant netlist, distinct from the unit name that the wrapper takes."""
+    return f"{label}_netlist"
+
+
 def write_unit(unit, found, out):
     """Write every variant netlist under its own name and a module of the unit's name that picks one."""
     parts = []
     port_list = None
     for label, _, netlist in found:
-        text, _ = hier.rename_modules(netlist.read_text(), unit, label)
+        text, _ = hier.rename_modules(netlist.read_text(), unit, netlist_name(label))
         parts.append(text)
-        port_list = ports(text, label)
+        port_list = ports(text, netlist_name(label))
     params = found[0][1]
     header = ",\n".join(f"  parameter {key} = {value}" for key, value in params)
     declarations = ",\n".join(f"  {direction} wire [{width - 1}:0] {name}" for direction, width, name in port_list)
@@ -112,7 +117,7 @@ def write_unit(unit, found, out):
     for index, (label, values, _) in enumerate(found):
         condition = " && ".join(f"{key} == {value}" for key, value in values) or "1"
         keyword = "if" if index == 0 else "end else if"
-        lines.append(f"  {keyword} ({condition}) begin : g_{label}\n    {label} u_gate (\n{connections}\n    );\n")
+        lines.append(f"  {keyword} ({condition}) begin : g_{label}\n    {netlist_name(label)} u_gate (\n{connections}\n    );\n")
         for (block, name, _, _), by_label in macros.items():
             for macro_index, path in by_label.get(label, []):
                 lines.append(f"    assign {block}_{name}_copy[{macro_index}] = "
@@ -142,9 +147,10 @@ def run_top(unit, syn_dir, platform, test_module, testcase):
     log(f"{unit}: {testcase} with {', '.join(label for label, _, _ in found)}")
 
     # Compile the C++ without optimization, because the netlist makes it several times larger than
-    # that of the RTL model and the build would take longer than the test
+    # that of the RTL model and the build would take longer than the test. Fail on a second module
+    # of one name, which would let the RTL or the wrapper stand in for the netlist.
     if "-O0" not in zci_runner.VERILATOR_ARGS:
-        zci_runner.VERILATOR_ARGS = zci_runner.VERILATOR_ARGS + ["-CFLAGS", "-O0"]
+        zci_runner.VERILATOR_ARGS = zci_runner.VERILATOR_ARGS + ["-CFLAGS", "-O0", "-Werror-MODDUP"]
     tests, failures = zci_runner.run("zci_tb_top", sources, f"gate/{unit}/top", test_module,
                                      testcase=testcase, test_dir=REPO / "dv" / "tests")
     if tests != 1 or failures:
@@ -243,10 +249,11 @@ def run_x(unit, syn_dir, platform):
     for label, _, netlist in found:
         work = BUILD_ROOT / "gate" / unit / "x" / label
         work.mkdir(parents=True, exist_ok=True)
-        text, _ = hier.rename_modules(netlist.read_text(), unit, label)
+        text, _ = hier.rename_modules(netlist.read_text(), unit, netlist_name(label))
         gate = work / f"{label}.v"
         gate.write_text(text)
-        controls, requests = write_harness(unit, label, ports(text, label), work / "zci_gate_x.v", held)
+        controls, requests = write_harness(unit, netlist_name(label), ports(text, netlist_name(label)),
+                                           work / "zci_gate_x.v", held)
         log(f"{label}: {len(controls)} control outputs, known from reset cycle {KNOWN_FROM + 1}: "
             f"{' '.join(requests) or 'none'}")
         image = work / "sim.vvp"
