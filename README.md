@@ -117,6 +117,9 @@ the packages pinned in `dv/requirements.txt`, and rumur for the protocol models.
 | `make budgets` | the port budgets of the units in `syn/layout/budgets.tcl`, from the netlists of a `make synth-hier` run (`BUDGET_SYN_DIR`, by default its `SYN_DIR`), then every unit timed alone with them, outside CI |
 | `make pnr SYN_DESIGN=<unit>` | one unit placed and routed on its own by the OpenROAD flow at the WC and BC corners through GDS, then its layout figures (`syn/layout_report.py`), outside CI |
 | `make pnr-retime SYN_DESIGN=<unit>` | a finished layout of `make pnr` timed again at both corners on its extracted parasitics under the current SDC, then its figures, outside CI |
+| `make gate-x` | every unit netlist of a `make synth-hier` run (`GATE_SYN_DIR`, by default its `SYN_DIR`) taken from X through reset in Icarus with the PDK's cell models, checking every valid, ready, interrupt and APB response output, outside CI |
+| `make gate-top` | the top-level test `GATE_TEST` (default `RandomTest`) once for each unit of `GATE_UNITS`, with that unit's netlists in place of its RTL, outside CI |
+| `make gate` | both of the above |
 
 `make lint TOP=<unit>` and `make elab TOP=<unit>` check one unit alone. Build
 output goes to `build/` (set `ZCI_BUILD` to move it).
@@ -141,6 +144,8 @@ each row is the one that measured it.
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded, because the k-induction task `retire_unbounded` (depth 28) passes its base case and fails its induction step, so it is not in the default task list. See the known issues | `prove` |
 | Line and branch coverage of every unit | 90% of each | 13 of 14 units: the others at 98.8% of lines and 97.8% of branches or more, and `zci_sf` at 90.9% of lines and 87.5% of branches, short by the constant ECC functions that Verilator counts but never runs; `zci_top`, `zci_lite_port`, `zci_port_core` and `zci_trk_cam_line` hold no line or branch point. Measured by the `.ci/run` of this release on a clean clone with an empty HOME, in 2,611 s on eight workers while layouts shared the machine: 221 tests, 217 passed and the four expected failures of the known issues failed. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
 | Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 121 top-level runs of the same `.ci/run`, with the request bins following quarantine and PORT_ENABLE. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
+| Synthesized netlist from X through reset in Icarus, every control output known | every unit | 10 of 11 units pass, `zci_trk` not run; see Gate-level checks | `gate-x` |
+| Top-level test (`RandomTest`) with a unit's netlist in place of its RTL | every unit | `zci_resp` and `zci_regs` pass, `zci_sf` hangs, the rest not run; see Gate-level checks | `gate-top` |
 | Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | -81.9 ps, 1,273 of the 20,000 worst endpoints negative, in the tracker slices and from the ACE-Lite AR inputs; see Synthesis and layout | `synth-hier` |
 | W channel busy, one ACE port streaming WriteBacks of distinct lines to both slices, L = 100, 2,000 cycles (`test_write_back_stream`) | 90% | 100.0% (2,000 of 2,000 cycles), memory contents checked | `test` |
 
@@ -369,6 +374,38 @@ data (`i_snp_wr`) into the byte strobes in `zci_lbuf`. The `zci_lbuf` run
 counted the clock uncertainty at both ends of a path between units, which
 changes none of these input paths.
 
+### Gate-level checks
+
+The joined netlist is too large for Icarus and Verilator, so the checks take
+one unit's netlists at a time from a `make synth-hier` run, and a missing
+netlist fails the check. `make gate-x` starts each variant netlist from X in
+Icarus, with the macro models in `dv/macros` and the PDK's RVT cell models.
+Reset is held low for 16 cycles, and every input except clock and reset is X.
+After two cycles, the valid, PSEL and PENABLE inputs are driven low, as a
+master in reset must drive them. The inputs that `zci_top` drives from outputs
+checked in another unit (the register settings of `zci_regs` and the status
+flags for init done, drained, barrier and DVM done) are driven to known values
+after the same two cycles, once at all zeros and once at all ones. Every
+valid, ready, interrupt and PSLVERR output, and every status output that
+another unit takes, must then be 0 or 1 from the third reset cycle to 32
+cycles after reset. `make gate-top` builds the top-level testbench in
+Verilator with one unit's RTL replaced by a wrapper that picks its variant
+netlist by parameter. Its C++ is compiled without optimization, because the
+netlist makes the model several times larger. Verilator simulates two states,
+so this run checks function and not X.
+
+The table gives the runs made so far, on netlists of `make synth-hier` made
+one variant at a time on eight cores shared with other builds.
+
+| Unit | `gate-x` | `gate-top` (`RandomTest`) |
+|---|---|---|
+| `zci_resp` | pass, 2 s | pass, 996 s |
+| `zci_regs` | pass, 8 s | pass, 1,056 s |
+| `zci_sf` (2 variants) | pass, 6 s | fail, see the known issues |
+| `zci_bar_dvm`, `zci_arb`, `zci_mem_if`, `zci_snp`, `zci_lbuf` | pass, 1 to 10 s each | not run |
+| `zci_lite_port`, `zci_ace_port` (4 variants each) | pass, 61 s and 78 s | not run |
+| `zci_trk` | not run | not run |
+
 ## Protocol models
 
 `make model` runs two rumur models (compiled with `gcc -O2 -mcx16`).
@@ -419,6 +456,8 @@ A test named here is run by `make test` and reported as an expected failure.
 | Degraded clear | a set that a lookup found broken since the last clear walk read it stays degraded through the next clear walk, because the fabric cannot tell whether the word broke before or after the flush. The first DEGRADED_CLEAR after a filter error therefore normally leaves STATUS.DEGRADED at 1, and you must flush and clear again. Each slice holds one such set per walk, and a second one stops the walk clearing further flags |
 | DR-19 at the ports | the one-cycle overshoot of a lowered QUOTA cannot be seen at the ports, so `test_quota_change` checks only that no request taken after a QUOTA write finds its port above the new value |
 | Eviction reserve at the ports | an eviction takes the highest free tracker at any load, so the memory IDs cannot show whether it used the eviction reserve, and `AllocationPressureTest` shows only eviction writes finishing while a read of tracker 55 or above is open. The reserves themselves are tested in the tracker unit tests (test plan, section Deadlock rules) |
+| `gate-top` with `zci_sf` | with the filter netlist in place of its RTL, `RandomTest` hangs from the first requests: every master's first request is still open after 20,000 cycles, although the filter initialization ends. The netlist passes `gate-x`. The cause is not yet known among the netlist, the macro branch of the RAM wrapper with the fakeram7 model, and Verilator's simulation of the netlist (`gate-top`) |
+| Gate-level coverage | `gate-x` checks each unit with its inputs from other units taken as known after two reset cycles, which holds only if every unit passes, and the glue gates of `zci_top` are not simulated as a netlist. The filter array copy in the `zci_sf` gate wrapper is read-only, so tests that flip filter bits cannot run with that netlist. Icarus reports that it does not support `ifnone` in the asynchronous-reset flop models, which the netlists do not use |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
 | CI time | the `.ci/run` of this release ran on a clean clone with an empty HOME while three layouts shared the machine. It took 88 s for `make model`, 293 s for `make prove` and 2,611 s for `make coverage`. In `make mutants` the first eight rows of `zci_trk`, which ran at once beside the layouts, went past the 1,200 s wall-clock limit, so that run failed. Those eight (M02, M05, M06, M07, M12, M15, M16, M27) were run again on the quiet machine with `dv/mutants/run.py --only` and gave seven killed and M07 proved equivalent with eqy, as the table says, and every other row gave its table status. The half-hour aim is not met: lint, elaboration, model and prove take about 15 minutes together and coverage about 27 to 44 |
