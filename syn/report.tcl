@@ -222,9 +222,8 @@ proc report_crossing {what args} {
 }
 
 if {$::env(DESIGN_NAME) eq "zci_top"} {
-  report_crossing "from the AW inputs through the piece count to AWREADY" \
-    -from [get_ports {i_ace_aw* i_lite_aw*}] \
-    -to [get_cells -hierarchical *o_awready*]
+  report_crossing "from the AW input registers through the piece count to AWREADY" \
+    -to [get_ports {o_ace_awready* o_lite_awready*}]
   report_crossing "from the tracker checks through the pick into the ports" \
     -through [get_pins {g_slice*.u_trk/o_port_ok* g_slice*.u_trk/o_port_next_ok*
       g_slice*.u_trk/o_can_alloc*}]
