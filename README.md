@@ -146,7 +146,7 @@ each row is the one that measured it.
 | Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 121 top-level runs of the same `.ci/run`, with the request bins following quarantine and PORT_ENABLE. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
 | Synthesized netlist from X through reset in Icarus, every control output known | every unit | 10 of 11 units pass, `zci_trk` not run; see Gate-level checks | `gate-x` |
 | Top-level test (`RandomTest`) with a unit's netlist in place of its RTL | every unit | `zci_resp` and `zci_regs` pass, `zci_sf` hangs, the rest not run; see Gate-level checks | `gate-top` |
-| Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | -81.9 ps, 1,273 of the 20,000 worst endpoints negative, in the tracker slices and from the ACE-Lite AR inputs; see Synthesis and layout | `synth-hier` |
+| Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | +167.8 ps, no negative endpoint; see Synthesis and layout | `synth-hier` |
 | W channel busy, one ACE port streaming WriteBacks of distinct lines to both slices, L = 100, 2,000 cycles (`test_write_back_stream`) | 90% | 100.0% (2,000 of 2,000 cycles), memory contents checked | `test` |
 
 L is the memory latency measured at the memory port (AR handshake to the first R
@@ -170,65 +170,66 @@ cores the run takes 50 to 75 minutes, about 30 of them in the timing of the
 joined netlist.
 
 The figures below were measured by `make synth-hier` on the RTL of this
-release with the registered lookup decision and the allocation flags of the
-tracker, in 74 minutes on eight cores shared with test runs (load 15 to 23).
-The first column is the same run before this release's pipelining.
-The replay of a lookup that hits a locked way, the same-cycle victim way among
-the locks of a lookup decision, the per-writer cancel events of the tracker,
-the ACE-Lite input registers and the per-group copies of the tracker's victim
-and snoop result decisions came after this run. The last two were timed on
-their units alone, as the known issue on whole-design timing says.
+release, in 43 minutes on eight cores shared with test runs (load 10 to 25),
+with the timing of the joined netlist repeated after the report's AWREADY
+check was changed to start at the AW input registers. The first column is the
+run of the previous release, before the tracker took its free picks from
+registers.
 
-| Figure | Before this release's pipelining | This release |
+| Figure | Previous release | This release |
 |---|---|---|
-| Standard cells | 1,313,922 | 1,367,218 |
-| Flops | 136,255 | 147,815 |
+| Standard cells | 1,367,218 | 1,393,500 |
+| Flops | 147,815 | 150,253 |
 | Macros | 32 fakeram7_2048x39, 40 fakeregfile_128x64, 16 fakeregfile_64x64 | the same |
-| Area (um2) | 286,203.5 | 294,449.1 |
-| Worst setup slack | -403.8 ps | -81.9 ps |
-| Total negative setup slack | -1,489.0 ns | -77.1 ns |
-| Endpoints with negative slack, of the 20,000 worst | 4,685 | 1,273 |
+| Area (um2) | 294,449.1 | 297,381.8 |
+| Worst setup slack | -81.9 ps | +167.8 ps |
+| Total negative setup slack | -77.1 ns | 0 |
+| Endpoints with negative slack, of the 20,000 worst | 1,273 | 0 |
 
 | Unit (instance) | Cells | Flops | Macros | Area (um2) |
 |---|---|---|---|---|
-| `g_ace[0..3].u_port` (each) | 80,713 to 80,976 | 10,896 to 10,898 | 2 fakeregfile_64x64 | 10,990.0 to 11,006.7 |
-| `g_lite[0..3].u_port` (each) | 68,960 to 69,199 | 9,920 and 9,921 | 2 fakeregfile_64x64 | 9,502.0 to 9,542.1 |
-| `g_slice[0..1].u_trk` (each) | 270,498 and 269,538 | 20,343 | none | 32,196.4 and 32,140.6 |
-| `g_slice[0..1].u_sf` (each) | 11,895 and 11,801 | 1,150 | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 60,284.1 and 60,275.1 |
-| `g_slice[0..1].u_lbuf` (each) | 46,243 | 4,379 | 4 fakeregfile_128x64 | 6,692.1 |
+| `g_ace[0..3].u_port` (each) | 80,806 to 81,035 | 10,949 and 10,950 | 2 fakeregfile_64x64 | 10,981.4 to 11,005.4 |
+| `g_lite[0..3].u_port` (each) | 71,147 to 71,276 | 10,296 and 10,297 | 2 fakeregfile_64x64 | 9,790.1 to 9,815.1 |
+| `g_slice[0..1].u_trk` (each) | 268,567 and 271,516 | 20,689 | none | 32,330.2 and 32,471.0 |
+| `g_slice[0..1].u_sf` (each) | 12,171 and 12,193 | 1,163 | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 60,308.6 and 60,318.0 |
+| `g_slice[0..1].u_lbuf` (each) | 55,282 | 4,379 | 4 fakeregfile_128x64 | 7,401.2 |
 | `g_slice[0..1].u_mem` (each) | 9,590 | 1,956 | none | 1,385.6 |
 | `u_arb` | 21,596 | 2,280 | none | 2,637.7 |
-| `u_snp` | 26,167 | 3,313 | none | 3,368.9 |
-| `u_regs` | 30,280 | 2,213 | none | 3,694.9 |
+| `u_snp` | 23,597 | 3,317 | none | 3,156.6 |
+| `u_regs` | 31,647 | 2,213 | none | 3,830.2 |
 | `u_resp` | 8,066 | 148 | none | 738.7 |
 | `u_bar_dvm` | 5,891 | 935 | none | 844.4 |
 
 The ten worst path groups are listed below, each a start and an end register
-with bit and entry indices dropped. A start in `(top)` is an input port of
-`zci_top`, timed with 40% of the period outside.
+or port with bit and entry indices dropped. A start in `(top)` is an input
+port of `zci_top`, timed with 40% of the period outside.
 
 | Slack (ps) | Endpoints | From | To |
 |---|---|---|---|
-| -81.9 | 1,024 | `u_trk/u_entry/valid_r` | `u_trk/u_entry/avoid_r` |
-| -59.4 | 64 | `u_trk/u_entry/valid_r` | `u_trk/u_entry/lkp_pending_r` |
-| -32.6 | 1,152 | `i_lite_arlen` (top) | `g_lite.u_port/u_rd.u_engine.left_r` |
-| -20.1 | 128 | `i_lite_arlen` (top) | `g_lite.u_port/u_rd.u_slots.o_sent` |
-| -0.3 | 64 | `u_trk/u_snoop.o_cmd` | `u_trk/u_entry/lock_r` |
-| +2.9 | 640 | `i_lite_arlen` (top) | `g_lite.u_port/u_rd.u_req.u_present.data_r` |
-| +5.6 | 4 | `i_lite_awlen` (top) | `g_lite.u_port/u_wr.u_aw.o_awready` |
-| +7.8 | 256 | `u_trk/u_decide.o_evict` | `u_trk/u_entry/snoop_type_r` |
-| +9.3 | 64 | `u_trk/u_entry/valid_r` | `u_trk/u_entry/lkp_busy_r` |
-| +11.9 | 28 | `i_lite_awlen` (top) | `g_lite.u_port/u_wr.u_wdata.normal_r` |
+| +167.8 | 24 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.o_fits_used` |
+| +177.6 | 4 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.o_wready` |
+| +187.6 | 24 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.o_fits_normal` |
+| +206.9 | 4 | `i_lite_wvalid` (top) | `g_lite.u_port/u_core.u_wr.u_aw.o_awready` |
+| +236.8 | 2 | `i_ace_crvalid` (top) | `g_ace.u_port/u_snoop.silent_r` |
+| +246.3 | 944 | `i_apb_paddr` (top) | `u_regs/u_log.log_r` |
+| +253.2 | 2 | `i_ace_cdvalid` (top) | `g_ace.u_port/u_snoop.silent_r` |
+| +258.0 | 26 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.used_r` |
+| +272.2 | 384 | `u_trk/u_events.u_flt.rd_cnt_r` | `u_trk/u_events.u_flt.rd_cnt_r` |
+| +274.4 | 24 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.normal_r` |
 
-The worst path runs from an entry's `valid_r` through the allocation CAM
-(about 680 ps of logic) and then two unbuffered nets, one of fanout 201
-(506 ps) and one of fanout 64 (575 ps), into the way-avoid mask of every
-entry. The decision broadcast from `a3_r`, which failed by -856.9 ps in the
-first timing of this release, now passes, as do the arbiter's allocation
-request into the entries and the monitor-clear pick. The three cross-unit
-paths that the report names are the AW inputs through the checker to AWREADY
-at +5.6 ps, the tracker checks through the pick into the ports at +228.7 ps,
-and the port beat request to the line buffer macro address at +1,230.9 ps.
+The worst path runs from WVALID of an ACE port through the write data room
+checks, with no net of more than 10 loads. The tracker groups that failed in
+the previous release (an entry's `valid_r` through the allocation CAM into
+every entry's `avoid_r` and `lkp_pending_r`, and the snoop command into
+`lock_r`) and the ACE-Lite `ARLEN` paths are gone from the worst 20,000
+endpoints. The tracker now keeps its lowest and highest free trackers in
+registers, picked a cycle ahead from the free trackers after the cycle's
+allocation, eviction and retirement, and gives every group of eight entries
+its own allocation and eviction enables, CAM flags and decision selects. The
+three cross-unit paths that the report names are AWREADY from the AW input
+registers at +735.2 ps, the tracker checks through the pick into the ports at
++285.4 ps, and the port beat request to the line buffer macro address at
++1,250.2 ps.
 
 `make synth SYN_DESIGN=<unit>` synthesizes and times one unit alone at its
 default parameters with the unit SDC, and `VERILOG_TOP_PARAMS` (for example
@@ -429,7 +430,6 @@ A test named here is run by `make test` and reported as an expected failure.
 
 | Item | Reason |
 |---|---|
-| Whole-design timing | `make synth-hier` misses 450 MHz before placement by -81.9 ps after two attempts at the timing. The failing groups are an entry's `valid_r` through the allocation CAM into every entry's way-avoid mask (-81.9 ps, 1,024 endpoints) and lookup-pending flag (-59.4 ps, 64), the ACE-Lite `ARLEN` input into the read engine's beat counts (-32.6 ps, 1,152) and sent flags (-20.1 ps, 128), and the snoop decision into every entry's way lock (-0.3 ps, 64). The changes tried were the registered monitor-clear and bypass-end picks, the log-depth pickers and the allocation flags decided before the select in the first attempt, then the lookup decision registered per group of 16 entries and the allocation flags kept per kind in flight in the second, which removed the -856.9 ps decision broadcast and the -260.5 ps allocation request groups (`synth-hier`). After that run the ACE-Lite ports took AR and AW into input registers, and the tracker's victim and snoop result decisions were given a copy for each group of 16 entries, with the eviction room taken from the counters alone. Synthesized alone, `zci_lite_port` has no negative path (+1,062.8 ps from the AR inputs and +1,068.2 ps from the AW inputs into their registers), and `zci_trk` has a worst register-to-register slack of +437.9 ps at slice 0 and +370.9 ps at slice 1, where the five tracker groups above are at +592.9 ps or more (`synth SYN_DESIGN=zci_lite_port`, `synth SYN_DESIGN=zci_trk`). The whole design was not timed again |
 | ACE-Lite notice path margin | in `zci_lite_port` synthesized alone the path from the line buffer notices (`i_note`) into the read slot table (`u_rd.u_slots.o_wait`) has +16.7 ps, against +44.2 ps on the RTL before the AR and AW input registers, although that path did not change; the margin moves with synthesis and may not survive placement (`synth SYN_DESIGN=zci_lite_port`) |
 | Port budget model | `make budgets` takes the worst bit of each bus and joins two buses when any of their bits are wired together, so a bus can carry a chain that none of its bits has, and such a budget is tighter than needed. The delay of the five gates of `zci_top` itself is not counted, and none of them is on a budgeted net in this release. The tracker and ACE-Lite port netlists given in `BUDGET_OVERRIDES` were synthesized at their default parameters and stand in for every slice and port. A chain with little slack leaves little to each of its units, so the QUAR output of `zci_regs` must arrive within 108.9 ps of the clock (+0.9 ps alone before placement), which placement may not keep (`budgets`) |
 | Layout | `zci_snp`, `zci_regs` and `zci_lbuf` miss setup after global route in their first layout (-59.6, -35.8 and -12.7 ps at WC), all on the chain from the QUAR register of `zci_regs` through the snoop unit and the line buffer write grant back into the snoop unit, which has 18.7 ps of slack before placement. A register on the write grant or on QUAR where it is used would give that chain a cycle, and is not in the RTL. Their detailed routing was stopped, so their DRC count is not known. The `zci_sf` layout meets timing only under the SDC of this release: under that of its run, which counted the clock uncertainty at both ends of a path between units, one output missed hold at BC by -8.2 ps. The ACE ports, ACE-Lite ports and tracker slices are too large to lay out on these machines (`pnr`, `pnr-retime`) |
