@@ -480,7 +480,7 @@ failed. DR-34 is about the structure of the picks only.
        through the whole two-level pick and its index encoder into the pick
        registers. The tracker's timing table was measured before this change.
      - minor, timing not measured
-     - Open. Choose the group with and without the eviction and select at the
-       end, or describe the path as built, and time the tracker again with
-       ``make synth SYN_DESIGN=zci_trk``.
-     - none yet
+     - The design now describes the path as built. The whole design was timed
+       with it, and no tracker path has less than 272 ps of slack before
+       placement.
+     - ``make synth-hier``

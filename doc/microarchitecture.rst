@@ -1414,8 +1414,12 @@ normal trackers one port holds in one slice.
 The lowest and the highest free tracker are kept in registers in the CAM. They
 are picked one cycle ahead from the free trackers of the next cycle, that is
 after this cycle's allocation, eviction and retirement. The eviction is decided
-late in the cycle, so both picks are made with and without it and the eviction
-only selects one. The allocation cycle therefore starts at these registers, and
+late in the cycle, so each group of eight trackers is picked with and without
+it, and the eviction selects inside each group, ahead of the choice of the group
+and the index encoder. The retirement grant enters ahead of both levels, so the
+tracker's latest decision runs through the whole two-level pick into the pick
+registers. That path is timed in the whole design (``make synth-hier``), where
+no tracker path has less than 272 ps of slack. The allocation cycle therefore starts at these registers, and
 no search over the 64 valid bits lies between an entry's valid flag and the
 entries that the allocation or eviction loads. The eviction takes the
 registered highest pick unless the allocation of the same cycle takes that
