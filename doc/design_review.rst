@@ -439,11 +439,15 @@ failed. DR-34 is about the structure of the picks only.
        no DEGRADED_CLEAR ends it. The specification says that a full-line write
        clears such a false error.
      - false errors until reset
-     - Open. The specification must say that the rule lasts until reset, that
-       at most 15 lines of the set can be cleared at one time, and that only a
-       reset ends it. Naming the lost line instead needs a separately
+     - Not fixed in the design. The specification now says that the rule lasts
+       until reset, that at most 15 lines of the set can be cleared at one
+       time, and why no clear walk can end it: the fabric does not know which
+       line was poisoned. Naming the lost line instead needs a separately
        protected copy of the tag of every poisoned entry.
-     - none yet
+     - ``tb_trk_flows.degraded_lost_no_snoop`` (a full-line WriteNoSnoop over a
+       victim in such a set) and ``tb_sf.test_lost_poison_and_degraded_clear``
+       (the broken poisoned way is never free). No test measures the false
+       errors of a 16-line buffer, which are a known issue.
    * - DR-32
      - Set 5 holds line Y owner-unique for port 1 in way 7 and a poisoned line
        in way 3. Both words take uncorrectable errors, so Y has no entry and the
@@ -452,10 +456,16 @@ failed. DR-34 is about the structure of the picks only.
        Port 0's ReadUnique of Y then hits that entry, snoops nobody and is
        given the line unique while port 1 still holds it dirty.
      - data corruption (single writer)
-     - Open. A full-line WriteNoSnoop that misses in such a set must snoop
-       every ACE port with MakeInvalid, as a WriteLineUnique does, before it
-       leaves a clean entry.
-     - none yet
+     - A full-line WriteNoSnoop that misses in such a set is rebuilt like a
+       WriteLineUnique: it broadcasts MakeInvalid to every ACE port other than
+       the requester, in a free way or over a victim, and leaves its clean
+       entry after the memory write. With every way poisoned it writes memory
+       without a snoop or an entry. No other write leaves an entry in a
+       degraded set without a broadcast: a partial WriteNoSnoop and a WriteBack
+       or WriteClean that misses leave none, and the other writes rebuild.
+     - ``tb_trk_flows.lost_no_snoop_holder`` (a dirty holder whose entry was
+       lost, in a free way and over a victim, then a ReadUnique from another
+       port), ``degraded_lost_no_snoop`` and ``LostPoisonedSetTest``
    * - DR-33
      - You flush and write DEGRADED_CLEAR. During the walk you flush again,
        port 1 caches line L of set 900, and a lookup finds the word of L broken
@@ -468,9 +478,14 @@ failed. DR-34 is about the structure of the picks only.
        flag of set 900 is cleared while port 1 holds L with no entry, and a
        ReadUnique of L from port 0 misses without a broadcast.
      - specification, data corruption if built so
-     - Open. A DEGRADED_CLEAR during a clear walk must keep both notes for the
-       restarted walk and spoil it when both are taken.
-     - none yet
+     - A running clear walk holds two noted sets. A DEGRADED_CLEAR during the
+       walk merges the sets still held, the set noted for the next walk and a
+       set found in that cycle into the new walk's two notes, and a third
+       distinct set spoils the new walk. A spoiled walk stays spoiled when it
+       starts again. The specification says so under Quarantine.
+     - ``tb_sf.test_clear_restart`` (the DR-33 case, then a third set found
+       ahead of the restarted walk), checked against the testbench's model
+       of the notes in every test of ``tb_sf``
    * - DR-34
      - The design says that the picks are made with and without the eviction
        and that the eviction only selects one. In the RTL the eviction selects

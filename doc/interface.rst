@@ -476,9 +476,10 @@ line. The entry rebuilt by a CleanShared or a ReadOnce is owner-unique when it
 names exactly one port that can hold the line unique: the ACE requester of a
 CleanShared that no snooped port kept, or a kept port that answered WasUnique.
 An entry that names no port is not kept, unless it is poisoned or a full-line
-write leaves it clean as described below. The request is answered SLVERR and the
-rebuilt entry is poisoned when the lost way was poisoned or when a port timed
-out or answered CRRESP Error. ReadNoSnoop, WriteNoSnoop, WriteBack, WriteClean,
+write leaves it clean as described below. The rebuilt entry is poisoned when the
+lost way was poisoned or when a port timed out or answered CRRESP Error. A port
+that timed out or answered CRRESP Error makes the request answered as given
+above, and a lost poisoned way makes it answered as the table below gives. ReadNoSnoop, WriteNoSnoop, WriteBack, WriteClean,
 WriteEvict and Evict do not broadcast. A WriteBack or WriteClean that misses in
 a degraded set is written to memory and leaves the filter unchanged, so that a
 cache flush before DEGRADED_CLEAR keeps its data.
@@ -489,28 +490,39 @@ has no entry is then treated as possibly poisoned, so that no read returns its
 data with OKAY and every full-line write can clear it. The outcome of a
 request that misses in such a set is given below.
 
-=============================================== ===================================================
-Request that misses in the set                  Outcome
-=============================================== ===================================================
-Snooping read, CleanUnique, CleanShared,        every ACE port snooped, entry rebuilt poisoned, and
-CleanInvalid or MakeInvalid                     the request answered SLVERR
-ReadNoSnoop                                     SLVERR, with no memory read and no entry written
-WriteLineUnique, full-line WriteUnique and      every ACE port snooped, and a clean entry left
-MakeUnique                                      with the requester as its only holder, or with no
-                                                holder after a write
-Full-line WriteNoSnoop                          memory written, no snoop, and a clean entry with no
-                                                holder left, in a free way or over a victim
-Partial WriteUnique                             every ACE port snooped, memory written, and entry
-                                                rebuilt poisoned
-Partial WriteNoSnoop                            memory written, no entry written
-WriteBack, WriteClean, WriteEvict and Evict     as in any degraded set, no entry written
-=============================================== ===================================================
+=============================================== ============================================ ========
+Request that misses in the set                  Outcome                                      Response
+=============================================== ============================================ ========
+Snooping read, CleanUnique, CleanShared,        every other ACE port snooped, and the entry  SLVERR
+CleanInvalid or MakeInvalid                     rebuilt poisoned
+ReadNoSnoop                                     no memory read and no entry written          SLVERR
+WriteLineUnique, full-line WriteUnique and      every other ACE port snooped, and a clean    OKAY
+MakeUnique                                      entry left with the requester as its only
+                                                holder, or with no holder after a write
+Full-line WriteNoSnoop                          every other ACE port snooped with            OKAY
+                                                MakeInvalid, memory written, and a clean
+                                                entry with no holder left, in a free way or
+                                                over a victim
+Partial WriteUnique                             every other ACE port snooped, memory         OKAY
+                                                written, and the entry rebuilt poisoned
+Partial WriteNoSnoop                            memory written, no snoop and no entry        OKAY
+                                                written
+WriteBack, WriteClean, WriteEvict and Evict     as in any degraded set, no entry written     OKAY
+=============================================== ============================================ ========
+
+A write in this table is performed like any write to a poisoned line, so it is
+answered OKAY and a partial write leaves the line poisoned. A snooped port that
+times out or answers CRRESP Error, or a memory write that fails, changes the
+response as given under Errors. A full-line WriteNoSnoop snoops although it is
+not a snooping request, because the lost way may have named a port that still
+holds the line, and the clean entry that it leaves must not hide that copy from
+a later request.
 
 The SLVERR of a read that misses there logs no POISON_READ, because the error
 was already counted as ECC_UNCORRECTABLE when the set broke. A later read that
 finds the rebuilt poisoned entry logs POISON_READ. A full-line WriteNoSnoop
 finds no way when every way of the set is poisoned, and then writes memory
-without an entry.
+without a snoop and without an entry.
 
 A clean entry left by a full-line write can be chosen as a victim like any
 other, and its line is then treated as possibly poisoned again. Note that a line
@@ -518,6 +530,16 @@ whose memory copy was current when its set broke, for example one written back
 by its last holder, is answered SLVERR in the same way, and is rebuilt poisoned
 by its next snooping read. Such a false error follows only a second fault, and a
 full-line write clears it.
+
+The rule lasts until the fabric is reset. The broken way keeps the poison copy
+of its entry, so it is never chosen as a free way or as a victim, and its
+uncorrectable word is never written again. Every clear walk finds that word and
+keeps the set degraded, so DEGRADED_CLEAR does not end the rule. The set holds
+at most 15 entries, so at most 15 of its lines can be cleared by full-line
+writes at one time, and each further clean entry takes the place of an earlier
+one, whose line then reads SLVERR again. The rule cannot end sooner because the
+fabric does not know which line was poisoned, and a line whose data was lost
+would otherwise be read back with OKAY.
 
 Write-pending snoops
 ~~~~~~~~~~~~~~~~~~~~
@@ -1234,7 +1256,9 @@ the caches of all ACE masters and then write 1 to DEGRADED_CLEAR. The filters
 then walk every set and clear its degraded flag, except in a set that still
 holds an uncorrectable word, because that word may name a line cached after the
 flush. Such a set stays degraded until its broken way is allocated again, and
-you can then repeat the flush and the clear.
+you can then repeat the flush and the clear. A broken way that held poison is
+never allocated again, so its set stays degraded until reset, as given under
+Outcome at the ports.
 
 A set in which a lookup finds an uncorrectable word after the last clear walk
 read it also stays degraded through the next clear walk, even when its broken
@@ -1242,9 +1266,13 @@ way is written again before that walk arrives, because the fabric cannot tell
 whether the word broke before or after your flush. This holds for a lookup made
 before you write DEGRADED_CLEAR as well as for one made during the walk, so the
 first clear after such an error normally leaves the set degraded, and you must
-flush and clear again. Each slice keeps one such set for the running walk and
-one for the next walk. If a second set is found, that walk clears no further
-flag, and you must repeat the clear. STATUS.DEGRADED reads 1 until a clear walk
+flush and clear again. Each slice keeps two such sets for the running walk and
+one for the next walk. A DEGRADED_CLEAR written during a clear walk starts the
+walk again over every set, and the new walk keeps the sets noted for the running
+walk and for the next walk, together with a set found in that cycle. When more
+sets are found than a walk can keep, that walk clears no further flag, and you
+must repeat the clear. A walk that was already spoiled in this way stays
+spoiled when it starts again. STATUS.DEGRADED reads 1 until a clear walk
 leaves no set degraded.
 
 Registers

@@ -637,13 +637,16 @@ degraded flag that a held repair sets for the same set is left to that repair.
 A step of a clear walk also writes the degraded flag, set when the set holds an
 uncorrectable word. A lookup that finds an uncorrectable word notes its set,
 and the next clear walk to read that set keeps its flag set, because the broken
-way may have been written again in between. The walker holds two notes: one for
-a set ahead of the running clear walk, and one for a set found behind it or
-while no clear walk runs, which becomes the note of the next clear walk when
-``i_degraded_clear`` starts it. Each note holds one set, and a second set
-spoils the walk it belongs to, after which that walk writes no zero flag. When
-a clear walk starts while notes of both kinds are held for different sets, the
-new walk is spoiled from its start. ``o_degraded`` is set by every degraded
+way may have been written again in between. The walker holds three notes: two
+for sets ahead of the running clear walk, and one for a set found behind it or
+while no clear walk runs, which becomes a note of the next clear walk when
+``i_degraded_clear`` starts it. A set that finds no free note spoils the walk
+it belongs to, after which that walk writes no zero flag. When
+``i_degraded_clear`` starts a walk, the sets still held for the running walk,
+the set held for the next walk and a set found in that cycle are merged into
+the two notes of the new walk in that order, and a third distinct set spoils
+the new walk from its start. A spoiled walk that starts again stays spoiled,
+because a set that it could not note may lie anywhere. ``o_degraded`` is set by every degraded
 flag written and cleared at the end of a clear walk that wrote none and was not
 spoiled.
 
@@ -1542,12 +1545,16 @@ tracker can retire.
 A lost poisoned way poisons every later rebuild in its set, so an entry of that
 set must not be dropped when a full-line write clears its poison. The decision
 answers a ReadNoSnoop that misses in such a set with SLVERR at once, with no
-memory read and no filter write. A full-line WriteNoSnoop that misses there
-wants a way like a read miss. It locks a free way, or holds for the victim
-check, and then writes a clean entry with no presence bit after its memory
-write, without snooping. An exclusive one holds back its EXOKAY and monitor
-clear until the victim check takes the way, as a broadcasting exclusive write
-does. When a
+memory read and no filter write. A full-line WriteNoSnoop that misses there is
+rebuilt like a WriteLineUnique. It takes a free way or a victim, broadcasts
+MakeInvalid to every ACE port except the requester, and the snoop decision
+writes memory and then a clean entry with no presence bit. The broadcast is
+needed because the lost way may have named a port that still holds the line,
+and the clean entry would otherwise let a later ReadUnique take the line
+unique without a snoop. When every way of the set is poisoned, the write goes
+to memory without a snoop or an entry. An exclusive one holds back its EXOKAY
+and monitor clear until the victim check takes the way, as a broadcasting
+exclusive write does. When a
 full-line WriteUnique or WriteLineUnique, or a full-line WriteNoSnoop that hits
 a poisoned entry, leaves no holder in such a set, the update writes the entry
 with owner-unique set and no presence bit. A MakeUnique always leaves its
@@ -1555,6 +1562,11 @@ requester in the entry. The decision
 passes ``lost_poison`` on to the snoop decision of a full-line unique write in
 its ``hit_poison`` field, which such a write does not otherwise read. A failed
 memory write of the clearing write poisons that entry again.
+
+The broken way of a set whose lost way held poison keeps its poison copy, so it
+is never free and never a victim, and its uncorrectable word stays until reset.
+Every clear walk keeps that set degraded, and the set holds at most 15 entries,
+so the rule of such a set lasts until reset.
 
 Write cancel
 ~~~~~~~~~~~~

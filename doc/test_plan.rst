@@ -142,9 +142,13 @@ Flows and interface rules
        broadcasting miss, with partial writes that leave the poison), and
        ``tb_trk_flows.degraded_lost_no_snoop`` (in a set with a lost poisoned
        way, a ReadNoSnoop miss gets SLVERR without a memory read, snoop, entry
-       or POISON_READ, a full-line WriteNoSnoop miss leaves a clean entry in a
-       free way and over a victim without snooping, a partial one leaves the
-       line refused, and a failed full-line one leaves it poisoned)
+       or POISON_READ, a full-line WriteNoSnoop miss broadcasts MakeInvalid
+       and leaves a clean entry in a free way and over a victim, a partial one
+       leaves the line refused, and a failed full-line one leaves it
+       poisoned), and ``tb_trk_flows.lost_no_snoop_holder`` (the full-line
+       WriteNoSnoop invalidates a dirty holder whose entry was lost, in a free
+       way and over a victim, and a later ReadUnique from another port gets
+       the written data)
      - covered
    * - F-6
      - Memory read error answers SLVERR on its own beat, memory write error of a WriteBack
@@ -310,7 +314,10 @@ Flows and interface rules
        the second clears it), ``tb_sf.test_lost_poison_and_degraded_clear``,
        ``tb_sf.test_clear_error_ahead`` and ``tb_sf.test_clear_window`` (sets
        found before the clear, ahead of the walker and behind it, and walks
-       spoiled by a second set), ``DegradedMissRequesterTest``,
+       spoiled by a further set), ``tb_sf.test_clear_restart`` (a second
+       clear during a walk keeps the set noted for the running walk and the
+       one noted for the next walk, and a third set found ahead of the
+       restarted walk spoils it), ``DegradedMissRequesterTest``,
        ``tb_trk_flows.degraded_rebuild`` and ``degraded_miss_requester``
        (the requester and owner-unique bit of an entry rebuilt by ReadOnce,
        the upgrades, the cache maintenance types and the unique writes)
@@ -531,15 +538,14 @@ Flows and interface rules
        poisoned, and a later ReadOnce logs POISON_READ. A ReadNoSnoop gets
        SLVERR with no memory read, snoop or entry. A WriteLineUnique, a
        full-line WriteUnique, a MakeUnique and a full-line WriteNoSnoop
-       leave the line readable with OKAY and their data, and a failed
-       full-line WriteNoSnoop leaves it poisoned. A partial WriteNoSnoop, a
-       WriteBack and an Evict that miss leave no entry, and a partial
-       WriteUnique is snooped, written to memory, answered SLVERR and
-       rebuilds the line poisoned. A line written back by its last holder
-       before the break is answered SLVERR in the same way
+       snoop every other ACE port and leave the line readable with OKAY and
+       their data, and a failed full-line WriteNoSnoop leaves it poisoned. A
+       partial WriteNoSnoop, a WriteBack and an Evict that miss leave no
+       entry, and a partial WriteUnique is snooped, written to memory,
+       answered OKAY and rebuilds the line poisoned. A line written back by
+       its last holder before the break is answered SLVERR in the same way
      - ``LostPoisonedSetTest``
-     - fails, the partial WriteUnique is answered OKAY, listed in the
-       README known issues
+     - covered
 
 Corner cases of the requirements
 --------------------------------

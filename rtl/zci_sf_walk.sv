@@ -149,23 +149,41 @@ module zci_sf_walk
   // Note every set in which a lookup finds an uncorrectable word. Its broken way may be written
   // again before a clear walk reads the set, and the line it lost may have been cached after the
   // flush, so that walk must keep the set degraded. A set ahead of a running clear walk is held for
-  // that walk, and any other set for the next one. Each walk holds one set, and a second one spoils
-  // the walk, which then clears no further flag and leaves the slice degraded.
-  logic    found_ahead;
-  logic    found_later;
-  logic    held_r;
-  sf_set_t held_set_r;
-  logic    held_hit;
-  logic    spoiled_r;
-  logic    next_r;
-  sf_set_t next_set_r;
-  logic    next_spoiled_r;
-  sf_set_t found_offset;
+  // that walk, and any other set for the next one. A walk holds two sets and the next walk one, and
+  // a further set spoils the walk, which then clears no further flag and leaves the slice degraded.
+  localparam int HELD = 2;
+
+  logic               found_ahead;
+  logic               found_later;
+  logic               found_held;
+  logic    [HELD-1:0] held_r;
+  sf_set_t            held_set_r     [HELD];
+  logic    [HELD-1:0] held_hits;
+  logic    [HELD-1:0] held_free;
+  logic    [HELD-1:0] held_take;
+  logic               held_hit;
+  logic               held_full;
+  logic               spoiled_r;
+  logic               next_r;
+  sf_set_t            next_set_r;
+  logic               next_spoiled_r;
+  sf_set_t            found_offset;
 
   assign found_offset = i_found_set - ptr_r;
   assign found_ahead  = i_found_valid && clear_active && LEFT_W'(found_offset) < clear_left_r;
   assign found_later  = i_found_valid && !found_ahead;
-  assign held_hit     = s1_clear_r && held_r && held_set_r == s1_set_r;
+
+  for (genvar h = 0; h < HELD; h++) begin : g_held
+    assign held_hits[h] = s1_clear_r && held_r[h] && held_set_r[h] == s1_set_r;
+    assign held_free[h] = !held_r[h] || held_hits[h];
+  end
+
+  assign held_hit   = |held_hits;
+  assign found_held = (!held_free[0] && held_set_r[0] == i_found_set)
+                    || (!held_free[1] && held_set_r[1] == i_found_set);
+  assign held_full  = held_free == '0;
+  assign held_take  = found_ahead && !found_held ? {!held_free[0] && held_free[1], held_free[0]} :
+      '0;
 
   // Choose the ways to rewrite. A way written by an update or repair in this
   // cycle already holds newer data, so the walker leaves it alone.
@@ -294,45 +312,70 @@ module zci_sf_walk
     end
   end
 
-  // Merge the notes into a new clear walk, which reads every set after them
-  logic    start_keep;
-  logic    start_next;
-  logic    start_found;
-  logic    start_held;
-  sf_set_t start_set;
-  logic    start_clash;
+  // Merge the notes into a new clear walk, which reads every set after them. The candidates are
+  // the sets still held, the set noted for the next walk and a set found in this cycle, and a
+  // third distinct set spoils the new walk.
+  localparam int CANDIDATES = HELD + 2;
 
-  assign start_keep  = held_r && !held_hit;
-  assign start_next  = next_r;
-  assign start_found = i_found_valid;
-  assign start_held  = start_keep || start_next || start_found;
-  assign start_set   = start_keep ? held_set_r : (start_next ? next_set_r : i_found_set);
-  assign start_clash = (start_next && next_set_r != start_set)
-                     || (start_found && i_found_set != start_set);
+  logic    [CANDIDATES-1:0] cand_valid;
+  sf_set_t                  cand_set   [CANDIDATES];
+  logic    [      HELD-1:0] start_held;
+  sf_set_t                  start_set  [      HELD];
+  logic                     start_clash;
 
-  // Hold the noted set until the walker reads it
+  assign cand_valid  = {i_found_valid, next_r, ~held_free};
+  assign cand_set[0] = held_set_r[0];
+  assign cand_set[1] = held_set_r[1];
+  assign cand_set[2] = next_set_r;
+  assign cand_set[3] = i_found_set;
+
+  always_comb begin
+    start_held  = '0;
+    start_set   = '{default: '0};
+    start_clash = 1'b0;
+
+    // Take the first candidate, then the first one with another set
+    for (int c = CANDIDATES - 1; c >= 0; c--) begin
+      if (cand_valid[c]) begin
+        start_held[0] = 1'b1;
+        start_set[0]  = cand_set[c];
+      end
+    end
+    for (int c = CANDIDATES - 1; c >= 0; c--) begin
+      if (cand_valid[c] && cand_set[c] != start_set[0]) begin
+        start_held[1] = 1'b1;
+        start_set[1]  = cand_set[c];
+      end
+    end
+
+    // Spoil the walk when a candidate fits neither
+    for (int c = 0; c < CANDIDATES; c++) begin
+      if (cand_valid[c] && cand_set[c] != start_set[0] && cand_set[c] != start_set[1]) begin
+        start_clash = 1'b1;
+      end
+    end
+  end
+
+  // Hold the noted sets until the walker reads them
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      held_r    <= 1'b0;
+      held_r    <= '0;
       spoiled_r <= 1'b0;
     end else if (i_degraded_clear) begin
       held_r    <= start_held;
       spoiled_r <= spoiled_r || next_spoiled_r || start_clash;
     end else begin
       if (clear_done) spoiled_r <= 1'b0;
-      if (found_ahead && (!held_r || held_hit)) begin
-        held_r <= 1'b1;
-      end else if (found_ahead && held_set_r != i_found_set) begin
-        spoiled_r <= 1'b1;
-      end else if (held_hit) begin
-        held_r <= 1'b0;
-      end
+      if (found_ahead && !found_held && held_full) spoiled_r <= 1'b1;
+      held_r <= (held_r & ~held_hits) | held_take;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_degraded_clear) held_set_r <= start_set;
-    else if (found_ahead && (!held_r || held_hit)) held_set_r <= i_found_set;
+    for (int h = 0; h < HELD; h++) begin
+      if (i_degraded_clear) held_set_r[h] <= start_set[h];
+      else if (held_take[h]) held_set_r[h] <= i_found_set;
+    end
   end
 
   // Hold a set found behind the walker, or with no clear walk running, for the next walk
@@ -383,6 +426,10 @@ module zci_sf_walk
   // A new uncorrectable word is reported with the write that degrades its set
   a_event_sets_flag :
   assert property (o_evt_uncorr |-> o_wr_deg && o_wr_deg_value);
+
+  // A walk holds each noted set once
+  a_held_distinct :
+  assert property (&held_r |-> held_set_r[0] != held_set_r[1]);
 
   // A clear walk never clears the flag of the set it holds
   a_held_kept :

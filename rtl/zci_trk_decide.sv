@@ -116,12 +116,14 @@ module zci_trk_decide
     // with a lost poisoned way, because a later miss there would poison the line again.
     keep_clean = whole_line && i_lkp_rsp.lost_poison;
     rebuild_miss = i_lkp_rsp.degraded && !i_lkp_rsp.hit;
-    rebuild = rebuild_miss && txn_rebuilds(txn);
 
     // A line with no entry in a set whose lost way held poison may be poisoned, so a ReadNoSnoop
-    // there is refused and a full-line WriteNoSnoop leaves a clean entry, although neither snoops.
+    // there is refused. A full-line WriteNoSnoop leaves a clean entry, so it first broadcasts
+    // MakeInvalid like a WriteLineUnique, because a lost way may name a port that holds the line.
+    // With every way poisoned it only writes memory and leaves no entry.
     lost_miss = rebuild_miss && i_lkp_rsp.lost_poison;
     clean_write = lost_miss && txn == TXN_WRITE_NO_SNOOP && i_lkp.full_line;
+    rebuild = rebuild_miss && (txn_rebuilds(txn) || clean_write);
 
     // A MakeUnique clears poison, so only the other read types stop at a poisoned entry
     poisoned_hit = i_lkp_rsp.hit && hit_poison && !txn_is_write(txn) && txn != TXN_MAKE_UNIQUE;
@@ -131,7 +133,7 @@ module zci_trk_decide
     excl_fail = i_lkp.excl && !poisoned_hit &&
         ((txn == TXN_CLEAN_UNIQUE && !(i_lkp_rsp.hit && (hit_presence & requester) != '0)) ||
          (txn inside {TXN_WRITE_NO_SNOOP, TXN_WRITE_UNIQUE} && !i_excl_pass));
-    wants_way = (txn_wants_way(txn) || txn == TXN_BACK_INVAL || rebuild || clean_write) &&
+    wants_way = (txn_wants_way(txn) || txn == TXN_BACK_INVAL || rebuild) &&
         !i_lkp_rsp.hit && !excl_fail;
     free_ok = i_lkp_rsp.free_valid && !locks_now[i_lkp_rsp.free_way];
     victim_ok = !i_lkp_rsp.free_valid && i_lkp_rsp.victim_valid && !locks_now[i_lkp_rsp.victim_way];
@@ -190,6 +192,11 @@ module zci_trk_decide
           v1_nxt.port        = i_lkp.port;
           v1_nxt.way         = i_lkp_rsp.victim_way;
           v1_nxt.victim      = i_lkp_rsp.victim_entry;
+        end else if (all_poisoned && clean_write) begin
+          o_lkp_cmd.mem_wr      = 1'b1;
+          o_lkp_cmd.cpl         = 1'b1;
+          o_lkp_cmd.cpl_hold_io = 1'b1;
+          o_lkp_cmd.done        = 1'b1;
         end else if (all_poisoned) begin
           o_lkp_cmd.cpl  = 1'b1;
           o_lkp_cmd.resp = {2'b00, RESP_SLVERR};
@@ -352,41 +359,18 @@ module zci_trk_decide
           end
 
           TXN_WRITE_NO_SNOOP: begin
-            if (clean_write && victim_ok) begin
-              // Hold until the victim check, with the EXOKAY of an exclusive write held back
-              o_lkp_cmd.lkp_done = 1'b0;
-              o_lkp_cmd.hold     = 1'b1;
-              o_lkp_cmd.exokay   = 1'b0;
-              performed          = !i_lkp.excl;
-              v1_nxt.valid       = o_lkp_cmd_valid;
-              v1_nxt.trk         = i_lkp.trk;
-              v1_nxt.txn         = txn;
-              v1_nxt.excl        = i_lkp.excl;
-              v1_nxt.line        = i_lkp.line;
-              v1_nxt.port        = i_lkp.port;
-              v1_nxt.way         = i_lkp_rsp.victim_way;
-              v1_nxt.victim      = i_lkp_rsp.victim_entry;
-            end else begin
-              if (i_lkp_rsp.hit && hit_poison && i_lkp.full_line) begin
-                o_lkp_cmd.lock         = 1'b1;
-                o_lkp_cmd.way          = i_lkp_rsp.hit_way;
-                o_lkp_cmd.upd          = 1'b1;
-                o_lkp_cmd.upd_after_wr = 1'b1;
-                o_lkp_cmd.presence     = hit_presence;
-                o_lkp_cmd.owner_unique = hit_presence == '0 ? keep_clean : hit_owner_unique;
-              end else if (clean_write && free_ok) begin
-                o_lkp_cmd.lock         = 1'b1;
-                o_lkp_cmd.way          = i_lkp_rsp.free_way;
-                o_lkp_cmd.upd          = 1'b1;
-                o_lkp_cmd.upd_after_wr = 1'b1;
-                o_lkp_cmd.owner_unique = 1'b1;
-                o_lkp_cmd.touch        = 1'b1;
-              end
-              o_lkp_cmd.mem_wr      = 1'b1;
-              o_lkp_cmd.cpl         = 1'b1;
-              o_lkp_cmd.cpl_hold_io = 1'b1;
-              o_lkp_cmd.done        = 1'b1;
+            if (i_lkp_rsp.hit && hit_poison && i_lkp.full_line) begin
+              o_lkp_cmd.lock         = 1'b1;
+              o_lkp_cmd.way          = i_lkp_rsp.hit_way;
+              o_lkp_cmd.upd          = 1'b1;
+              o_lkp_cmd.upd_after_wr = 1'b1;
+              o_lkp_cmd.presence     = hit_presence;
+              o_lkp_cmd.owner_unique = hit_presence == '0 ? keep_clean : hit_owner_unique;
             end
+            o_lkp_cmd.mem_wr      = 1'b1;
+            o_lkp_cmd.cpl         = 1'b1;
+            o_lkp_cmd.cpl_hold_io = 1'b1;
+            o_lkp_cmd.done        = 1'b1;
           end
 
           // A writer that the filter no longer names lost its line to a timeout, so its
@@ -545,17 +529,6 @@ module zci_trk_decide
         o_victim_cmd.hit_poison       = v2_r.lost_poison;
         o_victim_cmd.rebuild          = 1'b1;
         o_victim_cmd.exokay           = v2_r.excl;
-      end else if (v2_r.txn == TXN_WRITE_NO_SNOOP) begin
-        // Leave a clean entry with no holder once the memory write is done
-        o_victim_cmd.owner_unique = 1'b1;
-        o_victim_cmd.touch        = 1'b1;
-        o_victim_cmd.upd_after_wr = 1'b1;
-        o_victim_cmd.resp         = {2'b00, RESP_OKAY};
-        o_victim_cmd.exokay       = v2_r.excl;
-        o_victim_cmd.mem_wr       = 1'b1;
-        o_victim_cmd.cpl          = 1'b1;
-        o_victim_cmd.cpl_hold_io  = 1'b1;
-        o_victim_cmd.done         = 1'b1;
       end else begin
         // Install the requester as the only holder, completing at once or on the memory data
         o_victim_cmd.presence     = port_mask(v2_r.port);

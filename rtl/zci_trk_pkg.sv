@@ -273,8 +273,8 @@ package zci_trk_pkg;
   // Types whose snoop removes every snooped copy
   function automatic logic txn_invalidates(txn_e txn);
     return txn inside {TXN_READ_UNIQUE, TXN_CLEAN_UNIQUE, TXN_MAKE_UNIQUE, TXN_CLEAN_INVALID,
-                       TXN_MAKE_INVALID, TXN_WRITE_UNIQUE, TXN_WRITE_LINE_UNIQUE,
-                       TXN_BACK_INVAL};
+                       TXN_MAKE_INVALID, TXN_WRITE_NO_SNOOP, TXN_WRITE_UNIQUE,
+                       TXN_WRITE_LINE_UNIQUE, TXN_BACK_INVAL};
   endfunction
 
   // Types that snoop, so a miss in a degraded set is rebuilt by a broadcast
@@ -297,7 +297,8 @@ package zci_trk_pkg;
     if (txn inside {TXN_CLEAN_UNIQUE, TXN_CLEAN_INVALID, TXN_WRITE_UNIQUE, TXN_BACK_INVAL}) begin
       snoop = SNP_CLEAN_INVALID;
     end
-    if (txn inside {TXN_MAKE_UNIQUE, TXN_MAKE_INVALID, TXN_WRITE_LINE_UNIQUE}) begin
+    if (txn inside {TXN_MAKE_UNIQUE, TXN_MAKE_INVALID, TXN_WRITE_NO_SNOOP, TXN_WRITE_LINE_UNIQUE})
+    begin
       snoop = SNP_MAKE_INVALID;
     end
     return snoop;

@@ -89,8 +89,9 @@ module zci_trk_snoop
     shared_read = txn_is_read_shared(entry.txn);
     once_shared = entry.txn == TXN_READ_ONCE && entry.excl;
     dataless = txn_is_dataless(entry.txn);
-    unique_write = entry.txn inside {TXN_WRITE_UNIQUE, TXN_WRITE_LINE_UNIQUE};
-    replaces = entry.txn inside {TXN_MAKE_UNIQUE, TXN_WRITE_LINE_UNIQUE}
+    // A WriteNoSnoop snoops only as a full-line write in a set with a lost poisoned way
+    unique_write = entry.txn inside {TXN_WRITE_NO_SNOOP, TXN_WRITE_UNIQUE, TXN_WRITE_LINE_UNIQUE};
+    replaces = entry.txn inside {TXN_MAKE_UNIQUE, TXN_WRITE_NO_SNOOP, TXN_WRITE_LINE_UNIQUE}
         || (entry.txn == TXN_WRITE_UNIQUE && entry.full_line);
     timed_out = s1_r.timeout & entry.targets;
     failed = s1_r.error & entry.targets & ~timed_out;

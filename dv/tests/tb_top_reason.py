@@ -1101,7 +1101,7 @@ class LostPoisonedSetTest(ReviewTest):
                     f"{step}: entry {entry}, expected M1 alone, owner-unique and not poisoned")
         await self.reads_back(addr, payload, step, no_snoop=False)
 
-        # Write a whole line without snooping
+        # Write a whole line with WriteNoSnoop, which broadcasts MakeInvalid before it leaves its entry
         addr = line["no_snoop_write"]
         step = f"{what}, port {lite.port} full-line WriteNoSnoop of 0x{addr:x}"
         payload = self.rng.randbytes(LINE_BYTES)
@@ -1110,7 +1110,7 @@ class LostPoisonedSetTest(ReviewTest):
         env.ref.lite_write(addr, payload, FULL_STRB, start, end)
         await env.quiesce()
         self.expect(resp == RESP_OKAY, f"{step}: got BRESP {resp}, expected OKAY")
-        self.expect_no_snoop(addr, marks, step)
+        self.expect_broadcast(addr, marks, lite.port, step)
         await self.reads_back(addr, payload, step)
 
     async def failed_full_line_write(self, line, what):
@@ -1165,7 +1165,9 @@ class LostPoisonedSetTest(ReviewTest):
         marks = self.snoop_marks()
         resp, start, end = await lite.write(addr, half, Txn.WRITE_UNIQUE)
         await env.quiesce()
-        self.expect(resp == RESP_SLVERR, f"{step}: got BRESP {resp}, expected SLVERR")
+        # Expect OKAY, as the interface specification gives for a partial WriteUnique in its table
+        # of misses in a set whose lost way held poison (Transactions, Outcome at the ports)
+        self.expect(resp == RESP_OKAY, f"{step}: got BRESP {resp}, expected OKAY")
         self.expect(env.mem.line(addr) == expected, f"{step}: memory does not hold the merged line")
         self.expect_broadcast(addr, marks, lite.port, step)
         await self.expect_no_syndrome(step)

@@ -111,7 +111,7 @@ class Harness:
         self.owed = 0
         self.set_writes = {}
         self.flag_writes = {}
-        self.held_set = None
+        self.held_sets = []
         self.spoiled = False
         self.next_set = None
         self.next_spoiled = False
@@ -402,7 +402,7 @@ class Harness:
                     corrected += int(corr)
             deg_held = pending is not None and pending[2] and pending[0] == set_index
             deg_new = bool(uncorr_ways) and not (stage["degraded"] or deg_held)
-            held_hit = clearing and self.held_set == set_index
+            held_hit = clearing and set_index in self.held_sets
             deg_value = int(bool(uncorr_ways) or held_hit)
             deg = None
             if deg_new or (clearing and not deg_held and (deg_value or not self.spoiled)):
@@ -479,22 +479,23 @@ class Harness:
                 else:
                     self.counts["found for the next clear"] += 1
 
-        # Sets noted for the running clear walk and for the next one, and whether each is spoiled
+        # Sets noted for the running clear walk (two) and for the next one, and whether each is spoiled
+        kept = [s for s in self.held_sets if not (held_hit and s == set_index)]
         if clear:
-            notes = [s for s in (None if held_hit else self.held_set, self.next_set, found) if s is not None]
-            self.spoiled = self.spoiled or self.next_spoiled or len(set(notes)) > 1
-            self.held_set = notes[0] if notes else None
+            notes = list(dict.fromkeys(kept + [s for s in (self.next_set, found) if s is not None]))
+            self.spoiled = self.spoiled or self.next_spoiled or len(notes) > 2
+            self.held_sets = notes[:2]
             self.next_set, self.next_spoiled = None, False
         else:
             if clear_done:
                 self.spoiled = False
-            if found_ahead and (self.held_set is None or held_hit):
-                self.held_set = found
-            elif found_ahead and self.held_set != found:
-                self.spoiled = True
-                self.walk_counts["clear spoiled"] += 1
-            elif held_hit:
-                self.held_set = None
+            if found_ahead and found not in kept:
+                if len(kept) < 2:
+                    kept.append(found)
+                else:
+                    self.spoiled = True
+                    self.walk_counts["clear spoiled"] += 1
+            self.held_sets = kept
             if found is not None and not found_ahead:
                 if self.next_set is None:
                     self.next_set = found
@@ -1431,6 +1432,96 @@ async def test_clear_error_ahead(dut):
     assert int(dut.o_degraded.value)
 
     dut._log.info("a clear walk with no new error clears every set")
+    harness.clear_pulse = True
+    await wait_walk(harness, WALK_BOUND)
+    await harness.stop()
+    assert not int(dut.o_degraded.value)
+    assert not harness.model.any_degraded()
+    assert check_arrays(harness) == 0
+    finish(harness)
+
+
+@cocotb.test()
+async def test_clear_restart(dut):
+    """A second clear during a walk keeps both noted sets, and a third find spoils the new walk."""
+    harness = await setup(dut, seed=47)
+    rng = random.Random(47)
+
+    async def break_and_rewrite(set_index, way):
+        """Break a way, let a lookup find it, then write the way again."""
+        harness.inject(way, set_index, (1 << 4) | (1 << 21))
+        await RisingEdge(dut.i_clk)
+        item = harness.lookup(set_index, 0x999)
+        await harness.drain()
+        assert item.rsp["ecc_uncorrectable"] == 1 and item.rsp["degraded"] == 1
+        harness.update(set_index, way, tag=0xA0 + way, presence=2)
+        await harness.drain()
+        assert ecc_decode(harness.ram_word(way, set_index))[2] is False
+        dut._log.info("  set %d: way %d broken, found and written again, walker at set %d",
+                      set_index, way, harness.walk_ptr)
+
+    async def clear_and_wait():
+        harness.clear_pulse = True
+        await wait_walk(harness, WALK_BOUND)
+        await harness.drain()
+
+    dut._log.info("degrading a set, which the first clear keeps because a lookup found it")
+    old = (harness.walk_ptr + 300) % SETS
+    fill_sets(harness, rng, (old,))
+    await harness.drain()
+    await break_and_rewrite(old, 5)
+    await clear_and_wait()
+    assert flag_of(harness, old), "a clear walk cleared a set found broken before it"
+
+    dut._log.info("clear walk; one set breaks ahead of the walker and one behind it")
+    harness.clear_pulse = True
+    await RisingEdge(dut.i_clk)
+    await RisingEdge(dut.i_clk)
+    ahead = (harness.walk_ptr + 1500) % SETS
+    behind = (harness.walk_ptr - 200) % SETS
+    fill_sets(harness, rng, (ahead, behind))
+    await harness.drain()
+    await break_and_rewrite(ahead, 2)
+    await break_and_rewrite(behind, 9)
+    dut._log.info("second clear restarts the walk before it reaches set %d", ahead)
+    await clear_and_wait()
+    assert flag_of(harness, ahead), "the restarted walk cleared the set noted for the running walk"
+    assert flag_of(harness, behind), "the restarted walk cleared the set noted for the next walk"
+    assert not flag_of(harness, old), "the restarted walk kept a set that no note holds, so it was spoiled"
+    assert int(dut.o_degraded.value)
+
+    dut._log.info("degrading another set; the next clear keeps it and clears the two noted sets")
+    spare = (harness.walk_ptr + 1900) % SETS
+    fill_sets(harness, rng, (spare,))
+    await harness.drain()
+    await break_and_rewrite(spare, 11)
+    await clear_and_wait()
+    assert flag_of(harness, spare)
+    assert not flag_of(harness, ahead) and not flag_of(harness, behind)
+
+    dut._log.info("clear walk; two sets break, the walk restarts, and a third set breaks ahead of it")
+    harness.clear_pulse = True
+    await RisingEdge(dut.i_clk)
+    await RisingEdge(dut.i_clk)
+    first = (harness.walk_ptr + 1000) % SETS
+    second = (harness.walk_ptr - 300) % SETS
+    third = (harness.walk_ptr + 1200) % SETS
+    fill_sets(harness, rng, (first, second, third))
+    await harness.drain()
+    await break_and_rewrite(first, 1)
+    await break_and_rewrite(second, 13)
+    harness.clear_pulse = True
+    await RisingEdge(dut.i_clk)
+    await RisingEdge(dut.i_clk)
+    await break_and_rewrite(third, 7)
+    await wait_walk(harness, WALK_BOUND)
+    await harness.drain()
+    for set_index in (first, second, third):
+        assert flag_of(harness, set_index), f"set {set_index} found broken was cleared"
+    assert flag_of(harness, spare), "a walk spoiled by a third find cleared a flag"
+    assert harness.walk_counts["clear spoiled"] >= 1
+
+    dut._log.info("a clear walk with no new find clears every set")
     harness.clear_pulse = True
     await wait_walk(harness, WALK_BOUND)
     await harness.stop()

@@ -822,10 +822,11 @@ async def degraded_lost_no_snoop(dut):
     expect(h, entry_of(h, line) is None, f"ReadNoSnoop miss left entry {entry_of(h, line)}")
     expect(h, len(poison_reads()) == logged, f"ReadNoSnoop miss logged {poison_reads()[logged:]}")
 
-    dut._log.info("Full-line WriteNoSnoop miss in the set takes a free way")
+    dut._log.info("Full-line WriteNoSnoop miss in the set broadcasts MakeInvalid and takes a free way")
     snoops = len(h.snoops)
     await full_write(h, 7, WRITE_NO_SNOOP, line, "WriteNoSnoop miss")
-    expect(h, len(h.snoops) == snoops, f"WriteNoSnoop miss snooped {h.snoops[snoops:]}")
+    sent = [(s[3], s[4]) for s in h.snoops[snoops:]]
+    expect(h, sent == [(SNP_MAKE_INVALID, 0b1111)], f"WriteNoSnoop miss snooped {sent}")
     await expect_cleared(h, line, "WriteNoSnoop miss")
     rd = await h.run_one(5, READ_NO_SNOOP, line)
     expect(h, rd.cpl["resp"] & 3 == OKAY and rd.data == h.history.latest(line),
@@ -850,8 +851,8 @@ async def degraded_lost_no_snoop(dut):
     h.filter.lose(line, lost_poison=1)
     snoops = len(h.snoops)
     await full_write(h, 5, WRITE_NO_SNOOP, line, "WriteNoSnoop over a victim")
-    own = [s for s in h.snoops[snoops:] if s[2] == line]
-    expect(h, not own, f"WriteNoSnoop over a victim snooped its own line {own}")
+    own = [(s[3], s[4]) for s in h.snoops[snoops:] if s[2] == line]
+    expect(h, own == [(SNP_MAKE_INVALID, 0b1111)], f"WriteNoSnoop over a victim snooped its own line {own}")
     evicted = [old for old in lines if entry_of(h, old) is None]
     expect(h, len(evicted) == 1 and h.cache_state(1, evicted[0]) == "I",
            f"victims {evicted}, expected one line evicted from port 1")
@@ -871,6 +872,37 @@ async def degraded_lost_no_snoop(dut):
     expect(h, rd.cpl["resp"] & 3 == SLVERR and len(poison_reads()) == logged + 1,
            f"ReadNoSnoop of the poisoned line {rd.cpl}, POISON_READ {poison_reads()[logged:]}")
     h.finish()
+
+@cocotb.test()
+async def lost_no_snoop_holder(dut):
+    """A full-line WriteNoSnoop miss over a lost poisoned way invalidates a holder whose entry was lost."""
+    h = await start(dut)
+    base = 104
+    for number, (holder, path) in enumerate(((1, "a free way"), (2, "a victim"))):
+        line = line_of(base + number, 0xB400)
+        dut._log.info(f"Port {holder} holds the line dirty, its entry is lost with a poisoned way, "
+                      f"WriteNoSnoop takes {path}")
+        h.preload({holder: "UD"}, line)
+        if path == "a victim":
+            fill_set(h, base + number, dirty_way=None, holder=3)
+        h.filter.lose(line, lost_poison=1)
+        snoops = len(h.snoops)
+        await full_write(h, 6, WRITE_NO_SNOOP, line, f"WriteNoSnoop over {path}")
+        own = [(s[3], s[4]) for s in h.snoops[snoops:] if s[2] == line]
+        expect(h, own == [(SNP_MAKE_INVALID, 0b1111)], f"WriteNoSnoop over {path} snooped {own}")
+        expect(h, h.cache_state(holder, line) == "I",
+               f"port {holder} kept the line in state {h.cache_state(holder, line)} after the WriteNoSnoop")
+        await expect_cleared(h, line, f"WriteNoSnoop over {path}")
+
+        dut._log.info(f"ReadUnique from port 0 after the WriteNoSnoop over {path}")
+        ru = await h.run_one(0, READ_UNIQUE, line)
+        expect(h, ru.cpl is not None and ru.cpl["resp"] & 3 == OKAY and ru.data == h.history.latest(line),
+               f"ReadUnique after the WriteNoSnoop {ru.cpl}")
+        expect(h, h.cache_state(holder, line) == "I" and h.cache_state(0, line) != "I",
+               f"port {holder} in state {h.cache_state(holder, line)}, port 0 in {h.cache_state(0, line)}")
+        expect_entry(h, line, 0b0001, 1)
+    h.finish()
+
 
 def write_errors(h, line):
     return [f for f in h.faults if f["code"] == SYN_MEM_WRITE_ERROR and f["addr"] >> 6 == line]
