@@ -1552,9 +1552,9 @@ writes memory and then a clean entry with no presence bit. The broadcast is
 needed because the lost way may have named a port that still holds the line,
 and the clean entry would otherwise let a later ReadUnique take the line
 unique without a snoop. When every way of the set is poisoned, the write goes
-to memory without a snoop or an entry. An exclusive one holds back its EXOKAY
-and monitor clear until the victim check takes the way, as a broadcasting
-exclusive write does. When a
+to memory without a snoop or an entry. An exclusive one over a victim holds back its
+EXOKAY and monitor clear until the victim check takes the way, like any
+broadcasting exclusive write. When a
 full-line WriteUnique or WriteLineUnique, or a full-line WriteNoSnoop that hits
 a poisoned entry, leaves no holder in such a set, the update writes the entry
 with owner-unique set and no presence bit. A MakeUnique always leaves its
@@ -1670,8 +1670,9 @@ once this one has released the line, and its lookup then needs at least seven
 cycles to reach its decision, so it always sees the result. A miss held for
 its victim check counts as serialized at the lookup decision.
 
-An exclusive WriteUnique that misses in a degraded set is held for its victim
-check after its monitor check has passed. The held decision gives it no EXOKAY
+An exclusive WriteUnique that misses in a degraded set, or an exclusive
+full-line WriteNoSnoop that misses in a set whose lost way held poison, is
+held for its victim check after its monitor check has passed. The held decision gives it no EXOKAY
 flag and leaves the monitors alone. Both come with the victim decision that
 takes the way, and the clear then goes through the same clear request as that
 of a bypassing write. The tracker keeps its line until that clear is taken.

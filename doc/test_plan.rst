@@ -831,8 +831,12 @@ failing case and its fix.
      - covered
    * - DR-28
      - An exclusive WriteUnique missing in a degraded set whose victim check
-       replays and fails
-     - ``tb_trk_excl.held_write_replayed``
+       replays and fails, and an exclusive write that passes at its victim
+       check clearing the other ports' monitors of its line
+     - ``tb_trk_excl.held_write_replayed`` and
+       ``held_write_clears_other_monitors`` (a WriteUnique in a degraded set
+       and a full-line WriteNoSnoop in a set whose lost way held poison, each
+       over a victim, then the other port's exclusive write fails)
      - covered at unit level
    * - DR-29
      - An Evict taken behind a normal write that a barrier holds

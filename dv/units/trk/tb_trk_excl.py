@@ -729,3 +729,30 @@ async def held_write_no_evict_room(dut):
     dut._log.info("The passing write cleared the monitor, so a second write fails")
     await exclusive_write(h, 5, WRITE_UNIQUE, line, 9, False, "second write")
     h.finish()
+
+
+@cocotb.test()
+async def held_write_clears_other_monitors(dut):
+    """An exclusive write that passes its victim check clears every other monitor of its line."""
+    h = await start(dut)
+
+    dut._log.info("Ports 5 and 6 set monitors on a line of a full set, then the set is degraded")
+    set_index = 23
+    fill_set(h, set_index, dirty_way=None)
+    line = line_of(set_index, 0x777)
+    await exclusive_read(h, 5, READ_ONCE, line, 9)
+    await exclusive_read(h, 6, READ_ONCE, line, 4)
+    h.filter.lose(line)
+    await exclusive_write(h, 5, WRITE_UNIQUE, line, 9, True, "WriteUnique over a victim")
+    await exclusive_write(h, 6, WRITE_UNIQUE, line, 4, False, "port 6 write after port 5 wrote the line")
+
+    dut._log.info("The same with a full-line WriteNoSnoop in a full set whose lost way held poison")
+    set_index = 24
+    fill_set(h, set_index, dirty_way=None)
+    line = line_of(set_index, 0x778)
+    h.filter.lose(line, lost_poison=1)
+    await exclusive_read(h, 5, READ_NO_SNOOP, line, 9, expected=SLVERR, text="ReadNoSnoop of a lost line")
+    await exclusive_read(h, 6, READ_NO_SNOOP, line, 4, expected=SLVERR, text="ReadNoSnoop of a lost line")
+    await exclusive_write(h, 5, WRITE_NO_SNOOP, line, 9, True, "WriteNoSnoop over a victim")
+    await exclusive_write(h, 6, WRITE_NO_SNOOP, line, 4, False, "port 6 write after port 5 wrote the line")
+    h.finish()
