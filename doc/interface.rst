@@ -479,8 +479,10 @@ An entry that names no port is not kept, unless it is poisoned or a full-line
 write leaves it clean as described below. The rebuilt entry is poisoned when the
 lost way was poisoned or when a port timed out or answered CRRESP Error. A port
 that timed out or answered CRRESP Error makes the request answered as given
-above, and a lost poisoned way makes it answered as the table below gives. ReadNoSnoop, WriteNoSnoop, WriteBack, WriteClean,
-WriteEvict and Evict do not broadcast. A WriteBack or WriteClean that misses in
+above, and a lost poisoned way makes it answered as the table below gives.
+ReadNoSnoop, WriteNoSnoop, WriteBack, WriteClean, WriteEvict and Evict do not
+broadcast, except a full-line WriteNoSnoop in a set whose lost way held poison,
+as given below. A WriteBack or WriteClean that misses in
 a degraded set is written to memory and leaves the filter unchanged, so that a
 cache flush before DEGRADED_CLEAR keeps its data.
 
@@ -535,8 +537,8 @@ The rule lasts until the fabric is reset. The broken way keeps the poison copy
 of its entry, so it is never chosen as a free way or as a victim, and its
 uncorrectable word is never written again. Every clear walk finds that word and
 keeps the set degraded, so DEGRADED_CLEAR does not end the rule. The set holds
-at most 15 entries, so at most 15 of its lines can be cleared by full-line
-writes at one time, and each further clean entry takes the place of an earlier
+at most 15 entries, fewer when more of its ways broke, so at most 15 of its
+lines can be cleared by full-line writes at one time, and each further clean entry takes the place of an earlier
 one, whose line then reads SLVERR again. The rule cannot end sooner because the
 fabric does not know which line was poisoned, and a line whose data was lost
 would otherwise be read back with OKAY.
@@ -1271,8 +1273,8 @@ one for the next walk. A DEGRADED_CLEAR written during a clear walk starts the
 walk again over every set, and the new walk keeps the sets noted for the running
 walk and for the next walk, together with a set found in that cycle. When more
 sets are found than a walk can keep, that walk clears no further flag, and you
-must repeat the clear. A walk that was already spoiled in this way stays
-spoiled when it starts again. STATUS.DEGRADED reads 1 until a clear walk
+must repeat the clear. A walk in that state still clears no further flag when
+it starts again. STATUS.DEGRADED reads 1 until a clear walk
 leaves no set degraded.
 
 Registers
