@@ -848,6 +848,26 @@ failing case and its fix.
      - ``tb_ace_port.test_port_disabled``, ``DisabledDvmTest`` (two Syncs,
        each with another target port disabled)
      - covered
+   * - DR-31
+     - A set whose lost way held poison keeps its rule until reset, because
+       the broken way is never free and never a victim
+     - ``tb_sf.test_lost_poison_and_degraded_clear`` (the broken poisoned way
+       is not free), ``tb_trk_flows.degraded_lost_no_snoop``
+     - the false errors of a buffer of 16 lines in such a set are not tested,
+       listed in the README known issues
+   * - DR-32
+     - A full-line WriteNoSnoop that misses in a set whose lost way held
+       poison while another port holds the line dirty, then a ReadUnique of
+       the line from a third port
+     - ``tb_trk_flows.lost_no_snoop_holder`` (in a free way and over a
+       victim), ``LostPoisonedSetTest``
+     - covered
+   * - DR-33
+     - A second DEGRADED_CLEAR during a clear walk that holds a set for the
+       running walk and one for the next walk, and a third set found ahead of
+       the restarted walk
+     - ``tb_sf.test_clear_restart``
+     - covered at unit level
    * - SR-1
      - A dirty line shared while memory writes are held, then a read of memory
      - ``HeldMemoryWriteTest``, ``ReadOnceAfterCleanShareTest``,
