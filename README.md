@@ -448,11 +448,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Sampled values in generate loops | Verilator 5.052 gives `$past` and `$stable` of a signal declared inside a generate loop the value of the loop's first copy, as a small probe module shows, which made the earlier form of `a_event_line_kept` fail on the first event of every tracker but tracker 0 although no line changed. No assertion uses that form now, and a check of this kind keeps its previous values in registers of its own |
 | Degraded CleanShared requester | a CleanShared from an ACE port that misses in a degraded set names its requester, owner-unique when no snooped port kept a copy, whether or not the master holds the line, because the snoop answers cannot tell. Later requests to the line snoop that port, and a timeout of that snoop poisons the line, so a slow or faulty master can delay or poison a line it never held (the naming is checked by `DegradedMissRequesterTest`. In `test_degraded_requester_timeout` ACE port 3 sends such a CleanShared without holding the line, and the next read from another port snoops it, times out, gets SLVERR, poisons the line and quarantines port 3) |
 | ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
-| `test_lost_poisoned_set` | in a set whose broken way held poison, a partial WriteUnique that misses is snooped, written to memory and rebuilds the line poisoned, but is answered OKAY, where the sentence of the specification on rebuilt entries answers SLVERR. Every other request kind in the set gets its specified outcome in both slices |
-| Lost poisoned way | a line whose memory copy was current when its set broke (for example one that its last holder wrote back or evicted) is answered SLVERR by every read and rebuilt poisoned by its next snooping read, a false error after a second fault that a full-line write or MakeUnique clears. A clean entry left by a full-line write can later be chosen as a victim, and its line is then refused again. The broken way keeps its poison copy and is never chosen, so the set keeps this rule until the fabric is reset, and at most 15 of its lines can be cleared at a time (design review DR-31) |
-| Full-line WriteNoSnoop in a set with lost poison | such a write that misses leaves a clean entry without snooping, so if a second broken way named a line cached by a port, a later ReadUnique is given that line unique while the port still holds it (design review DR-32, found by reasoning, no test yet) |
-| DEGRADED_CLEAR during a clear walk | a second DEGRADED_CLEAR restarts the running walk, and the specification does not say which noted broken set the restarted walk keeps; keeping only one can clear a set whose lost line is still cached (design review DR-33, found by reasoning, no test yet) |
-| Exclusive write over a victim | an exclusive write that takes its way through the victim check, on the broadcast path of a degraded set or as a full-line WriteNoSnoop in a set with lost poison, does not clear the other exclusive monitors of its line, because only the lookup decision clears them (found by reading the RTL, no test yet) |
+| Lost poisoned way | in a set whose broken way held poison, every line without an entry reads SLVERR until a full-line write clears it, also a line whose memory copy was current when the set broke. The broken way keeps its poison copy, so it is never free and never a victim, and the set holds at most 15 entries and stays degraded until reset whatever DEGRADED_CLEAR does. A further full-line write takes the place of an earlier clean entry, whose line then reads SLVERR again, so a DMA that writes 16 or more lines of such a set with full-line WriteNoSnoop and reads them back with ReadNoSnoop gets SLVERR for at least one of them although memory holds its data (design review DR-31). Naming the lost line would need a separately protected copy of the tag of every poisoned entry. No test measures these false errors, and no test sends a multi-line WriteNoSnoop burst into such a set |
 | Degraded clear | a set that a lookup found broken since the last clear walk read it stays degraded through the next clear walk, because the fabric cannot tell whether the word broke before or after the flush. The first DEGRADED_CLEAR after a filter error therefore normally leaves STATUS.DEGRADED at 1, and you must flush and clear again. Each slice holds one such set per walk, and a second one stops the walk clearing further flags |
 | DR-19 at the ports | the one-cycle overshoot of a lowered QUOTA cannot be seen at the ports, so `test_quota_change` checks only that no request taken after a QUOTA write finds its port above the new value |
 | Eviction reserve at the ports | an eviction takes the highest free tracker at any load, so the memory IDs cannot show whether it used the eviction reserve, and `AllocationPressureTest` shows only eviction writes finishing while a read of tracker 55 or above is open. The reserves themselves are tested in the tracker unit tests (test plan, section Deadlock rules) |
