@@ -104,14 +104,14 @@ the packages pinned in `dv/requirements.txt`, and rumur for the protocol models.
 
 | Command | What it does |
 |---|---|
-| `make lint elab model prove coverage mutants` | the checks that CI runs (`.ci/run` installs the packages and calls them, with the mutants of every unit whose tests passed) |
+| `make lint elab model prove coverage mutants` | the checks that CI runs. `.ci/run` installs the packages, starts `make lint`, `make elab` and `make prove` one after another in the background, runs `make model` and then `make coverage`, prints the background logs with their results, and then runs the mutants of every unit whose tests passed |
 | `make lint` | Verilator `-Wall` and slang on the simulation and synthesis builds |
 | `make elab` | Yosys elaboration with checks for latches, loops and driver faults |
-| `make test` | every unit and top-level test under `dv/` with pytest on `TEST_JOBS` workers (default `nproc`), each model built once |
+| `make test` | every unit and top-level test under `dv/` with pytest on `TEST_JOBS` workers (default `nproc`), each model built once. The first test of each model starts first, the top level ahead of the units, and each worker queues one test at a time. When `dv/test_durations.txt` is present, the tests of each group start longest first. It is written by `dv/common/test_durations.py` from the JUnit file of a full `make coverage` run |
 | `make coverage` | every test of `make test` once more with Verilator line and branch coverage, then the coverage of each unit and the functional bins of the top-level tests (`dv/common/coverage_report.py`) |
 | `make model` | the rumur models in `dv/murphi/` |
 | `make prove` | the SymbiYosys checks of the tracker in `dv/formal/` (`PROVE_TASKS` picks the tasks, by default `hazard hazard_unbounded retire cover`, with `retire_unbounded` left out), 293 s in the `.ci/run` of this release (its own `prove: finished in` line) |
-| `make mutants` | the mutant table in `dv/mutants/`, each mutant against its unit test, `MUTANT_JOBS` at a time |
+| `make mutants` | the mutant table in `dv/mutants/`, each mutant against the test its row names, `MUTANT_JOBS` at a time. A run stops at the first failing test, which kills the mutant. The first row of each unit folder runs ahead of the others, which then compile most of their model from its ccache entries |
 | `make synth` | OpenROAD-flow synthesis and timing at the slow corner, outside CI |
 | `make synth-hier` | every unit synthesized alone, then `zci_top` around them, timed together, outside CI |
 | `make budgets` | the port budgets of the units in `syn/layout/budgets.tcl`, from the netlists of a `make synth-hier` run (`BUDGET_SYN_DIR`, by default its `SYN_DIR`), then every unit timed alone with them, outside CI |
@@ -449,7 +449,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Degraded CleanShared requester | a CleanShared from an ACE port that misses in a degraded set names its requester, owner-unique when no snooped port kept a copy, whether or not the master holds the line, because the snoop answers cannot tell. Later requests to the line snoop that port, and a timeout of that snoop poisons the line, so a slow or faulty master can delay or poison a line it never held (the naming is checked by `DegradedMissRequesterTest`. In `test_degraded_requester_timeout` ACE port 3 sends such a CleanShared without holding the line, and the next read from another port snoops it, times out, gets SLVERR, poisons the line and quarantines port 3) |
 | ECC count limits | a second uncorrectable word in a set that is already degraded, and a corrected word that an update overwrites before its scrub, are not counted; the side array keeps one degraded flag per set and no record per way |
 | Lost poisoned way | in a set whose broken way held poison, every line without an entry reads SLVERR until a full-line write clears it, also a line whose memory copy was current when the set broke. The broken way keeps its poison copy, so it is never free and never a victim, and the set holds at most 15 entries and stays degraded until reset whatever DEGRADED_CLEAR does. A further full-line write takes the place of an earlier clean entry, whose line then reads SLVERR again, so a DMA that writes 16 or more lines of such a set with full-line WriteNoSnoop and reads them back with ReadNoSnoop gets SLVERR for at least one of them although memory holds its data (design review DR-31). Naming the lost line would need a separately protected copy of the tag of every poisoned entry. No test measures these false errors, and no test sends a multi-line WriteNoSnoop burst into such a set |
-| Degraded clear | a set that a lookup found broken since the last clear walk read it stays degraded through the next clear walk, because the fabric cannot tell whether the word broke before or after the flush. The first DEGRADED_CLEAR after a filter error therefore normally leaves STATUS.DEGRADED at 1, and you must flush and clear again. Each slice holds one such set per walk, and a second one stops the walk clearing further flags |
+| Degraded clear | a set that a lookup found broken since the last clear walk read it stays degraded through the next clear walk, because the fabric cannot tell whether the word broke before or after the flush. The first DEGRADED_CLEAR after a filter error therefore normally leaves STATUS.DEGRADED at 1, and you must flush and clear again. Each slice keeps one such set for the running walk and one for the next, a walk restarted by a second DEGRADED_CLEAR keeps both, and a further one stops the walk clearing flags |
 | DR-19 at the ports | the one-cycle overshoot of a lowered QUOTA cannot be seen at the ports, so `test_quota_change` checks only that no request taken after a QUOTA write finds its port above the new value |
 | Eviction reserve at the ports | an eviction takes the highest free tracker at any load, so the memory IDs cannot show whether it used the eviction reserve, and `AllocationPressureTest` shows only eviction writes finishing while a read of tracker 55 or above is open. The reserves themselves are tested in the tracker unit tests (test plan, section Deadlock rules) |
 | `gate-top` with `zci_sf` | with the filter netlist in place of its RTL, `RandomTest` hangs from the first requests: every master's first request is still open after 20,000 cycles, although the filter initialization ends. The netlist passes `gate-x`. The cause is not yet known among the netlist, the macro branch of the RAM wrapper with the fakeram7 model, and Verilator's simulation of the netlist (`gate-top`) |
