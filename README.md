@@ -144,7 +144,7 @@ each row is the one that measured it.
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded, because the k-induction task `retire_unbounded` (depth 28) passes its base case and fails its induction step, so it is not in the default task list. See the known issues | `prove` |
 | Line and branch coverage of every unit | 90% of each | 13 of 14 units: the others at 98.8% of lines and 97.8% of branches or more, and `zci_sf` at 90.9% of lines and 87.5% of branches, short by the constant ECC functions that Verilator counts but never runs; `zci_top`, `zci_lite_port`, `zci_port_core` and `zci_trk_cam_line` hold no line or branch point. Measured by the `.ci/run` of this release on a clean clone with an empty HOME, in 2,611 s on eight workers while layouts shared the machine: 221 tests, 217 passed and the four expected failures of the known issues failed. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
 | Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 121 top-level runs of the same `.ci/run`, with the request bins following quarantine and PORT_ENABLE. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
-| Synthesized netlist from X through reset in Icarus, every control output known | every unit | 10 of 11 units pass, `zci_trk` not run; see Gate-level checks | `gate-x` |
+| Synthesized netlist from X through reset in Icarus, every control output known | every unit | all 11 units pass, every variant; see Gate-level checks | `gate-x` |
 | Top-level test (`RandomTest`) with a unit's netlist in place of its RTL | every unit | `zci_resp` and `zci_regs` pass, `zci_sf` hangs, the rest not run; see Gate-level checks | `gate-top` |
 | Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | +167.8 ps, no negative endpoint; see Synthesis and layout | `synth-hier` |
 | W channel busy, one ACE port streaming WriteBacks of distinct lines to both slices, L = 100, 2,000 cycles (`test_write_back_stream`) | 90% | 100.0% (2,000 of 2,000 cycles), memory contents checked | `test` |
@@ -395,17 +395,21 @@ netlist by parameter. Its C++ is compiled without optimization, because the
 netlist makes the model several times larger. Verilator simulates two states,
 so this run checks function and not X.
 
-The table gives the runs made so far, on netlists of `make synth-hier` made
-one variant at a time on eight cores shared with other builds.
+`make gate-x` was run on the netlists of the `make synth-hier` run of this
+release, every unit and every variant, on eight cores shared with a layout and
+CI. `make gate-top` was run on netlists of the same RTL apart from the
+lost-poison changes of the tracker and the filter walker, synthesized one
+variant at a time.
 
 | Unit | `gate-x` | `gate-top` (`RandomTest`) |
 |---|---|---|
 | `zci_resp` | pass, 2 s | pass, 996 s |
-| `zci_regs` | pass, 8 s | pass, 1,056 s |
-| `zci_sf` (2 variants) | pass, 6 s | fail, see the known issues |
-| `zci_bar_dvm`, `zci_arb`, `zci_mem_if`, `zci_snp`, `zci_lbuf` | pass, 1 to 10 s each | not run |
-| `zci_lite_port`, `zci_ace_port` (4 variants each) | pass, 61 s and 78 s | not run |
-| `zci_trk` | not run | not run |
+| `zci_regs` | pass, 7 s | pass, 1,056 s |
+| `zci_sf` (2 variants) | pass, 7 s | fail, see the known issues |
+| `zci_bar_dvm`, `zci_arb`, `zci_mem_if`, `zci_snp`, `zci_lbuf` | pass, 1 to 13 s each | not run |
+| `zci_lite_port` (4 variants) | pass, 118 s | not run |
+| `zci_ace_port` (4 variants) | pass, 177 s | not run |
+| `zci_trk` (2 variants) | pass, 226 s | not run |
 
 ## Protocol models
 
