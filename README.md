@@ -146,7 +146,7 @@ each row is the one that measured it.
 | Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 121 top-level runs of the same `.ci/run`, with the request bins following quarantine and PORT_ENABLE. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
 | Synthesized netlist from X through reset in Icarus, every control output known | every unit | all 11 units pass, every variant; see Gate-level checks | `gate-x` |
 | Top-level test (`RandomTest`) with a unit's netlist in place of its RTL | every unit | `zci_resp` and `zci_regs` pass, `zci_sf` hangs, the rest not run; see Gate-level checks | `gate-top` |
-| Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | +167.8 ps, no negative endpoint; see Synthesis and layout | `synth-hier` |
+| Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | +167.8 ps, no negative endpoint, on the RTL before the last lost-poison change; see Synthesis and layout | `synth-hier` |
 | W channel busy, one ACE port streaming WriteBacks of distinct lines to both slices, L = 100, 2,000 cycles (`test_write_back_stream`) | 90% | 100.0% (2,000 of 2,000 cycles), memory contents checked | `test` |
 
 L is the memory latency measured at the memory port (AR handshake to the first R
@@ -170,7 +170,10 @@ cores the run takes 50 to 75 minutes, about 30 of them in the timing of the
 joined netlist.
 
 The figures below were measured by `make synth-hier` on the RTL of this
-release, in 43 minutes on eight cores shared with test runs (load 10 to 25),
+release before its last change, the broadcast of a full-line WriteNoSnoop in a
+set with lost poison and the two noted sets of a restarted clear walk, which
+touched `zci_trk_decide`, `zci_trk_snoop`, `zci_trk_pkg` and `zci_sf_walk` and
+was not synthesized again. The run took 43 minutes on eight cores shared with test runs (load 10 to 25),
 with the timing of the joined netlist repeated after the report's AWREADY
 check was changed to start at the AW input registers. The first column is the
 run of the previous release, before the tracker took its free picks from
@@ -395,8 +398,7 @@ netlist by parameter. Its C++ is compiled without optimization, because the
 netlist makes the model several times larger. Verilator simulates two states,
 so this run checks function and not X.
 
-`make gate-x` was run on the netlists of the `make synth-hier` run of this
-release, every unit and every variant, on eight cores shared with a layout and
+`make gate-x` was run on the netlists of that `make synth-hier` run, every unit and every variant, on eight cores shared with a layout and
 CI. `make gate-top` was run on netlists of the same RTL apart from the
 lost-poison changes of the tracker and the filter walker, synthesized one
 variant at a time.
