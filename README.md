@@ -288,28 +288,32 @@ the synthesis run, and `BUDGET_OVERRIDES` takes `unit=netlist` pairs that time
 every instance of a unit from a later netlist of its own. The target ends by
 timing every unit alone with the new SDC.
 
-The budgets of this release come from the `make synth-hier` run above, with
-the tracker and ACE-Lite port netlists of their later unit runs in place of
-that run's (`budgets`). A share below is the part of the period that the
-budgeted ports of a unit leave it, before the uncertainty comes off. No unit
-has a negative path alone with these budgets. The tightest chain runs from the
-QUAR output of `zci_regs` through the snoop unit and the line buffer write grant
-back into the snoop unit, with 18.7 ps of slack over the chain, so the few
-picoseconds of slack of `zci_regs`, `zci_lbuf` and `zci_snp` come from it.
+The budgets of this release come from the `make synth-hier` run above
+(`budgets`), and the target then timed every unit netlist of that run alone
+with them. The chain from the QUAR output of `zci_regs` through the snoop unit
+and the line buffer write grant back into the snoop unit, which had 18.7 ps of
+slack in the previous release, is cut by the register on the quarantine in the
+snoop unit's write pick and by the line buffer's snoop ready, which no longer
+depends on the snoop write's valid.
 
-| Unit | Budgeted inputs (share) | Budgeted outputs (share) | Worst setup slack alone | Worst port-to-port slack alone |
-|---|---|---|---|---|
-| `zci_ace_port` | 10 (17.2% to 95.1%) | 7 (8.5% to 16.4%) | +37.8 to +40.3 ps over the four ports | no port-to-port path |
-| `zci_lite_port` | 6 (24.8% to 95.1%) | 6 (8.7% to 14.2%) | +16.7 ps | no port-to-port path |
-| `zci_trk` | 4 (7.1% to 94.9%) | 4 (16.4% to 26.8%) | +43.0 ps | +43.0 ps |
-| `zci_sf` | 1 (95.1%) | none | +23.3 and +38.1 ps over the two slices | no port-to-port path |
-| `zci_lbuf` | 10 (50.1% to 88.1%) | 9 (26.2% to 95.2%) | +3.7 ps | +3.7 ps |
-| `zci_mem_if` | 2 (20.8% to 40.7%) | 5 (14.1% to 66.3%) | +30.3 ps | +30.3 ps |
-| `zci_arb` | 9 (15.9% to 93.5%) | 4 (20.4% to 72.4%) | +75.5 ps | +97.7 ps |
-| `zci_snp` | 3 (46.0% to 95.1%) | 4 (22.1% to 52.6%) | +5.5 ps | +5.5 ps |
-| `zci_resp` | 5 (56.1% to 90.3%) | 5 (47.5% to 77.4%) | +305.4 ps | +305.4 ps |
-| `zci_regs` | none | 3 (7.2% to 10.0%) | +0.9 ps | no port-to-port path |
-| `zci_bar_dvm` | 3 (85.7% to 95.1%) | 1 (85.0%) | +599.3 ps | +1,112.1 ps |
+| Unit | Worst setup slack alone | Worst port-to-port slack alone |
+|---|---|---|
+| `zci_ace_port` | +31.0 to +37.8 ps over the four ports | no port-to-port path |
+| `zci_lite_port` | -5.8 ps at port 6, +28.2 to +37.7 ps at the other three | no port-to-port path |
+| `zci_trk` | +0.8 and +43.1 ps over the two slices | +0.8 and +43.1 ps |
+| `zci_sf` | -217.7 and +59.4 ps over the two slices | no port-to-port path |
+| `zci_lbuf` | +90.2 ps | +90.2 ps |
+| `zci_mem_if` | +21.4 ps | +21.4 ps |
+| `zci_arb` | +84.1 ps | +84.1 ps |
+| `zci_snp` | +87.7 ps | +595.5 ps |
+| `zci_resp` | +270.1 ps | +270.1 ps |
+| `zci_regs` | +10.0 ps | no port-to-port path |
+| `zci_bar_dvm` | +599.3 ps | +1,108.8 ps |
+
+Two unit netlists have a negative path alone although the whole design has
+none (see the known issues). `zci_sf` synthesized alone on the final RTL of
+this release (`synth SYN_DESIGN=zci_sf`, slice 0, with these budgets) has
++35.2 ps, and +354.1 ps between its registers, in 12,183 cells.
 
 Under the earlier SDC, which left these paths no time outside the beat read,
 the port-to-port delays of the same models give -940.6 ps in `zci_arb`,
@@ -436,7 +440,7 @@ A test named here is run by `make test` and reported as an expected failure.
 
 | Item | Reason |
 |---|---|
-| ACE-Lite notice path margin | in `zci_lite_port` synthesized alone the path from the line buffer notices (`i_note`) into the read slot table (`u_rd.u_slots.o_wait`) has +16.7 ps, against +44.2 ps on the RTL before the AR and AW input registers, although that path did not change; the margin moves with synthesis and may not survive placement (`synth SYN_DESIGN=zci_lite_port`) |
+| Unit timing alone | with the budgets of this release, the ACE-Lite port 6 netlist of the `make synth-hier` run has -5.8 ps alone and the slice 0 filter netlist -217.7 ps, although the whole design has no negative path and the other variants of the same RTL have +28.2 ps or more and +59.4 ps. The filter synthesized again alone from the final RTL has +35.2 ps, so the filter figure follows the netlist, not the RTL. The line buffer notices of the ports now end in registers, and no notice path is among the worst 20,000 endpoints of the whole design (`budgets`, `synth SYN_DESIGN=zci_sf`, `synth-hier`) |
 | Port budget model | `make budgets` takes the worst bit of each bus and joins two buses when any of their bits are wired together, so a bus can carry a chain that none of its bits has, and such a budget is tighter than needed. The delay of the five gates of `zci_top` itself is not counted, and none of them is on a budgeted net in this release. The tracker and ACE-Lite port netlists given in `BUDGET_OVERRIDES` were synthesized at their default parameters and stand in for every slice and port. A chain with little slack leaves little to each of its units, so the QUAR output of `zci_regs` must arrive within 108.9 ps of the clock (+0.9 ps alone before placement), which placement may not keep (`budgets`) |
 | Layout | `zci_snp`, `zci_regs` and `zci_lbuf` miss setup after global route in their first layout (-59.6, -35.8 and -12.7 ps at WC), all on the chain from the QUAR register of `zci_regs` through the snoop unit and the line buffer write grant back into the snoop unit, which has 18.7 ps of slack before placement. A register on the write grant or on QUAR where it is used would give that chain a cycle, and is not in the RTL. Their detailed routing was stopped, so their DRC count is not known. The `zci_sf` layout meets timing only under the SDC of this release: under that of its run, which counted the clock uncertainty at both ends of a path between units, one output missed hold at BC by -8.2 ps. The ACE ports, ACE-Lite ports and tracker slices are too large to lay out on these machines (`pnr`, `pnr-retime`) |
 | Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded. The `retire_unbounded` task (k-induction to depth 28 with the hazard invariants and invariants on owed answers, open waits and ages) fails its induction step from start states that no run from reset reaches, and it takes 25 to 70 minutes a run. Invariants on the first cycles after reset (a request up to 4 cycles old is in the lookup stage that its age gives, and nothing but the first lookups has started before the first filter answer) were tried in a copy of the harness. They removed the earlier failing starts, young trackers with fault events waiting and a lookup decided before its answer could come, and the step then failed from a start at cycle 2 in which a ReadShared sits behind a live ReadOnce of the same line at age 27. At 3 trackers with both reserves at 1 only one normal request can be live, but no invariant ties the harness's allocation flags (`can_normal_r`, `can_mu_r`) to the tracker counts. That invariant and those that bound the time left to a tracker by its age in each later step of its flow, replays and evictions included, are not written, and the first-cycle invariants are not in the harness because they slow the default `retire` task. An eviction tracker that fails by a snoop timeout, looks its line up again and hands over may take more than 26 cycles, which the bounded task does not reach because the earliest eviction is allocated in cycle 6 (found by reasoning, not run). The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
