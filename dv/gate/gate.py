@@ -19,6 +19,7 @@ import hier  # noqa: E402
 TOP_RTL = REPO / "rtl" / "zci_top.sv"
 BUILD_ROOT = Path(os.environ.get("ZCI_BUILD", REPO / "build"))
 MACROS = sorted((REPO / "dv" / "macros").glob("*.sv"))
+SEQ_MODELS = HERE / "seq_cells.v"
 CELL_GROUPS = ["AO", "INVBUF", "OA", "SIMPLE"]
 PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?(\w+)\s*;", re.M)
 CONTROL_RE = re.compile(r"^o_\w*(valid|ready|irq|pslverr)\w*$")
@@ -46,6 +47,18 @@ def cell_models(platform):
     if missing:
         raise RuntimeError(f"cell models not found: {', '.join(missing)}")
     return models
+
+
+def verilator_cell_models(platform, netlists):
+    """The PDK's combinational cell models and the project's flop models, which must cover every flop used."""
+    models = cell_models(platform)
+    library = set(re.findall(r"^module (\w+)", models[-1].read_text(), re.M))
+    covered = set(re.findall(r"^module (\w+)", SEQ_MODELS.read_text(), re.M))
+    used = {cell for text in netlists for cell in re.findall(r"^\s*(\w+_ASAP7_75t_R)\s", text, re.M)}
+    missing = sorted((used & library) - covered)
+    if missing:
+        raise RuntimeError(f"no Verilator model in {SEQ_MODELS.name} for the sequential cells {', '.join(missing)}")
+    return models[:-1] + [SEQ_MODELS]
 
 
 def variants(syn_dir, unit):
@@ -82,50 +95,6 @@ def ports(text, module):
             for direction, msb, lsb, name in PORT_RE.findall(text[start.end():end])]
 
 
-def split_output_buses(text):
-    """Drive every bit of a netlist's output bus from a wire of its own, then assign the bus from those wires.
-
-    Yosys lets a cell read an output bus bit that another cell drives (a buffer from o_flt[54] to o_flt[55]).
-    With the public signals that cocotb asks for, Verilator cannot split the bus, takes the bus for a
-    combinational loop and moves the flops that feed it into its active region. There the cell models' UDP
-    flops update before the RTL's clocked blocks sample them, so the RTL and the RAM macro models see every
-    output of the netlist one cycle early.
-    """
-    parts = []
-    end = 0
-    for start in re.finditer(r"^module (\\\S+|\w+)\s*\(", text, re.M):
-        if start.start() < end:
-            continue
-        stop = text.index("\nendmodule", start.end())
-        parts.append(text[end:start.start()])
-        body = text[start.start():stop]
-        for width_msb, width_lsb, name in re.findall(r"^\s*output\s+\[(\d+):(\d+)\]\s*(\w+)\s*;", body, re.M):
-            msb, lsb = int(width_msb), int(width_lsb)
-            declared = re.compile(rf"^\s*(output|wire)\s+\[{msb}:{lsb}\]\s*{name}\s*;\s*$", re.M)
-            header_end = body.index(";") + 1
-            head, rest = body[:header_end], body[header_end:]
-            if not declared.search(rest):
-                raise RuntimeError(f"output bus {name} has no declaration")
-            rest = declared.sub(lambda m: f"\x00{m.group(0)}\x00", rest)
-            pieces = rest.split("\x00")
-
-            # Rename the bit references outside the declarations
-            reference = re.compile(rf"(?<![\\\w.$]){name}\[(\d+)\]")
-            whole = re.compile(rf"(?<![\\\w.$\"]){name}(?![\w\[$\"])")
-            for index in range(0, len(pieces), 2):
-                pieces[index] = reference.sub(lambda m: f"\\{name}$bit{m.group(1)} ", pieces[index])
-                if whole.search(pieces[index]):
-                    raise RuntimeError(f"output bus {name} is used whole inside the netlist")
-            bits = range(msb, lsb - 1, -1)
-            wires = "".join(f"  wire \\{name}$bit{bit} ;\n" for bit in bits)
-            joined = " , ".join(f"\\{name}$bit{bit}" for bit in bits)
-            body = head + "\n" + wires + "".join(pieces) + f"\n  assign {name} = {{ {joined} }};"
-        parts.append(body)
-        end = stop
-    parts.append(text[end:])
-    return "".join(parts)
-
-
 def netlist_name(label):
     """Module name of a variant netlist, distinct from the unit name that the wrapper takes."""
     return f"{label}_netlist"
@@ -137,7 +106,7 @@ def write_unit(unit, found, out):
     port_list = None
     for label, _, netlist in found:
         text, _ = hier.rename_modules(netlist.read_text(), unit, netlist_name(label))
-        parts.append(split_output_buses(text))
+        parts.append(text)
         port_list = ports(text, netlist_name(label))
     params = found[0][1]
     header = ",\n".join(f"  parameter {key} = {value}" for key, value in params)
@@ -176,17 +145,20 @@ def write_unit(unit, found, out):
 
 
 def run_probe(platform):
-    """Fail unless RTL samples the cell models' flops of a netlist written as write_unit writes it one clock late."""
+    """Fail unless RTL samples the flop models one clock after they update.
+
+    A cell in the probe buffers one output bus bit into another. With the public signals that cocotb asks for,
+    Verilator takes the bus for a combinational loop and moves the flops that feed it into its active region,
+    where the library's UDP flops update before the RTL's clocked blocks sample them.
+    """
     import zci_runner
 
-    cells = BUILD_ROOT / "gate" / "probe_cells" / "zci_gate_probe_cells.v"
-    cells.parent.mkdir(parents=True, exist_ok=True)
-    cells.write_text(split_output_buses((HERE / "probe_cells.v").read_text()))
-    sources = cell_models(platform) + [cells, HERE / "zci_gate_probe.sv"]
-    log("probe: RTL sampling of gate flops")
+    cells = HERE / "probe_cells.v"
+    sources = verilator_cell_models(platform, [cells.read_text()]) + [cells, HERE / "zci_gate_probe.sv"]
+    log("probe: RTL sampling of the flop models")
     tests, failures = zci_runner.run("zci_gate_probe", sources, "gate/probe", "gate_probe", test_dir=HERE)
     if tests != 1 or failures:
-        raise RuntimeError("RTL samples the gate flops early in this Verilator build, so no gate-level run is valid")
+        raise RuntimeError("RTL samples the flop models early in this Verilator build")
 
 
 # Top-level test with one unit's netlist in place of its RTL
@@ -201,7 +173,7 @@ def run_top(unit, syn_dir, platform, test_module, testcase):
     if len(sources) == len(zci_runner.read_filelist("dv/sim.f")):
         raise RuntimeError(f"{rtl.name} is not in the simulation file list")
     sources += [REPO / name for name in zci_runner.TOP_BENCH]
-    sources = cell_models(platform) + MACROS + [gate] + sources
+    sources = verilator_cell_models(platform, [gate.read_text()]) + MACROS + [gate] + sources
     log(f"{unit}: {testcase} with {', '.join(label for label, _, _ in found)}")
 
     # Compile the C++ without optimization, because the netlist makes it several times larger than

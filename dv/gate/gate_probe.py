@@ -1,4 +1,4 @@
-"""Check that RTL samples the gate flops of the cell models one clock after they do."""
+"""Check that RTL samples the flop models one clock after they update."""
 
 import cocotb
 from cocotb.clock import Clock
