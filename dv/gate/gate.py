@@ -19,6 +19,7 @@ import hier  # noqa: E402
 TOP_RTL = REPO / "rtl" / "zci_top.sv"
 BUILD_ROOT = Path(os.environ.get("ZCI_BUILD", REPO / "build"))
 MACROS = sorted((REPO / "dv" / "macros").glob("*.sv"))
+SEQ_MODELS = HERE / "seq_cells.v"
 CELL_GROUPS = ["AO", "INVBUF", "OA", "SIMPLE"]
 PORT_RE = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s*)?(\w+)\s*;", re.M)
 CONTROL_RE = re.compile(r"^o_\w*(valid|ready|irq|pslverr)\w*$")
@@ -46,6 +47,18 @@ def cell_models(platform):
     if missing:
         raise RuntimeError(f"cell models not found: {', '.join(missing)}")
     return models
+
+
+def verilator_cell_models(platform, netlists):
+    """The PDK's combinational cell models and the project's flop models, which must cover every flop used."""
+    models = cell_models(platform)
+    library = set(re.findall(r"^module (\w+)", models[-1].read_text(), re.M))
+    covered = set(re.findall(r"^module (\w+)", SEQ_MODELS.read_text(), re.M))
+    used = {cell for text in netlists for cell in re.findall(r"^\s*(\w+_ASAP7_75t_R)\s", text, re.M)}
+    missing = sorted((used & library) - covered)
+    if missing:
+        raise RuntimeError(f"no Verilator model in {SEQ_MODELS.name} for the sequential cells {', '.join(missing)}")
+    return models[:-1] + [SEQ_MODELS]
 
 
 def variants(syn_dir, unit):
@@ -131,6 +144,23 @@ def write_unit(unit, found, out):
     return out
 
 
+def run_probe(platform):
+    """Fail unless RTL samples the flop models one clock after they update.
+
+    A cell in the probe buffers one output bus bit into another. With the public signals that cocotb asks for,
+    Verilator takes the bus for a combinational loop and moves the flops that feed it into its active region,
+    where the library's UDP flops update before the RTL's clocked blocks sample them.
+    """
+    import zci_runner
+
+    cells = HERE / "probe_cells.v"
+    sources = verilator_cell_models(platform, [cells.read_text()]) + [cells, HERE / "zci_gate_probe.sv"]
+    log("probe: RTL sampling of the flop models")
+    tests, failures = zci_runner.run("zci_gate_probe", sources, "gate/probe", "gate_probe", test_dir=HERE)
+    if tests != 1 or failures:
+        raise RuntimeError("RTL samples the flop models early in this Verilator build")
+
+
 # Top-level test with one unit's netlist in place of its RTL
 def run_top(unit, syn_dir, platform, test_module, testcase):
     import zci_runner
@@ -143,7 +173,7 @@ def run_top(unit, syn_dir, platform, test_module, testcase):
     if len(sources) == len(zci_runner.read_filelist("dv/sim.f")):
         raise RuntimeError(f"{rtl.name} is not in the simulation file list")
     sources += [REPO / name for name in zci_runner.TOP_BENCH]
-    sources = cell_models(platform) + MACROS + [gate] + sources
+    sources = verilator_cell_models(platform, [gate.read_text()]) + MACROS + [gate] + sources
     log(f"{unit}: {testcase} with {', '.join(label for label, _, _ in found)}")
 
     # Compile the C++ without optimization, because the netlist makes it several times larger than
@@ -151,6 +181,7 @@ def run_top(unit, syn_dir, platform, test_module, testcase):
     # of one name, which would let the RTL or the wrapper stand in for the netlist.
     if "-O0" not in zci_runner.VERILATOR_ARGS:
         zci_runner.VERILATOR_ARGS = zci_runner.VERILATOR_ARGS + ["-CFLAGS", "-O0", "-Werror-MODDUP"]
+    run_probe(platform)
     tests, failures = zci_runner.run("zci_tb_top", sources, f"gate/{unit}/top", test_module,
                                      testcase=testcase, test_dir=REPO / "dv" / "tests")
     if tests != 1 or failures:
