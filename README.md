@@ -145,7 +145,7 @@ each row is the one that measured it.
 | Line and branch coverage of every unit | 90% of each | 13 of 14 units: the others at 98.8% of lines and 97.8% of branches or more, and `zci_sf` at 90.9% of lines and 87.5% of branches, short by the constant ECC functions that Verilator counts but never runs; `zci_top`, `zci_lite_port`, `zci_port_core` and `zci_trk_cam_line` hold no line or branch point. Measured by the `.ci/run` of this release on a clean clone with an empty HOME, in 2,611 s on eight workers while layouts shared the machine: 221 tests, 217 passed and the four expected failures of the known issues failed. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
 | Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 121 top-level runs of the same `.ci/run`, with the request bins following quarantine and PORT_ENABLE. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
 | Synthesized netlist from X through reset in Icarus, every control output known | every unit | all 11 units pass, every variant; see Gate-level checks | `gate-x` |
-| Top-level test (`RandomTest`) with a unit's netlist in place of its RTL | every unit | `zci_resp` and `zci_regs` pass, `zci_sf` hangs, the rest not run; see Gate-level checks | `gate-top` |
+| Top-level test (`RandomTest`) with a unit's netlist in place of its RTL | every unit | `zci_resp`, `zci_regs` and `zci_sf` (both slices) pass, 1,111 model checks each with no error, the other eight units not run; see Gate-level checks | `gate-top` |
 | Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | +167.8 ps, no negative endpoint, on the RTL before the last lost-poison change; see Synthesis and layout | `synth-hier` |
 | W channel busy, one ACE port streaming WriteBacks of distinct lines to both slices, L = 100, 2,000 cycles (`test_write_back_stream`) | 90% | 100.0% (2,000 of 2,000 cycles), memory contents checked | `test` |
 
@@ -402,6 +402,16 @@ netlist by parameter. Its C++ is compiled without optimization, because the
 netlist makes the model several times larger. Verilator simulates two states,
 so this run checks function and not X.
 
+In Verilator the PDK's UDP flop updates with a blocking assignment, so RTL that
+samples it can read the new value when Verilator evaluates the flop early
+because of an apparent combinational loop (a netlist output bit buffered from
+another, or the tracker's fan-out). `make gate-top` therefore keeps the PDK's
+combinational cells and replaces its flop with the project's nonblocking model
+in `dv/gate/seq_cells.v`, and fails on a flop cell that the model does not
+cover. Before each build it runs a small probe in `dv/gate` that keeps such a
+loop and must fail with the PDK flop and pass with the model. The PDK's UDP
+flops are simulated by `make gate-x` in Icarus.
+
 `make gate-x` was run on the netlists of that `make synth-hier` run, every unit and every variant, on eight cores shared with a layout and
 CI. `make gate-top` was run on netlists of the same RTL apart from the
 lost-poison changes of the tracker and the filter walker, synthesized one
@@ -409,9 +419,9 @@ variant at a time.
 
 | Unit | `gate-x` | `gate-top` (`RandomTest`) |
 |---|---|---|
-| `zci_resp` | pass, 2 s | pass, 996 s |
-| `zci_regs` | pass, 7 s | pass, 1,056 s |
-| `zci_sf` (2 variants) | pass, 7 s | fail, see the known issues |
+| `zci_resp` | pass, 2 s | pass |
+| `zci_regs` | pass, 7 s | pass |
+| `zci_sf` (2 variants) | pass, 7 s | pass, done at cycle 8,239 |
 | `zci_bar_dvm`, `zci_arb`, `zci_mem_if`, `zci_snp`, `zci_lbuf` | pass, 1 to 13 s each | not run |
 | `zci_lite_port` (4 variants) | pass, 118 s | not run |
 | `zci_ace_port` (4 variants) | pass, 177 s | not run |
@@ -462,8 +472,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Degraded clear | a set that a lookup found broken since the last clear walk read it stays degraded through the next clear walk, because the fabric cannot tell whether the word broke before or after the flush. The first DEGRADED_CLEAR after a filter error therefore normally leaves STATUS.DEGRADED at 1, and you must flush and clear again. Each slice keeps one such set for the running walk and one for the next, a walk restarted by a second DEGRADED_CLEAR keeps both, and a further one stops the walk clearing flags |
 | DR-19 at the ports | the one-cycle overshoot of a lowered QUOTA cannot be seen at the ports, so `test_quota_change` checks only that no request taken after a QUOTA write finds its port above the new value |
 | Eviction reserve at the ports | an eviction takes the highest free tracker at any load, so the memory IDs cannot show whether it used the eviction reserve, and `AllocationPressureTest` shows only eviction writes finishing while a read of tracker 55 or above is open. The reserves themselves are tested in the tracker unit tests (test plan, section Deadlock rules) |
-| `gate-top` with `zci_sf` | with the filter netlist in place of its RTL, `RandomTest` hangs from the first requests: every master's first request is still open after 20,000 cycles, although the filter initialization ends. The netlist passes `gate-x`. The cause is not yet known among the netlist, the macro branch of the RAM wrapper with the fakeram7 model, and Verilator's simulation of the netlist (`gate-top`) |
-| Gate-level coverage | `gate-x` checks each unit with its inputs from other units taken as known after two reset cycles, which holds only if every unit passes, and the glue gates of `zci_top` are not simulated as a netlist. The filter array copy in the `zci_sf` gate wrapper is read-only, so tests that flip filter bits cannot run with that netlist. Icarus reports that it does not support `ifnone` in the asynchronous-reset flop models, which the netlists do not use |
+| Gate-level coverage | `gate-top` was run for `zci_resp`, `zci_regs` and `zci_sf` only. `gate-x` checks each unit with its inputs from other units taken as known after two reset cycles, which holds only if every unit passes, and the glue gates of `zci_top` are not simulated as a netlist. The filter array copy in the `zci_sf` gate wrapper is read-only, so tests that flip filter bits cannot run with that netlist. No test of `make test` runs the macro branch of the RAM wrappers with the models in `dv/macros`; a cross-check of the filter RTL with that branch against its netlist agreed on 1,474 responses but is not kept in the project. Icarus reports that it does not support `ifnone` in the asynchronous-reset flop models, which the netlists do not use |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
 | CI time | the `.ci/run` of this release ran on a clean clone with an empty HOME while three layouts shared the machine. It took 88 s for `make model`, 293 s for `make prove` and 2,611 s for `make coverage`. In `make mutants` the first eight rows of `zci_trk`, which ran at once beside the layouts, went past the 1,200 s wall-clock limit, so that run failed. Those eight (M02, M05, M06, M07, M12, M15, M16, M27) were run again on the quiet machine with `dv/mutants/run.py --only` and gave seven killed and M07 proved equivalent with eqy, as the table says, and every other row gave its table status. The half-hour aim is not met: lint, elaboration, model and prove take about 15 minutes together and coverage about 27 to 44 |
