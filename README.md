@@ -110,7 +110,7 @@ the packages pinned in `dv/requirements.txt`, and rumur for the protocol models.
 | `make test` | every unit and top-level test under `dv/` with pytest on `TEST_JOBS` workers (default `nproc`), each model built once. The first test of each model starts first, the top level ahead of the units, and each worker queues one test at a time. When `dv/test_durations.txt` is present, the tests of each group start longest first. It is written by `dv/common/test_durations.py` from the JUnit file of a full `make coverage` run |
 | `make coverage` | every test of `make test` once more with Verilator line and branch coverage, then the coverage of each unit and the functional bins of the top-level tests (`dv/common/coverage_report.py`) |
 | `make model` | the rumur models in `dv/murphi/` |
-| `make prove` | the SymbiYosys checks of the tracker in `dv/formal/` (`PROVE_TASKS` picks the tasks, by default `hazard hazard_unbounded retire cover`, with `retire_unbounded` left out), 293 s in the `.ci/run` of this release (its own `prove: finished in` line) |
+| `make prove` | the SymbiYosys checks of the tracker in `dv/formal/` (`PROVE_TASKS` picks the tasks, by default `hazard hazard_unbounded retire cover`, with `retire_unbounded` left out), 542 s in the `.ci/run` of this release, where it ran beside the tests (its own `prove: finished in` line) |
 | `make mutants` | the mutant table in `dv/mutants/`, each mutant against the test its row names, `MUTANT_JOBS` at a time. A run stops at the first failing test, which kills the mutant. The first row of each unit folder runs ahead of the others, which then compile most of their model from its ccache entries |
 | `make synth` | OpenROAD-flow synthesis and timing at the slow corner, outside CI |
 | `make synth-hier` | every unit synthesized alone, then `zci_top` around them, timed together, outside CI |
@@ -139,11 +139,11 @@ each row is the one that measured it.
 | Wait of a low-QoS request under high-QoS saturation (`test_qos`) | at most QOS_AGE + 15 cycles at the arbiter | 64 cycles over the idle latency with QOS_AGE = 64, and shares of 0.143, 0.286 and 0.572 for weights 1, 2 and 4 | `test` |
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
-| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 70 rows, at least three on every unit. The `.ci/run` of this release ran every row at its line in the final RTL, following the lines that moved when the tracker files were split and the two port kinds took one `zci_port_core`: 59 killed, M19 survived as its waiver says, and M20 and M23 were proved equivalent with eqy. The first eight rows of `zci_trk` went past the wall-clock limit while layouts shared the machine and were run again on the quiet machine (`dv/mutants/run.py --only`): seven killed and M07 proved equivalent with eqy. M71, which drops the eviction lookup hold of the tracker, is new in this release and killed by `test_trk_eviction_event_hold` | `mutants` |
+| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 70 rows, at least three on every unit. The `.ci/run` of this release ran every row at its line in the final RTL: 66 killed, M19 survived as its waiver says, and M07, M20 and M23 were proved equivalent with eqy. Rows whose lines moved with this release's changes follow their old text, and M66, whose text was replaced by the two noted sets of a restarted clear walk, now inverts the condition that spoils such a walk | `mutants` |
 | Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way) | proved | proved unbounded by k-induction to depth 8 at 4 trackers and 2 lines, with the chain, lookup, registered-decision and filter-model invariants proved in the same run, but without write-pending answers and cancelled writes. Bounded to depth 14 at 8 trackers and 4 lines with every answer. See the known issues | `prove` |
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded, because the k-induction task `retire_unbounded` (depth 28) passes its base case and fails its induction step, so it is not in the default task list. See the known issues | `prove` |
-| Line and branch coverage of every unit | 90% of each | 13 of 14 units: the others at 98.8% of lines and 97.8% of branches or more, and `zci_sf` at 90.9% of lines and 87.5% of branches, short by the constant ECC functions that Verilator counts but never runs; `zci_top`, `zci_lite_port`, `zci_port_core` and `zci_trk_cam_line` hold no line or branch point. Measured by the `.ci/run` of this release on a clean clone with an empty HOME, in 2,611 s on eight workers while layouts shared the machine: 221 tests, 217 passed and the four expected failures of the known issues failed. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
-| Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 121 top-level runs of the same `.ci/run`, with the request bins following quarantine and PORT_ENABLE. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
+| Line and branch coverage of every unit | 90% of each | 14 of 14 units, every one at 98.6% of lines and 97.8% of branches or more (`zci_sf` 100.0% and 98.7%, with the SECDED bit position functions, which run only at elaboration, left out of the count); `zci_top`, `zci_lite_port`, `zci_port_core`, `zci_trk_cam_line` and the two SECDED modules hold no line or branch point. Measured by the `.ci/run` of this release on a clean clone with an empty HOME, in 1,757 s on eight workers while a layout shared the machine: 224 tests, 223 passed and the one expected failure of the known issues failed. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
+| Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 128 top-level runs of the same `.ci/run`, with the request bins following quarantine and PORT_ENABLE. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
 | Synthesized netlist from X through reset in Icarus, every control output known | every unit | all 11 units pass, every variant; see Gate-level checks | `gate-x` |
 | Top-level test (`RandomTest`) with a unit's netlist in place of its RTL | every unit | `zci_resp`, `zci_regs` and `zci_sf` (both slices) pass, 1,111 model checks each with no error, the other eight units not run; see Gate-level checks | `gate-top` |
 | Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | +167.8 ps, no negative endpoint, on the RTL before the last lost-poison change; see Synthesis and layout | `synth-hier` |
@@ -475,5 +475,5 @@ A test named here is run by `make test` and reported as an expected failure.
 | Gate-level coverage | `gate-top` was run for `zci_resp`, `zci_regs` and `zci_sf` only. `gate-x` checks each unit with its inputs from other units taken as known after two reset cycles, which holds only if every unit passes, and the glue gates of `zci_top` are not simulated as a netlist. The filter array copy in the `zci_sf` gate wrapper is read-only, so tests that flip filter bits cannot run with that netlist. No test of `make test` runs the macro branch of the RAM wrappers with the models in `dv/macros`; a cross-check of the filter RTL with that branch against its netlist agreed on 1,474 responses but is not kept in the project. Icarus reports that it does not support `ifnone` in the asynchronous-reset flop models, which the netlists do not use |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
-| CI time | the `.ci/run` of this release ran on a clean clone with an empty HOME while three layouts shared the machine. It took 88 s for `make model`, 293 s for `make prove` and 2,611 s for `make coverage`. In `make mutants` the first eight rows of `zci_trk`, which ran at once beside the layouts, went past the 1,200 s wall-clock limit, so that run failed. Those eight (M02, M05, M06, M07, M12, M15, M16, M27) were run again on the quiet machine with `dv/mutants/run.py --only` and gave seven killed and M07 proved equivalent with eqy, as the table says, and every other row gave its table status. The half-hour aim is not met: lint, elaboration, model and prove take about 15 minutes together and coverage about 27 to 44 |
+| CI time | the `.ci/run` of this release took 44 minutes on a clean clone with an empty HOME, on eight cores that a layout (four threads) and other builds shared: 131 s for `make model`, 1,757 s for `make coverage` with `make lint` (303 s), `make elab` (142 s) and `make prove` (542 s) running beside it, and 747 s for `make mutants`. It was not measured on a quiet machine. The half-hour aim of the requirements is not met, because `make coverage` alone takes about 29 minutes, most of it in the top-level tests and the build of the top-level model |
 | File size | `zci_top.sv` (905 lines), `zci_trk.sv` (720) and `zci_sf.sv` (655), counted with declarations, comments and assertions, are past the 600-line split guideline, and `zci_regs.sv` (601) is at it. `zci_top.sv` holds no logic, only the unit instances and their wiring. In `zci_trk.sv` the port list and the instances of the tracker's eleven parts take 464 lines, and the rest are the signals between them, the per-tracker request masks and the tracker-wide assertions. The parts are 595 lines (`zci_trk_decide.sv`) or fewer |
