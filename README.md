@@ -349,7 +349,7 @@ that pass-through (+201.4 ps), and its register paths have +415.4 ps.
 | `zci_resp` | 9,369 | none | 5,209 | +201.4 ps | +16.7 ps | 0 |
 | `zci_arb` | 27,682 | none | 10,965 | +16.9 ps | +16.0 ps (+5.1 ps) | 0 |
 | `zci_bar_dvm` | 7,187 | none | 2,299 | +303.5 ps | +16.7 ps | 0 |
-| `zci_snp` | 31,848 instances with taps, after global route | none | 8,489 | -59.6 ps after global route | +20.2 ps after global route | not finished: 10,274 violations after the first detailed routing pass, stopped in the second |
+| `zci_snp` | 29,180 | none | 8,251 | -74.0 ps (-36.5 ps) | +14.8 ps | 0 |
 | `zci_regs` | 36,607 instances with taps, after global route | none | 9,971 | -35.8 ps after global route | +17.1 ps after global route | not finished: 11,941 violations at 60% of the first detailed routing pass, stopped there |
 | `zci_lbuf` | 51,166 instances with taps, after global route | 4 fakeregfile_128x64 | 17,252 | -12.7 ps after global route | +18.9 ps after global route | not finished: 25,312 violations after the first detailed routing pass, stopped in the second |
 
@@ -369,18 +369,18 @@ timing is that of synthesis: alone with the generated budgets they have
 +37.8 to +40.3 ps over the four ACE ports, +16.7 ps and +43.0 ps (`budgets`),
 and the whole design is timed from the joined netlist (`synth-hier`).
 
-The layouts of `zci_snp`, `zci_regs` and `zci_lbuf` were stopped in detailed
-routing so that the release's checks could finish on the machine, and their
-figures are those of global route, with parasitics estimated from the global
-route. All three miss setup on one chain. It runs from the QUAR register of
-`zci_regs` through the snoop unit and the line buffer's write grant back into
-the snoop unit, and has 18.7 ps of slack before placement, so the budgets give
-each of the three a few picoseconds that the wires of a layout take. The worst
-paths are the QUAR register to its output in `zci_regs`, the write grant
-(`i_lbw_ready`) into the response register in `zci_snp`, and the snoop write
-data (`i_snp_wr`) into the byte strobes in `zci_lbuf`. The `zci_lbuf` run
-counted the clock uncertainty at both ends of a path between units, which
-changes none of these input paths.
+`zci_snp` was laid out again on the RTL of this release (`make pnr
+SYN_DESIGN=zci_snp`, 72 minutes of flow time on four threads) under the
+budgets of the previous release, and timed again under this release's with
+`make pnr-retime`. The figure of its run is in parentheses. It misses setup on
+the CD payload output to the line buffer (see the known issues). The layouts of
+`zci_regs` and `zci_lbuf` are those of the previous release, stopped in
+detailed routing, with figures from global route. They missed setup on the
+chain from the QUAR register of `zci_regs` through the snoop unit and the line
+buffer's write grant back into the snoop unit, which this release cut with a
+register on the quarantine in the snoop unit's write pick and a line buffer
+snoop ready that no longer depends on the snoop write's valid. Neither was laid
+out again.
 
 ### Gate-level checks
 
@@ -452,7 +452,7 @@ A test named here is run by `make test` and reported as an expected failure.
 |---|---|
 | Unit timing alone | with the budgets of this release, the ACE-Lite port 6 netlist of the `make synth-hier` run has -5.8 ps alone and the slice 0 filter netlist -217.7 ps, although the whole design has no negative path and the other variants of the same RTL have +28.2 ps or more and +59.4 ps. The filter synthesized again alone from the final RTL has +35.2 ps, so the filter figure follows the netlist, not the RTL. The line buffer notices of the ports now end in registers, and no notice path is among the worst 20,000 endpoints of the whole design (`budgets`, `synth SYN_DESIGN=zci_sf`, `synth-hier`) |
 | Port budget model | `make budgets` takes the worst bit of each bus and joins two buses when any of their bits are wired together, so a bus can carry a chain that none of its bits has, and such a budget is tighter than needed. The delay of the five gates of `zci_top` itself is not counted, and none of them is on a budgeted net in this release. The tracker and ACE-Lite port netlists given in `BUDGET_OVERRIDES` were synthesized at their default parameters and stand in for every slice and port. A chain with little slack leaves little to each of its units, so the QUAR output of `zci_regs` must arrive within 108.9 ps of the clock (+0.9 ps alone before placement), which placement may not keep (`budgets`) |
-| Layout | `zci_snp`, `zci_regs` and `zci_lbuf` miss setup after global route in their first layout (-59.6, -35.8 and -12.7 ps at WC), all on the chain from the QUAR register of `zci_regs` through the snoop unit and the line buffer write grant back into the snoop unit, which has 18.7 ps of slack before placement. A register on the write grant or on QUAR where it is used would give that chain a cycle, and is not in the RTL. Their detailed routing was stopped, so their DRC count is not known. The `zci_sf` layout meets timing only under the SDC of this release: under that of its run, which counted the clock uncertainty at both ends of a path between units, one output missed hold at BC by -8.2 ps. The ACE ports, ACE-Lite ports and tracker slices are too large to lay out on these machines (`pnr`, `pnr-retime`) |
+| Layout | `zci_snp` was laid out a second time, on the RTL with the QUAR chain cut, and routed with no DRC or antenna violation and +14.8 ps of hold at BC, but it misses setup at WC: -36.5 ps under the budgets of its run and -74.0 ps retimed under the budgets of this release, from the CD queue count (`u_chan.fifo_cnt_r`) through the one-hot payload pick to the line buffer write data (`o_lbw`). The generated budget gives that output only about 840 ps, a split in proportion to the synthesized delays that the wires of the layout overrun, and a register on `o_lbw` would add a cycle to the dirty-hit path, which is at its 22 + d limit. `zci_regs` and `zci_lbuf` were not laid out again, so their figures are those of the previous release's global route (-35.8 and -12.7 ps at WC on the chain that this release cut). The `zci_sf` layout meets timing only under the SDC of the previous release: under that of its run, which counted the clock uncertainty at both ends of a path between units, one output missed hold at BC by -8.2 ps, and its RTL changed in this release (the clear walk) and was not laid out again. The ACE ports, ACE-Lite ports and tracker slices are too large to lay out on these machines, and no reduced-size or sub-unit layout of them was made (`pnr`, `pnr-retime`) |
 | Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded. The `retire_unbounded` task (k-induction to depth 28 with the hazard invariants and invariants on owed answers, open waits and ages) fails its induction step from start states that no run from reset reaches, and it takes 25 to 70 minutes a run. Invariants on the first cycles after reset (a request up to 4 cycles old is in the lookup stage that its age gives, and nothing but the first lookups has started before the first filter answer) were tried in a copy of the harness. They removed the earlier failing starts, young trackers with fault events waiting and a lookup decided before its answer could come, and the step then failed from a start at cycle 2 in which a ReadShared sits behind a live ReadOnce of the same line at age 27. At 3 trackers with both reserves at 1 only one normal request can be live, but no invariant ties the harness's allocation flags (`can_normal_r`, `can_mu_r`) to the tracker counts. That invariant and those that bound the time left to a tracker by its age in each later step of its flow, replays and evictions included, are not written, and the first-cycle invariants are not in the harness because they slow the default `retire` task. An eviction tracker that fails by a snoop timeout, looks its line up again and hands over may take more than 26 cycles, which the bounded task does not reach because the earliest eviction is allocated in cycle 6 (found by reasoning, not run). The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
 | Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks (`v2_locks_r` in `zci_trk_decide`) was run again, outside the repository, on the RTL with the registered lookup decision. It passed the `hazard` task to 17 cycles and the `retire` task to 32 cycles, and `hazard_unbounded` proved it safe at 4 trackers without write-pending answers. The lock term is therefore not needed by any proof at these sizes, because a lock that only the victim check can see was taken in the decision cycle by a victim take of the same way, which has put a tracker on the victim line, and the line compare replays the lookup first. No proof task or harness assertion pins the lock term. The formal tasks do not read the concurrent assertions of the RTL, so the lock rule rests on `a_victim_way_unlocked` and `a_victim_not_locked` in simulation |
 | Same-cycle victim way | a lookup decision counts the way that the victim check weighs in the same cycle as locked, because a quarantine that starts after the victim's answer can show that way free to a later lookup of its set. `tb_trk_hold.same_cycle_victim_way` quarantines the only holder of the victim way in the cycle of the victim's answer and allocates a second miss of the set 0 to 7 cycles after the first. With a gap of one cycle the second miss is answered with that way free in the cycle of the victim take, replays and takes the next way (`test`). The tracker has no quarantine input, so the quarantine is applied by the testbench's filter model, which masks the port out of its entries and answers again the lookups in flight. No copy of the tracker without the rule was run against this test, so it is not shown that the test fails without it, and no top-level test starts a quarantine in that window. The `hazard` proof checks the rule to depth 14, and `a_one_lock_per_way` checks it in simulation |
