@@ -45,6 +45,9 @@ Software sees the registers through `sw/zci_regs.h`.
   tracker.
 - Filter SECDED with correction and scrub, degraded sets rebuilt by broadcast
   snoops, ECC counters and interrupt, and DEGRADED_CLEAR.
+- In a degraded set whose lost way held poison, every read of a line without
+  an entry is answered SLVERR, and every full-line write, snooping or not,
+  clears the line after a broadcast that removes any cached copy.
 - Port checkers that answer illegal encodings, types not allowed on the port and
   malformed bursts locally with DECERR or SLVERR and the right beat count.
 - Input registers for AR and AW on every port, ACE and ACE-Lite, so no port
