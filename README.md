@@ -479,4 +479,4 @@ A test named here is run by `make test` and reported as an expected failure.
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
 | CI time | the `.ci/run` of this release took 44 minutes on a clean clone with an empty HOME, on eight cores that a layout (four threads) and other builds shared: 131 s for `make model`, 1,757 s for `make coverage` with `make lint` (303 s), `make elab` (142 s) and `make prove` (542 s) running beside it, and 747 s for `make mutants`. It was not measured on a quiet machine. The half-hour aim of the requirements is not met, because `make coverage` alone takes about 29 minutes, most of it in the top-level tests and the build of the top-level model |
-| File size | `zci_top.sv` (905 lines), `zci_trk.sv` (720) and `zci_sf.sv` (655), counted with declarations, comments and assertions, are past the 600-line split guideline, and `zci_regs.sv` (601) is at it. `zci_top.sv` holds no logic, only the unit instances and their wiring. In `zci_trk.sv` the port list and the instances of the tracker's eleven parts take 464 lines, and the rest are the signals between them, the per-tracker request masks and the tracker-wide assertions. The parts are 595 lines (`zci_trk_decide.sv`) or fewer |
+| File size | `zci_top.sv` (908 lines), `zci_trk.sv` (731), `zci_sf.sv` (655) and `zci_trk_decide.sv` (614), counted with declarations, comments and assertions, are past the 600-line split guideline, and `zci_regs.sv` (601) and `zci_port_rd_engine.sv` (600) are at it. `zci_top.sv` holds no logic, only the unit instances and their wiring. In `zci_trk.sv` the port list and the instances of the tracker's eleven parts take 464 lines, and the rest are the signals between them, the per-tracker request masks and the tracker-wide assertions. The other parts are 572 lines or fewer |
