@@ -148,7 +148,7 @@ each row is the one that measured it.
 | Line and branch coverage of every unit | 90% of each | 14 of 14 units, every one at 98.6% of lines and 97.8% of branches or more (`zci_sf` 100.0% and 98.7%, with the SECDED bit position functions, which run only at elaboration, left out of the count); `zci_top`, `zci_lite_port`, `zci_port_core`, `zci_trk_cam_line` and the two SECDED modules hold no line or branch point. Measured by the `.ci/run` of this release on a clean clone with an empty HOME, in 1,757 s on eight workers while a layout shared the machine: 224 tests, 223 passed and the one expected failure of the known issues failed. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
 | Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 128 top-level runs of the same `.ci/run`, with the request bins following quarantine and PORT_ENABLE. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
 | Synthesized netlist from X through reset in Icarus, every control output known | every unit | all 11 units pass, every variant; see Gate-level checks | `gate-x` |
-| Top-level test (`RandomTest`) with a unit's netlist in place of its RTL | every unit | `zci_resp`, `zci_regs`, `zci_sf` (both slices), `zci_arb`, `zci_bar_dvm` and `zci_mem_if` pass, 1,111 model checks each with no error; the ports, the tracker, `zci_snp` and `zci_lbuf` not run; see Gate-level checks | `gate-top` |
+| Top-level test (`RandomTest`) with a unit's netlist in place of its RTL | every unit | `zci_resp`, `zci_regs`, `zci_sf` (both slices), `zci_arb`, `zci_bar_dvm`, `zci_mem_if` and `zci_snp` pass, 1,111 model checks each with no error; the ports, the tracker and `zci_lbuf` not run; see Gate-level checks | `gate-top` |
 | Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | +167.8 ps, no negative endpoint, on the RTL before the last lost-poison change; see Synthesis and layout | `synth-hier` |
 | W channel busy, one ACE port streaming WriteBacks of distinct lines to both slices, L = 100, 2,000 cycles (`test_write_back_stream`) | 90% | 100.0% (2,000 of 2,000 cycles), memory contents checked | `test` |
 
@@ -417,8 +417,8 @@ flops are simulated by `make gate-x` in Icarus.
 
 `make gate-x` was run on the netlists of that `make synth-hier` run, every unit
 and every variant, on eight cores shared with a layout and CI. `make gate-top`
-was run on the netlists of the same run for `zci_arb`, `zci_bar_dvm` and
-`zci_mem_if`, and on netlists of the same RTL synthesized one variant at a
+was run on the netlists of the same run for `zci_arb`, `zci_bar_dvm`,
+`zci_mem_if` and `zci_snp`, and on netlists of the same RTL synthesized one variant at a
 time for `zci_resp`, `zci_regs` and `zci_sf`. Every passing run ended
 `RandomTest` at cycle 8,239 with 1,111 model checks and no error.
 
@@ -430,7 +430,8 @@ time for `zci_resp`, `zci_regs` and `zci_sf`. Every passing run ended
 | `zci_arb` | pass, 4 s | pass, 661 s |
 | `zci_bar_dvm` | pass, 1 s | pass, 485 s |
 | `zci_mem_if` | pass, 2 s | pass, 598 s |
-| `zci_snp`, `zci_lbuf` | pass, 6 and 13 s | not run |
+| `zci_snp` | pass, 6 s | pass, 771 s |
+| `zci_lbuf` | pass, 13 s | not run |
 | `zci_lite_port` (4 variants) | pass, 118 s | not run |
 | `zci_ace_port` (4 variants) | pass, 177 s | not run |
 | `zci_trk` (2 variants) | pass, 226 s | not run |
@@ -480,7 +481,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Degraded clear | a set that a lookup found broken since the last clear walk read it stays degraded through the next clear walk, because the fabric cannot tell whether the word broke before or after the flush. The first DEGRADED_CLEAR after a filter error therefore normally leaves STATUS.DEGRADED at 1, and you must flush and clear again. Each slice keeps one such set for the running walk and one for the next, a walk restarted by a second DEGRADED_CLEAR keeps both, and a further one stops the walk clearing flags |
 | DR-19 at the ports | the one-cycle overshoot of a lowered QUOTA cannot be seen at the ports, so `test_quota_change` checks only that no request taken after a QUOTA write finds its port above the new value |
 | Eviction reserve at the ports | an eviction takes the highest free tracker at any load, so the memory IDs cannot show whether it used the eviction reserve, and `AllocationPressureTest` shows only eviction writes finishing while a read of tracker 55 or above is open. The reserves themselves are tested in the tracker unit tests (test plan, section Deadlock rules) |
-| Gate-level coverage | `gate-top` was not run for the ports, the tracker, `zci_snp` and `zci_lbuf`. `gate-x` checks each unit with its inputs from other units taken as known after two reset cycles, which holds only if every unit passes, and the glue gates of `zci_top` are not simulated as a netlist. The filter array copy in the `zci_sf` gate wrapper is read-only, so tests that flip filter bits cannot run with that netlist. No test of `make test` runs the macro branch of the RAM wrappers with the models in `dv/macros`; a cross-check of the filter RTL with that branch against its netlist agreed on 1,474 responses but is not kept in the project. Icarus reports that it does not support `ifnone` in the asynchronous-reset flop models, which the netlists do not use |
+| Gate-level coverage | `gate-top` was not run for the ports, the tracker and `zci_lbuf`. `gate-x` checks each unit with its inputs from other units taken as known after two reset cycles, which holds only if every unit passes, and the glue gates of `zci_top` are not simulated as a netlist. The filter array copy in the `zci_sf` gate wrapper is read-only, so tests that flip filter bits cannot run with that netlist. No test of `make test` runs the macro branch of the RAM wrappers with the models in `dv/macros`; a cross-check of the filter RTL with that branch against its netlist agreed on 1,474 responses but is not kept in the project. Icarus reports that it does not support `ifnone` in the asynchronous-reset flop models, which the netlists do not use |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
 | CI time | the `.ci/run` of this release took 44 minutes on a clean clone with an empty HOME, on eight cores that a layout (four threads) and other builds shared: 131 s for `make model`, 1,757 s for `make coverage` with `make lint` (303 s), `make elab` (142 s) and `make prove` (542 s) running beside it, and 747 s for `make mutants`. It was not measured on a quiet machine. The half-hour aim of the requirements is not met, because `make coverage` alone takes about 29 minutes, most of it in the top-level tests and the build of the top-level model |
