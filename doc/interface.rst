@@ -18,9 +18,11 @@ Parameters and sizes
 ===================================== ============================================
 Item                                  Value
 ===================================== ============================================
-ACE ports, ports 0 to 3               ID 6 bits, 16 reads and 16 writes open,
-                                      3 more reads for DVM Complete
-ACE-Lite ports, ports 4 to 7          ID 8 bits, 32 reads and 16 writes open
+ACE ports, ports 0 to 3               ID 6 bits, 16 read slots, one for each
+                                      line piece of a read, 3 more read slots
+                                      for DVM Complete, and 16 writes open
+ACE-Lite ports, ports 4 to 7          ID 8 bits, 32 read slots, one for each
+                                      line piece of a read, and 16 writes open
 Memory ports, one per slice           ID 6 bits (the tracker index), 64 reads and
                                       64 writes open at most
 Home slice of a line                  address bit 6
@@ -111,7 +113,8 @@ o_ace_acvalid       out   1      AC valid
 i_ace_acready       in    1      AC ready
 o_ace_acaddr        out   40     ACADDR, line aligned
 o_ace_acsnoop       out   4      ACSNOOP
-o_ace_acprot        out   3      ACPROT, driven 0
+o_ace_acprot        out   3      ACPROT, AxPROT of the request that caused
+                                 the snoop (010 for a back-invalidation)
 i_ace_crvalid       in    1      CR valid
 o_ace_crready       out   1      CR ready
 i_ace_crresp        in    5      CRRESP, [4] WasUnique, [3] IsShared, [2] PassDirty,
@@ -161,15 +164,21 @@ Signal         Dir   Width  Description
 i_apb_psel     in    1      PSEL
 i_apb_penable  in    1      PENABLE
 i_apb_pwrite   in    1      PWRITE
-i_apb_paddr    in    12     PADDR, byte address, bits [1:0] ignored
+i_apb_paddr    in    12     PADDR, byte address. An address with bits [1:0]
+                            not 00 is answered PSLVERR, and a write there
+                            has no effect
 i_apb_pwdata   in    32     PWDATA
-i_apb_pstrb    in    4      PSTRB, ignored, every write is a full word
+i_apb_pstrb    in    4      PSTRB. A write to an RW, W1C or W1S register
+                            changes only the bytes whose strobe is set.
+                            DEGRADED_CLEAR acts only with PSTRB[0] set, and
+                            a write to SYN_POP, PORT_FAULTS or an ECC
+                            counter acts whatever PSTRB holds
 i_apb_pprot    in    3      PPROT, ignored
 o_apb_prdata   out   32     PRDATA
 o_apb_pready   out   1      PREADY, low in the first cycle of every access
                             phase and high in the second
-o_apb_pslverr  out   1      PSLVERR, for an unmapped address or a write to a
-                            read-only register
+o_apb_pslverr  out   1      PSLVERR, for an unmapped or unaligned address or
+                            a write to a read-only register
 ============== ===== ====== ====================================================
 
 Transactions
@@ -182,7 +191,8 @@ A port decodes AxSNOOP, AxDOMAIN and AxBAR by the ACE encodings. The AxBAR
 column of the tables gives AxBAR[0]. On a barrier, AxBAR[1] selects a
 synchronization barrier (11) instead of a memory barrier (01). On any other
 request AxBAR = 10 is the ACE encoding of a normal access that ignores barriers,
-and the port decodes it exactly as AxBAR = 00.
+and the port decodes it exactly as AxBAR = 00. A request with AxBAR[0] = 1 is a
+barrier half whatever its other fields.
 
 ============================ ====== ======== ============ =================
 Type                         AxBAR  ARSNOOP  AxDOMAIN     Allowed on
@@ -312,7 +322,8 @@ encoding of a dataless type (CleanUnique, MakeUnique, CleanShared,
 CleanInvalid, MakeInvalid, DVM, read barrier) gets one R beat, and any other
 read gets ARLEN + 1 beats, an illegal encoding included. A locally answered
 write takes its AWLEN + 1 W beats, drops them and returns one B. A write with
-AWBAR[0] set, or a legal Evict, takes no W beats. The port counts W beats from
+AWBAR[0] set, or an Evict with a legal encoding, on either kind of port, takes
+no W beats. The port counts W beats from
 AWLEN and does not check WLAST. A write taken while the port is quarantined
 gets its B without waiting for its W beats, because a quarantined master may
 never send them. The port takes and drops every W beat while it is
@@ -623,17 +634,22 @@ each other except by barriers. RACK and WACK
 must be sent once per R transaction and once per B, in the order of the last R
 beat and B handshakes.
 
-The B of a write taken before a quarantine is dropped, and after a B acceptance
-timeout every B to the port is dropped until the port is released. An R beat or
+The B of a write taken before a quarantine is dropped. After an R or B
+acceptance timeout, every response to the port is dropped until you quarantine
+and release the port. An R beat or
 a B that the port is already offering when this starts stays valid, with the
 same payload, until the master takes it, as AXI requires, and nothing of the
 dropped responses follows it. No tracker, line buffer entry or read slot waits
 for that handshake. A RACK or
-WACK that does not arrive within ACK_TIMEOUT is taken as sent. In each of these
-cases the port still retires the transaction's trackers.
+WACK that does not arrive within ACK_TIMEOUT is taken as sent. A RACK or WACK
+exactly ACK_TIMEOUT cycles after the start of its wait is on time. An R beat or
+B must be taken within RESP_TIMEOUT - 1 cycles of becoming valid. In each of
+these cases the port still retires the transaction's trackers.
 
 The port counts the acknowledges still owed by transactions it retired at
-ACK_TIMEOUT, one count for RACK and one for WACK, each up to 63. Because the
+ACK_TIMEOUT, one count for RACK and one for WACK, each up to 63. An
+acknowledge owed beyond 63 is not counted, and is ignored when it arrives.
+Because the
 master acknowledges in handshake order, the next RACK or WACK it sends belongs
 to one of those transactions. The port absorbs it, takes one from the count and
 logs LATE_ACK, and the oldest transaction still waiting keeps waiting for its
@@ -654,7 +670,8 @@ Acceptance
 ~~~~~~~~~~
 
 A port can take one AR and one AW per cycle. Every port has a write buffer of
-16 lines of four beats.
+16 lines of four beats. A read of several lines takes one read slot for each
+line piece.
 
 Every port, ACE and ACE-Lite, takes each AR and AW into an input register of
 two entries, and ARREADY and AWREADY are high while that register has an entry
@@ -1154,6 +1171,9 @@ dirty data, holds the slice in bit 6 and the tracker index in bits [5:0] of the
 ID field, and has the victim line as its address. Every ``MEM_WRITE_ERROR`` is
 logged on channel AW, except that of a cancelled write, which is logged on W.
 
+MEM_READ_ERROR is logged once for each memory R beat with an error, also for a
+beat that the request does not return.
+
 A write whose memory write fails is answered SLVERR. A WriteNoSnoop, or one
 line piece of a WriteNoSnoop burst, never poisons its line when it fails,
 because no cached data is lost. Later reads return what the failed write left
@@ -1292,12 +1312,16 @@ Offset Name              Access Reset        Fields
 0x008  PORT_ENABLE       RW     0xFF         [7:0] one bit per port, 0 answers new requests
                                              with SLVERR (PORT_DISABLED), snoops continue,
                                              barrier halves and DVM Complete are carried
-0x00C  QUOTA             RW     32           [6:0] trackers a port may hold in one slice
+0x00C  QUOTA             RW     32           [6:0] trackers a port may hold in one slice,
+                                             0 holds every request that QUOTA applies to
 0x010  SNOOP_TIMEOUT     RW     4096         [15:0] cycles from the AC handshake to the CR
                                              and the last CD beat, 0 disables
-0x014  ACK_TIMEOUT       RW     4096         [15:0] cycles from the last R beat or the B to
-                                             RACK or WACK, and cycles a barrier half waits
-                                             for its partner, 0 disables
+0x014  ACK_TIMEOUT       RW     4096         [15:0] cycles that the oldest transaction waits
+                                             for RACK or WACK, from its last R beat or B
+                                             or from the last acknowledge or retirement
+                                             on its channel, whichever is later, and
+                                             cycles a barrier half waits for its partner,
+                                             0 disables
 0x018  RESP_TIMEOUT      RW     4096         [15:0] cycles an R or B may wait for ready,
                                              0 disables
 0x01C  DVM_TIMEOUT       RW     4096         [15:0] cycles from a Sync's last CR to each
@@ -1355,7 +1379,8 @@ memory behind the ports together with the fabric, and the masters' caches must
 start empty.
 
 After reset the filter init engine clears all 2,048 sets of both slices, which
-takes about 2,060 cycles. Every ready output stays low until it has finished.
+takes about 2,060 cycles. Every ready output of the ACE and ACE-Lite ports
+stays low until it has finished.
 The first transfer can be accepted in the cycle after STATUS.INIT_DONE becomes 1.
 The APB interface works from the first cycle after reset, so you can poll
 STATUS or program the registers during init.
@@ -1387,7 +1412,7 @@ The figures below are measured in simulation by the named top-level tests.
 ================== ============== ======================== ==============================
 Figure             Target         Measured                 Test
 ================== ============== ======================== ==============================
-Miss latency       18 + L         14 + L                   ``test_latency``
-Dirty-hit latency  22 + d         21 + d                   ``test_latency``
+Miss latency       18 + L         15 + L                   ``test_latency``
+Dirty-hit latency  22 + d         22 + d                   ``test_latency``
 Channel busy       90% each port  99.2% and 94.8%          ``test_throughput``
 ================== ============== ======================== ==============================

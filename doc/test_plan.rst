@@ -1316,8 +1316,8 @@ the README. ``make mutants`` then ran the 69 rows of the table in 1,063 s: 65 ki
 Every test below passes in that run. The figures were read from their own
 runs after the notice change, since ``make coverage`` does not print them.
 ``LatencyTest`` runs with a memory latency L of 20 cycles and a snooped delay
-d of 10 cycles: on every ACE port and both slices the miss takes 34 cycles
-(14 + L, limit 38) and the dirty hit 31 cycles (21 + d, limit 32).
+d of 10 cycles: on every ACE port and both slices the miss takes 35 cycles
+(15 + L, limit 38) and the dirty hit 32 cycles (22 + d, limit 32).
 ``ThroughputTest`` keeps the two memory R channels busy 99.2% and 94.8% of
 20,000 cycles, measured again after the ACE-Lite input registers were added,
 as were the figures of ``ContainmentLiteTest`` and ``QosTest`` below, which
