@@ -150,7 +150,7 @@ each row is the one that measured it.
 | Synthesized netlist from X through reset in Icarus, every control output known | every unit | all 11 units pass, every variant; see Gate-level checks | `gate-x` |
 | Top-level test (`RandomTest`) with a unit's netlist in place of its RTL | every unit | `zci_resp`, `zci_regs`, `zci_sf` (both slices), `zci_arb`, `zci_bar_dvm`, `zci_mem_if` and `zci_snp` pass, 1,111 model checks each with no error; the ports, the tracker and `zci_lbuf` not run; see Gate-level checks | `gate-top` |
 | Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | +167.8 ps, no negative endpoint, on the RTL before the last lost-poison change; see Synthesis and layout | `synth-hier` |
-| W channel busy, one ACE port streaming WriteBacks of distinct lines to both slices, L = 100, 2,000 cycles (`test_write_back_stream`) | 90% | 100.0% (2,000 of 2,000 cycles), memory contents checked | `test` |
+| W channel busy, one ACE port streaming WriteBacks of distinct lines to both slices, L = 100 and the memory B with no added delay after the last W beat, 2,000 cycles (`test_write_back_stream`) | 90% | 100.0% (2,000 of 2,000 cycles), memory contents checked | `test` |
 
 L is the memory latency measured at the memory port (AR handshake to the first R
 beat) and d is the snooped master's delay (AC handshake to the later of its CR
