@@ -425,10 +425,9 @@ Flows and interface rules
        answer. The ACE master model sends no answer for a snoop it took
        before its own reset, as the rules for ACE masters say, but the third
        case sends one after the release all the same
-     - ``LateSnoopTest``
-     - the third case fails and the test is listed in the README known
-       issues; the first two cases have not run on their own since the lapse
-       count was fixed
+     - ``LateSnoopTest`` (first two cases), ``LateSnoopResetTest`` (third)
+     - the first two cases are covered; ``LateSnoopResetTest`` fails and is
+       listed in the README known issues
    * - F-37
      - A memory error on the first beat of a line, on a miss and behind a
        clean holder that answers CRRESP Error with data, returns SLVERR on

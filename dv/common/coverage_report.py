@@ -130,8 +130,18 @@ def passed_tests(results):
     return {name for name, passed in verdicts.items() if passed}
 
 
+def run_passed(folder):
+    """Tell whether the cocotb run in a run folder passed, from its own results file."""
+    results = folder / "results.xml"
+    if not results.exists():
+        return False
+    cases = list(ElementTree.parse(results).getroot().iter("testcase"))
+    return bool(cases) and not any(case.find(tag) is not None
+                                   for case in cases for tag in ("failure", "error", "skipped"))
+
+
 def functional(build):
-    """Merge the functional bins of the top-level runs and print the bins never hit."""
+    """Merge the functional bins of the passing top-level runs and return the number of bins never hit."""
     files = sorted(build.glob(f"*/runs/*/{FILE_NAME}"))
     results = [build / "test-results.xml"]
     if not files:
@@ -143,8 +153,14 @@ def functional(build):
     partial = build / "test-results-partial.xml"
     if partial.exists():
         results.append(partial)
+
+    # Take the bins of passing runs only, so that a failing or expected-failure test hits none
     requests, crresp, syndromes = set(), set(), set()
+    passing = [path for path in files if run_passed(path.parent)]
     for path in files:
+        if path not in passing:
+            print(f"coverage: bins of {path.parent.name} left out, its run did not pass")
+    for path in passing:
         data = json.loads(path.read_text())
         requests.update(tuple(item) for item in data["requests"])
         crresp.update(data["crresp"])
@@ -157,9 +173,11 @@ def functional(build):
         ("syndrome code", sorted(codes), syndromes, lambda c: codes[c]),
         ("corner case", sorted(CORNER_TESTS), passed, lambda t: f"{t} ({CORNER_TESTS[t]})"),
     ]
-    print(f"coverage: functional bins from {len(files)} top-level runs")
+    print(f"coverage: functional bins from {len(passing)} passing top-level runs of {len(files)}")
+    never = 0
     for title, bins, hit, name in groups:
         missing = [b for b in bins if b not in hit]
+        never += len(missing)
         print(f"{title}: {len(bins) - len(missing)} of {len(bins)} bins hit")
         for item in missing:
             print(f"  never hit: {name(item)}")
@@ -172,6 +190,7 @@ def functional(build):
         print(f"  hit although taken as impossible: {' / '.join(item)}")
     for code in sorted(syndromes - set(codes)):
         print(f"  syndrome code {code} read from the log is not in the specification")
+    return never
 
 
 def main():
@@ -229,9 +248,15 @@ def main():
     empty = [name for name in design_files() if name not in covered]
     if empty:
         print(f"coverage: no line or branch points in {' '.join(empty)}")
-    if not args.no_functional:
-        functional(args.build)
+    never = 0 if args.no_functional else functional(args.build)
+
+    # Fail on a unit below target or a bin never hit
+    if below or never:
+        print(f"coverage: failed, {len(below)} units below {TARGET:.0f}% and {never} functional bins never hit")
+        return 1
+    print("coverage: every unit at target" + ("" if args.no_functional else " and every functional bin hit"))
+    return 0
 
 
 if __name__ == "__main__":
-    main()
+    sys.exit(main())

@@ -279,10 +279,12 @@ class HeldResponseTest(ProtoFaultTest):
 # Late CR and CD
 @pyuvm.test()
 class LateSnoopTest(ProtoFaultTest):
-    """A CR or CD line sent after the snoop timeout, and a CR owed across a master reset and sent after the
-    release, are absorbed and logged as LATE_SNOOP, and the next snoop to the port is answered by its own CR."""
+    """A CR and CD line, or a CD line alone, sent after the snoop timeout are absorbed and logged as
+    LATE_SNOOP, and the next snoop to the port is answered by its own CR."""
 
     timeout_us = 8000
+    CASES = ("cr", "cd")
+    ALL_CASES = ("cr", "cd", "reset")
 
     async def late_case(self, kind, index, faults, lines):
         env = self.env
@@ -373,8 +375,8 @@ class LateSnoopTest(ProtoFaultTest):
         self.ref.faulty = {port}
         faults = []
         lines = []
-        for index, kind in enumerate(("cr", "cd", "reset")):
-            await self.late_case(kind, index, faults, lines)
+        for kind in self.CASES:
+            await self.late_case(kind, self.ALL_CASES.index(kind), faults, lines)
         await self.finish(lines)
 
         # Check every expected syndrome once, and nothing else
@@ -387,6 +389,15 @@ class LateSnoopTest(ProtoFaultTest):
         for entry in rest:
             self.expect(False, f"unexpected syndrome: {describe(entry)}")
         self.log(f"{len(faults) - len(misses)} of {len(faults)} expected syndromes logged, {len(rest)} others")
+
+
+# CR owed across a master reset
+@pyuvm.test()
+class LateSnoopResetTest(LateSnoopTest):
+    """A CR owed across a master reset and sent after the release is absorbed and logged as LATE_SNOOP, and
+    the next snoop to the port is answered by its own CR."""
+
+    CASES = ("reset",)
 
 
 # Read completion state

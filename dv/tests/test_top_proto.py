@@ -21,6 +21,10 @@ def test_late_snoop():
     run("LateSnoopTest")
 
 
+def test_late_snoop_reset():
+    run("LateSnoopResetTest")
+
+
 def test_read_error_completion():
     run("ReadErrorCompletionTest")
 

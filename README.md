@@ -470,7 +470,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | DVM cost | each DVM message takes one extra cycle in the barrier and DVM unit, which registers its decode before taking it, and the fabric forwards one DVM message at a time |
 | Held response before local answers | the local answers a quarantined port gives wait behind an R beat or B it holds, so a master that takes neither before or after its reset keeps the port from draining and the release waits, as it already does for the local answers alone. `test_held_response_containment` shows this for an R beat of ACE port 2 and a B of ACE-Lite port 5, with the local answer of the other channel and the traffic of the other seven ports not delayed. With no local answer owed, the release does not wait for a held beat: a probe of ACE-Lite port 5 saw the release take effect while its B was still offered, so the first B of the released port is the held one, which the reset master must recognize and drop |
 | Owed acknowledge never sent | with the acknowledge timeouts only logged, a master that never sends an owed RACK or WACK has each later acknowledge absorbed in its place, so every later transaction on that channel waits out its timeout until quarantine or reset, as the specification describes. A held R beat or B that the master takes after the release owes its acknowledge in the same way |
-| `test_late_snoop` | its third case has the reset master send the CR of a snoop it took before its reset after RELEASE is written, which the rules for ACE masters exclude; when that CR comes after the owed answers have lapsed, the port takes it as the answer to its next snoop, so the next reader of a line the master held dirty gets the memory value, and the master's own CR for that snoop is never taken (seen again on this release in the third case, after the first two cases logged their LATE_SNOOP events) |
+| `test_late_snoop_reset` | the reset master sends the CR of a snoop it took before its reset after RELEASE is written, which the rules for ACE masters exclude. When that CR comes after the owed answers have lapsed, the port takes it as the answer to its next snoop, so the next reader of a line the master held dirty gets the memory value, and the master's own CR for that snoop is never taken |
 | Snoop timeout start | the snoop engine counts the snoop timeout from the cycle it hands the snoop to the ACE port, not from the AC handshake at the master, and sees the CR one cycle after the port takes it, so at the master's interface a CR is timed out about two cycles before the specification's limit, and earlier by every cycle that ACREADY is held low. Such a CR is absorbed and logged as LATE_SNOOP. CD beats that a busy line buffer holds in the port's queue also count as missing (found by reasoning, not run) |
 | Release with SNOOP_TIMEOUT 0 | owed snoop answers lapse only after SNOOP_TIMEOUT cycles of silence, so with SNOOP_TIMEOUT at 0 the release of a port whose master was reset with an answer owed waits until SNOOP_TIMEOUT is set again (tested in the port unit test) |
 | Eviction fault fields | a tracker's fault event takes its line, port and ID from the tracker when the fault picker logs it, not when it is raised. An eviction tracker with an event waiting therefore holds its next lookup, and with it the hand-over to the next victim, until the event is logged, which can take a round of the round-robin picker over every tracker with an event waiting. `tb_trk_hold.eviction_event_holds_handover` keeps a failed eviction's MEM_WRITE_ERROR waiting 43 cycles behind the write errors of 44 other trackers, where the lookup takes 7 cycles to reach its hand-over snoop (`test`), and checks the event's line, port, ID and channel and that the lookup and the hand-over come after the event is logged. A copy of the tracker without the hold fails it (M71, `dv/mutants/run.py --only`), because `a_event_line_kept` stops the simulation when the hand-over changes the line of the waiting event, and with the assertions turned off at run time the logged event names the handed-over line, and the lookup and the hand-over snoop come 40 and 33 cycles before the event is logged. The assertions `a_event_line_kept`, `a_event_port_kept` and `a_event_logged_fields` of `zci_trk_flt` check in every simulation that each waiting and logged event keeps the fields it was raised with |
