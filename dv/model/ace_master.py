@@ -247,6 +247,11 @@ class AceMaster:
         self.read_ids = READ_SLOTS
         self.write_ids = WRITE_SLOTS
 
+        # Open reads and writes the master allows itself; more reads than the port has slots wait in its
+        # input register
+        self.read_limit = READ_SLOTS
+        self.write_limit = WRITE_SLOTS
+
         # Open transactions
         self.read_queues = collections.defaultdict(collections.deque)
         self.write_queues = collections.defaultdict(collections.deque)
@@ -349,7 +354,8 @@ class AceMaster:
             await RisingEdge(self.clock)
 
     async def _slot(self, kind):
-        while (self.read_slots if kind == "r" else self.write_slots) >= (READ_SLOTS if kind == "r" else WRITE_SLOTS):
+        limit = self.read_limit if kind == "r" else self.write_limit
+        while (self.read_slots if kind == "r" else self.write_slots) >= limit:
             self.slot_event.clear()
             await self.slot_event.wait()
         if kind == "r":

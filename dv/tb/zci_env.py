@@ -136,6 +136,16 @@ class MemAgent(uvm_component):
     def hold_writes(self, slice_index, hold):
         getattr(self.dut, f"mem{slice_index}_hold_write").value = int(hold)
 
+    def hold_write_data(self, slice_index, hold):
+        """Hold WREADY low while AWs are still taken, as a memory that queues its write addresses."""
+        write_if = self.rams[slice_index].write_if
+        write_if.aw_channel.queue_occupancy_limit = -1 if hold else 2
+        write_if.w_channel.pause = hold
+
+    def hold_read_data(self, slice_index, hold):
+        """Hold the R data of the reads the memory has taken."""
+        self.rams[slice_index].read_if.r_channel.pause = hold
+
     def line(self, addr):
         return self.memory.read(line_of(addr), LINE_BYTES)
 

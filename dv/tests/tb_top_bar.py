@@ -804,7 +804,7 @@ class BarrierFlagTest(BarrierTest):
 
 
 # Barriers on ACE-Lite ports
-async def lite_raw_write(clock, lite, awid, user, limit=2000):
+async def lite_raw_write(clock, lite, awid, user, limit=2000, addr=0, length=0):
     """Send one AW without W beats and return its BRESP, or None when no B came within limit cycles."""
     write_if = lite.master.write_if
     done = Event()
@@ -823,7 +823,7 @@ async def lite_raw_write(clock, lite, awid, user, limit=2000):
     write_if._process_write_resp_cr.cancel()
     write_if._process_write_resp_cr = cocotb.start_soon(route())
     await write_if.aw_channel.send(AxiAWTransaction(
-        awid=awid, awaddr=0, awlen=0, awsize=4, awburst=1, awlock=0, awcache=0b0011, awprot=0, awqos=0,
+        awid=awid, awaddr=addr, awlen=length, awsize=4, awburst=1, awlock=0, awcache=0b0011, awprot=0, awqos=0,
         awregion=0, awuser=user))
     finished = await wait_until(clock, done.is_set, limit)
     write_if._process_write_resp_cr.cancel()
