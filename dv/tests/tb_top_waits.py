@@ -28,11 +28,14 @@ SYNC_BARRIER = 0b11
 INNER = 0b01
 
 
-class WriteBeatCount:
-    """W beats a port takes, and cycles in which it holds WREADY low under an offered beat."""
+def port_prefix(port):
+    return f"ace{port}" if port < NUM_ACE else f"lite{port - NUM_ACE}"
 
-    def __init__(self, dut, port):
-        prefix = f"ace{port}" if port < NUM_ACE else f"lite{port - NUM_ACE}"
+
+class WriteBeatCount:
+    """W beats taken on a channel, and cycles in which WREADY is low under an offered beat."""
+
+    def __init__(self, dut, prefix):
         self.valid = getattr(dut, f"{prefix}_wvalid")
         self.ready = getattr(dut, f"{prefix}_wready")
         self.clock = dut.clk
@@ -121,7 +124,8 @@ class WdataHeldBufferTest(PortWaitTest):
         await env.regs.write(REG_WDATA_TIMEOUT, self.wdata_timeout)
         self.expect(await env.regs.read(REG_WDATA_TIMEOUT) == self.wdata_timeout, "WDATA_TIMEOUT not written")
         open_write_queues(lite)
-        count = WriteBeatCount(env.dut, port)
+        count = WriteBeatCount(env.dut, port_prefix(port))
+        memory = [WriteBeatCount(env.dut, f"mem{slice_index}") for slice_index in range(NUM_SLICES)]
 
         # Queue the bursts behind a memory that takes AWs but no W beats
         self.hold_write_data(True)
@@ -132,13 +136,12 @@ class WdataHeldBufferTest(PortWaitTest):
                   for index, (base, payload) in enumerate(zip(bases, payloads))]
         await ClockCycles(env.dut.clk, self.hold_cycles)
         taken, stalled = count.beats, count.stalled
+        written = [counter.beats for counter in memory]
         self.hold_write_data(False)
         total = self.bursts * self.burst_bytes // 16
         self.log(f"port {port}: {taken} of {total} W beats taken in the {self.hold_cycles}-cycle memory hold, "
                  f"WREADY low under an offered beat in {stalled} cycles")
-        self.expect(taken < total and stalled > self.wdata_timeout,
-                    f"port {port} held WREADY low in only {stalled} cycles of the hold, so the case was not "
-                    f"reached")
+        self.expect(not any(written), f"memory took {written} W beats during the hold, so the case was not reached")
 
         # Every write ends OKAY once memory takes W data again
         finished = await wait_until(env.dut.clk, lambda: all(task.done() for task in writes), self.drain_limit)
@@ -155,7 +158,8 @@ class WdataHeldBufferTest(PortWaitTest):
                     break
         await self.expect_clean([port], f"port {port} writes behind a full buffer")
         self.log(f"port {port}: {self.bursts} bursts OKAY {now() - start} cycles after the first AW, no syndrome")
-        count.stop()
+        for counter in [count] + memory:
+            counter.stop()
 
 
 # DVM Complete behind reads that wait for a read slot
