@@ -596,6 +596,31 @@ Corner cases of the requirements
        in the port's fault counter and either logged or dropped at a full log
        with IRQ_STATUS.OVERFLOW set
      - covered
+   * - C-7
+     - Memory holds WREADY low for longer than WDATA_TIMEOUT while an
+       ACE-Lite master offers every W beat of long WriteNoSnoop bursts, so
+       the port's write buffer fills and the port holds its own WREADY low
+     - ``WdataHeldBufferTest`` (four 4 KB bursts, a 1,800-cycle hold and
+       WDATA_TIMEOUT 600, every write OKAY with no syndrome)
+     - covered
+   * - C-8
+     - A DVM Sync target sends its DVM Complete while reads whose data memory
+       holds take every normal read slot and wait in its AR input register
+     - ``DvmCompleteBehindReadTest`` and ``DvmCompleteBehindTwoReadsTest``
+       (17 and 18 reads, DVM_TIMEOUT 400, no DVM_TIMEOUT and no quarantine)
+     - covered
+   * - C-9
+     - A barrier AW half waits behind writes that the port cannot take for
+       longer than ACK_TIMEOUT, while its AR half was taken at once
+     - ``BarrierBehindHeldWritesTest`` (24 writes of 1 KB on an ACE-Lite port,
+       a 900-cycle hold of memory W data and ACK_TIMEOUT 300)
+     - covered
+   * - C-10
+     - A barrier half whose ignored address, length and size describe a burst
+       that crosses a line
+     - ``BarrierIgnoredFieldsTest`` (each half in turn, on ACE-Lite and ACE
+       ports)
+     - covered
 
 Deadlock rules
 --------------
