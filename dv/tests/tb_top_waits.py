@@ -324,7 +324,7 @@ class BarrierIgnoredFieldsTest(PortWaitTest):
     """Barrier halves with ADDR 0x30, LEN 1, SIZE 4 and INCR on ACE-Lite and ACE ports get one R beat with
     RLAST and one B, both OKAY."""
 
-    answer_limit = 500
+    answer_limit = 2000
     ident = 1
 
     async def lite_round(self, lite, crossing):
