@@ -143,7 +143,7 @@ class WdataHeldBufferTest(PortWaitTest):
                  f"WREADY low under an offered beat in {stalled} cycles")
         self.expect(not any(written), f"memory took {written} W beats during the hold, so the case was not reached")
 
-        # Every write ends OKAY once memory takes W data again
+        # Wait for every write to end OKAY once memory takes W data
         finished = await wait_until(env.dut.clk, lambda: all(task.done() for task in writes), self.drain_limit)
         if not finished:
             done = [index for index, task in enumerate(writes) if task.done()]
@@ -205,7 +205,7 @@ class DvmBehindReadsBase(DvmTest):
         taken = await wait_until(self.clock, lambda: len([a for a in trace.ar if a[0] > since]) >= count, 500)
         self.expect(taken, f"M{port} had only {len([a for a in trace.ar if a[0] > since])} of {count} reads taken")
 
-        # The Sync's targets answer on CR and send their DVM Complete at once
+        # Send the Sync, whose targets answer on CR and send their DVM Complete at once
         addr, targets, last_cr = await self.sync(originator.port, 1)
         release = last_cr + self.dvm_timeout + self.hold_margin
         await ClockCycles(self.clock, max(1, release - now()))
@@ -222,7 +222,7 @@ class DvmBehindReadsBase(DvmTest):
             raise AssertionError(f"port {port} quarantined while its reads waited on memory, "
                                  f"log {[describe(entry) for entry in self.syndromes.entries]}")
 
-        # The Sync completes after port 1's DVM Complete and the reads complete
+        # Check that the Sync completes after port 1's DVM Complete and the reads complete
         cycle = await self.dvm_complete_at(originator.port, 1, 2000)
         finished = await wait_until(self.clock, lambda: all(task.done() for task in reads), 2000)
         self.expect(finished, f"M{port}: reads still open 2000 cycles after memory released their data")
@@ -239,14 +239,14 @@ class DvmBehindReadsBase(DvmTest):
 
 @pyuvm.test()
 class DvmCompleteBehindReadTest(DvmBehindReadsBase):
-    """One read more than the normal slots: the DVM Complete is handshaken behind it."""
+    """One read more than the normal slots, which waits in the AR input register ahead of the DVM Complete."""
 
     extra_reads = 1
 
 
 @pyuvm.test()
 class DvmCompleteBehindTwoReadsTest(DvmBehindReadsBase):
-    """Two reads more than the normal slots fill the input register, so the DVM Complete is not handshaken."""
+    """Two reads more than the normal slots, which fill the AR input register ahead of the DVM Complete."""
 
     extra_reads = 2
 
