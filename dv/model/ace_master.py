@@ -7,11 +7,11 @@ import logging
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles, Event, First, Lock, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Event, FallingEdge, First, Lock, ReadOnly, RisingEdge
 from cocotb.utils import get_sim_time
 from cocotbext.axi.stream import define_stream
 
-from ace_cache import DIRTY, UNIQUE, AceCache, ProtocolError, State
+from ace_cache import DIRTY, UNIQUE, AceCache, ProtocolError, SnoopAnswer, State
 from ace_defs import (
     BEAT_BYTES, CR_DATA_TRANSFER, DATALESS, LINE_BEATS, LINE_BYTES, READ_ENCODING, WRITE_ENCODING, Snoop, Txn,
     line_of,
@@ -149,6 +149,30 @@ class SnoopRecord:
     write_pending: bool = False
 
 
+@dataclasses.dataclass
+class SnoopScript:
+    """Answer to the next snoop of a line (of any line when line is None), placed cycle by cycle.
+
+    Offsets count cycles from the AC handshake to the first cycle in which a valid is high, 2 at the
+    earliest. crresp and state replace the cache's own answer, extra adds CRRESP bits to either, and data
+    is sent on CD even under a CR without DataTransfer. A CD beat without an offset follows the part
+    before it. write is (type, offset) of a memory-update write of the line started meanwhile.
+    """
+    line: int | None = None
+    crresp: int | None = None
+    extra: int = 0
+    state: State | None = None
+    data: bytes | None = None
+    cr_at: int = 2
+    cd_at: list = dataclasses.field(default_factory=list)
+    write: tuple | None = None
+    limit: int = 2000
+    t_ac: int | None = None
+    stuck: bool = False
+    write_task: object = None
+    done: Event = dataclasses.field(default_factory=Event)
+
+
 # DVM message fields of ARADDR and ACADDR
 DVM_TWO_PART = 1 << 0
 DVM_TYPE_SHIFT = 12
@@ -265,6 +289,7 @@ class AceMaster:
         self.unacked_writes = collections.Counter()
         self.wack_lines = collections.deque()
         self.snoops = []
+        self.scripts = []
         self.snoop_busy = False
         self.snoop_line = None
         self.answer_line = None
@@ -900,7 +925,11 @@ class AceMaster:
                 continue
             self.snoop_busy = True
             self.snoop_line = line_of(addr)
-            self.answer_task = cocotb.start_soon(self._answer(addr, snoop, self.now()))
+            script = self._take_script(addr)
+            if script is not None:
+                self.answer_task = cocotb.start_soon(self._scripted_answer(script, addr, snoop, self.now()))
+            else:
+                self.answer_task = cocotb.start_soon(self._answer(addr, snoop, self.now()))
 
     async def _answer(self, addr, snoop, t_ac):
         epoch = self.epoch
@@ -947,6 +976,94 @@ class AceMaster:
         self.snoop_busy = False
         self.answer_task = None
         self.cd_task = None
+
+    # Scripted snoop answers
+    def script_snoop(self, script):
+        """Answer the next snoop that matches the script as it sets out; return the script."""
+        self.scripts.append(script)
+        return script
+
+    def _take_script(self, addr):
+        for script in self.scripts:
+            if script.line is None or script.line == line_of(addr):
+                self.scripts.remove(script)
+                return script
+        return None
+
+    async def _until(self, cycle):
+        """Wait for the falling edge of the given cycle, or of this one when it has passed.
+
+        A beat queued there is first valid two cycles later, whether its source was idle or not.
+        """
+        while self.now() < cycle:
+            await RisingEdge(self.clock)
+        await FallingEdge(self.clock)
+
+    async def _scripted_answer(self, script, addr, snoop, t_ac):
+        epoch = self.epoch
+        key = line_of(addr)
+        script.t_ac = t_ac
+
+        # Choose the answer and apply its state change at the AC handshake
+        old = self.cache.state(key)
+        if script.crresp is None:
+            answer = self.cache.snoop(addr, snoop)
+            answer.crresp |= script.extra
+        else:
+            crresp = script.crresp | script.extra
+            held = self.cache.data(key)
+            new = old if script.state is None else script.state
+            self.cache._set(key, new)
+            answer = SnoopAnswer(crresp, held if crresp & CR_DATA_TRANSFER else None, old, new)
+        line = script.data if script.data is not None else answer.data
+        if self.ref:
+            self.ref.snoop(self.port, addr, snoop, answer, t_ac)
+        self.snoops.append(SnoopRecord(addr, snoop, answer.crresp, t_ac, answer.data is not None,
+                                       answer.old_state, answer.new_state))
+        if script.write is not None:
+            txn, offset = script.write
+            script.write_task = cocotb.start_soon(self._scripted_write(key, txn, t_ac + offset))
+
+        # Order the CR and the CD beats by their cycles
+        parts = [(script.cr_at, "cr", AceCrTransaction(crresp=answer.crresp))]
+        offset = script.cr_at
+        for beat in range(LINE_BEATS if line is not None else 0):
+            if beat < len(script.cd_at):
+                offset = script.cd_at[beat]
+            value = int.from_bytes(line[beat * BEAT_BYTES:(beat + 1) * BEAT_BYTES], "little")
+            parts.append((offset, "cd", AceCdTransaction(cddata=value, cdlast=int(beat == LINE_BEATS - 1))))
+        parts.sort(key=lambda part: part[0])
+
+        # Queue each part two cycles ahead of its valid
+        queued = None
+        for offset, channel, item in parts:
+            if offset != queued:
+                await self._until(t_ac + offset - 2)
+                queued = offset
+            if epoch != self.epoch:
+                return
+            (self.cr if channel == "cr" else self.cd).send_nowait(item)
+
+        # Give up on beats the port does not take, so that the snoop ends
+        deadline = self.now() + script.limit
+        while not (self.cr.idle() and self.cd.idle()):
+            if self.now() > deadline:
+                script.stuck = True
+                self.error(f"CR or CD of the scripted answer for 0x{key:x} not taken in {script.limit} cycles")
+                self.cr.clear()
+                self.cd.clear()
+                break
+            await RisingEdge(self.clock)
+            if epoch != self.epoch:
+                return
+        self.snoop_busy = False
+        self.answer_task = None
+        script.done.set()
+
+    async def _scripted_write(self, key, txn, cycle):
+        """Start a memory-update write of the line with its AWVALID first high in the given cycle."""
+        await self._until(cycle - 2)
+        return await self._write_line(key, txn)
 
     # DVM
     def _dvm_snoop(self, addr, snoop):
@@ -1072,6 +1189,7 @@ class AceMaster:
             queue.clear()
         self.rack_pending.clear()
         self.wack_pending.clear()
+        self.scripts.clear()
         self.aw_sent.clear()
         self.update_accepted.clear()
         self.unacked_lines.clear()

@@ -1,0 +1,33 @@
+"""Top-level tests of the snoop answer rules, one pytest test per cocotb test"""
+
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parent / "common"))
+
+import zci_runner  # noqa: E402
+
+
+def run(testcase):
+    zci_runner.run_top("tb_top_snoop_rules", testcase, HERE)
+
+
+def test_data_cr_write():
+    run("DataCrWriteTest")
+
+
+def test_stray_cd_line():
+    run("StrayCdLineTest")
+
+
+def test_snoop_protocol_ports():
+    run("SnoopProtocolPortsTest")
+
+
+def test_out_of_snoops_poison():
+    run("OutOfSnoopsPoisonTest")
+
+
+def test_snoop_timeout_boundary():
+    run("SnoopTimeoutBoundaryTest")
