@@ -59,9 +59,10 @@ class SnoopPins:
     async def run(self):
         held = {"ac": False, "cr": False, "cd": False, "aw": False}
         while True:
+            # Count each value at the edge that samples it, as the master model does
             await RisingEdge(self.clock)
             await ReadOnly()
-            cycle = now()
+            cycle = now() + 1
             value = {name: int(signal.value) for name, signal in self.signals.items()}
             payloads = {"ac": (value["acaddr"],), "cr": (value["crresp"],), "cd": (value["cddata"], value["cdlast"]),
                         "aw": (line_of(value["awaddr"]), value["awsnoop"])}
