@@ -1044,20 +1044,30 @@ class AceMaster:
                 return
             (self.cr if channel == "cr" else self.cd).send_nowait(item)
 
-        # Give up on beats the port does not take, so that the snoop ends
+        # End the snoop once its answer is taken, a stray line aside, and give up on beats never taken. A
+        # stray line stays offered, as a faulty master would leave it.
         deadline = self.now() + script.limit
-        while not (self.cr.idle() and self.cd.idle()):
+        stray = not answer.crresp & CR_DATA_TRANSFER
+        open_snoop = True
+        while open_snoop or not self.cd.idle():
+            if open_snoop and self.cr.idle() and (stray or self.cd.idle()):
+                open_snoop = False
+                self.snoop_busy = False
+                self.answer_task = None
+                continue
             if self.now() > deadline:
                 script.stuck = True
                 self.error(f"CR or CD of the scripted answer for 0x{key:x} not taken in {script.limit} cycles")
-                self.cr.clear()
-                self.cd.clear()
+                if open_snoop:
+                    self.cr.clear()
+                    self.cd.clear()
                 break
             await RisingEdge(self.clock)
             if epoch != self.epoch:
                 return
-        self.snoop_busy = False
-        self.answer_task = None
+        if open_snoop:
+            self.snoop_busy = False
+            self.answer_task = None
         script.done.set()
 
     async def _scripted_write(self, key, txn, cycle):
