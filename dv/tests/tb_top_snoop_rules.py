@@ -595,7 +595,7 @@ class SnoopTimeoutBoundaryTest(SnoopRuleTest):
         self.lines = []
         pins = SnoopPins(self.env.dut, self.masters[2].port)
         number = 0
-        sweeps = [("CR", range(33, 38), 0), ("CD", range(29, 38), 0), ("CR", range(35, 38), self.hold)]
+        sweeps = [("CR", range(33, 38), 0), ("CD", range(29, 38), 0), ("CR", range(33, 38), self.hold)]
         for sweep, offsets, hold in sweeps:
             for offset in offsets:
                 await self.step(sweep, number, offset, pins, hold)
