@@ -1182,7 +1182,9 @@ for a word found by a walk, the address with tag 0.
 The snoop timeout counts from the AC handshake to the CR and, after a CR with
 DataTransfer, to the last CD beat. A CR or last CD beat that arrives exactly
 SNOOP_TIMEOUT cycles after the AC handshake is on time, and one cycle later is
-a timeout. The event names channel CR when the CR is missing and CD when the
+a timeout. The master must take an AC within the first SNOOP_TIMEOUT cycles in
+which ACVALID is high, and an AC that is not taken by then times out as a
+missing CR. The event names channel CR when the CR is missing and CD when the
 data is. A port whose snoop has timed out is not snooped again until its
 quarantine is released or the fabric is reset, because CR carries no ID and a
 late CR would be taken as the answer to the next snoop. Later requests count it

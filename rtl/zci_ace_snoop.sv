@@ -31,6 +31,8 @@ module zci_ace_snoop
     input  data_t i_cddata,
     input  logic  i_cdlast,
 
+    output logic o_ac_taken,
+    output logic o_line_taken,
     output logic o_cr_valid,
     output cr_t  o_cr,
     output logic o_cd_valid,
@@ -87,12 +89,16 @@ module zci_ace_snoop
   cr_t                  cr_r;
   logic                 wpend_ac_r;
   logic                 quar_r;
+  logic                 ac_taken_r;
+  logic                 line_taken_r;
+  logic                 cd_took_r;
 
   // Answers owed by snoops answered locally
   logic                 close;
   logic                 orphan_r;
   logic                 orphan_ac;
   logic                 cr_missed;
+  logic                 cd_missed;
   logic                 cr_late;
   logic                 cr_own;
   logic                 cd_late;
@@ -174,6 +180,10 @@ module zci_ace_snoop
   // taken in either of those cycles is therefore late, and its line with it.
   assign cr_missed = i_timed_out && (cr_own || cr_valid_r);
 
+  // A beat taken in either of those cycles after a CR in time is the first
+  // late beat of its line, so it is logged at once and marks nothing
+  assign cd_missed = i_timed_out && cr_done_r && data_r && !cr_valid_r && (own_cd || cd_took_r);
+
   // Time the silence since the last AC, CR or CD handshake or the last answer
   // owed. A quarantined port takes owed answers as lost once the silence
   // exceeds SNOOP_TIMEOUT, because its master has been reset and will not send
@@ -216,12 +226,30 @@ module zci_ace_snoop
   // when its snoop closes, when nothing is owed yet, so no owed beat comes
   // ahead of it.
   assign mark_hit = mark_r && cd_late;
-  assign mark_nxt = !lapse && ((mark_r && !mark_hit) || (drop_cd_beats != '0 && !cr_missed));
+  assign mark_nxt = !lapse && ((mark_r && !mark_hit) ||
+                               (drop_cd_beats != '0 && !cr_missed && !cd_missed));
 
   // Hold each late answer event until its fault queue has room
-  assign late_event = {mark_hit, cr_late || cr_missed};
+  assign late_event = {mark_hit || cd_missed, cr_late || cr_missed};
   assign late_wait_nxt = late_wait_r | late_event;
   assign late_send_nxt = late_wait_nxt & i_flt_room;
+
+  // Report the master's AC handshake and its last CD beat to the engine's
+  // snoop timer one cycle later, as the CR is
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ac_taken_r   <= 1'b0;
+      line_taken_r <= 1'b0;
+      cd_took_r    <= 1'b0;
+    end else begin
+      ac_taken_r   <= ac_hs && !orphan_ac;
+      line_taken_r <= own_cd && own_beats_r == LINE - CD_CNT_W'(1) && !close;
+      cd_took_r    <= own_cd && !close;
+    end
+  end
+
+  assign o_ac_taken   = ac_taken_r;
+  assign o_line_taken = line_taken_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -424,6 +452,12 @@ module zci_ace_snoop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_timed_out |=> !o_cr_valid);
   a_cr_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cr_valid |=> !o_cr_valid);
+  a_ac_taken_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ac_taken |-> !o_acvalid && cr_wait_r);
+  a_line_taken_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_line_taken |-> own_beats_r == LINE);
+  a_cd_missed_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cd_missed |-> !cr_missed && !mark_r);
   a_no_ready_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !i_init_done |=> !o_snp_ready && !o_crready && !o_cdready);

@@ -34,6 +34,8 @@ module zci_snp_chan
     output logic [NUM_ACE-1:0] o_ac_valid,
     output ac_t  [NUM_ACE-1:0] o_ac,
     input  logic [NUM_ACE-1:0] i_ac_ready,
+    input  logic [NUM_ACE-1:0] i_ac_taken,
+    input  logic [NUM_ACE-1:0] i_line_taken,
     input  logic [NUM_ACE-1:0] i_cr_valid,
     input  cr_t  [NUM_ACE-1:0] i_cr,
     input  logic [NUM_ACE-1:0] i_cd_valid,
@@ -91,6 +93,10 @@ module zci_snp_chan
   cnt_t     [   NUM_ACE-1:0]                 wr_cnt_nxt;
   timeout_t [   NUM_ACE-1:0]                 elapsed_r;
   timeout_t [   NUM_ACE-1:0]                 elapsed_nxt;
+  logic     [   NUM_ACE-1:0]                 line_in_r;
+  logic     [   NUM_ACE-1:0]                 line_in_nxt;
+  logic     [   NUM_ACE-1:0]                 late_r;
+  logic     [   NUM_ACE-1:0]                 late_nxt;
   logic     [   NUM_ACE-1:0]                 dvm_at_r;
   logic     [   NUM_ACE-1:0]                 dvm_at_nxt;
 
@@ -114,6 +120,8 @@ module zci_snp_chan
   cnt_t     [   NUM_ACE-1:0]                 wr_cnt_now;
   logic     [   NUM_ACE-1:0]                 expired;
   logic     [   NUM_ACE-1:0]                 master_done;
+  logic     [   NUM_ACE-1:0]                 answered;
+  logic     [   NUM_ACE-1:0]                 due;
   logic     [   NUM_ACE-1:0]                 port_done;
   logic     [   NUM_ACE-1:0]                 port_timeout;
   logic     [   NUM_ACE-1:0]                 timed_out_r;
@@ -253,7 +261,12 @@ module zci_snp_chan
       wr_cnt_now[p] = wr_cnt_r[p] + cnt_t'(fifo_pop[p]);
       master_done[p] = cr_any[p] && (!xfer_now[p] || rx_cnt_now[p] == BEATS);
 
-      port_timeout[p] = expired[p] && !gone[p] && !master_done[p] &&
+      // Judge the deadline by the port's reports, which follow the master's
+      // handshakes by one cycle, so that beats waiting in the port's queue
+      // count as taken. A miss stays late while the FIFO drains.
+      answered[p] = cr_any[p] && (!xfer_now[p] || line_in_r[p] || i_line_taken[p]);
+      due[p] = expired[p] && !i_ac_taken[p] && !answered[p];
+      port_timeout[p] = (late_r[p] || due[p]) && !gone[p] &&
           fifo_cnt_r[p] == FIFO_CNT_W'(fifo_pop[p]);
       port_done[p] = wait_r[p] && !gone[p] && !port_timeout[p] && cr_any[p] &&
           (dvm_at_r[p] ? master_done[p] :
@@ -274,12 +287,17 @@ module zci_snp_chan
       xfer_nxt[p] = ac_handshake[p] ? 1'b0 : xfer_now[p];
       rx_cnt_nxt[p] = ac_handshake[p] ? '0 : rx_cnt_now[p];
       wr_cnt_nxt[p] = ac_handshake[p] ? '0 : wr_cnt_now[p];
+      line_in_nxt[p] = ac_handshake[p] ? 1'b0 : line_in_r[p] || i_line_taken[p];
+      late_nxt[p] = wait_nxt[p] && (late_r[p] || due[p]);
 
-      // Count cycles from the AC handshake until the master has answered
+      // Count from the AC offer and again from the master's AC handshake.
+      // Clear the count at an answer in time, so that CD is taken again.
       elapsed_nxt[p] = elapsed_r[p];
-      if (ac_handshake[p]) begin
+      if (ac_handshake[p] || (answered[p] && !late_r[p])) begin
+        elapsed_nxt[p] = '0;
+      end else if (i_ac_taken[p]) begin
         elapsed_nxt[p] = timeout_t'(1);
-      end else if (wait_r[p] && !master_done[p] && elapsed_r[p] != '1) begin
+      end else if (wait_r[p] && elapsed_r[p] != '1) begin
         elapsed_nxt[p] = elapsed_r[p] + timeout_t'(1);
       end
 
@@ -340,6 +358,8 @@ module zci_snp_chan
       rx_cnt_r   <= '0;
       wr_cnt_r   <= '0;
       elapsed_r  <= '0;
+      line_in_r  <= '0;
+      late_r     <= '0;
       dvm_at_r   <= '0;
     end else begin
       ac_valid_r <= ac_valid_nxt;
@@ -354,6 +374,8 @@ module zci_snp_chan
       rx_cnt_r   <= rx_cnt_nxt;
       wr_cnt_r   <= wr_cnt_nxt;
       elapsed_r  <= elapsed_nxt;
+      line_in_r  <= line_in_nxt;
+      late_r     <= late_nxt;
       dvm_at_r   <= dvm_at_nxt;
     end
   end
@@ -494,6 +516,18 @@ module zci_snp_chan
     a_dvm_part_no_data :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         dvm_at_r[p] && (ac_valid_r[p] || wait_r[p]) |-> !fifo_push[p]);
+    a_taken_while_open :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ac_taken[p] || i_line_taken[p] |-> wait_r[p] || gone[p]);
+    a_taken_before_cr :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ac_taken[p] && !gone[p] |-> !cr_seen_r[p] && !line_in_r[p]);
+    a_engine_after_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        wait_r[p] && master_done[p] |-> answered[p]);
+    a_late_stays :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        late_r[p] |-> wait_r[p] && !port_done[p]);
   end
 
   for (genvar s = 0; s < NUM_SLICES; s++) begin : g_slice_checks

@@ -235,6 +235,8 @@ module zci_top
   logic [NUM_ACE-1:0]                   ac_valid;
   ac_t [NUM_ACE-1:0]                    ac;
   logic [NUM_ACE-1:0]                   ac_ready;
+  logic [NUM_ACE-1:0]                   ac_taken;
+  logic [NUM_ACE-1:0]                   line_taken;
   logic [NUM_ACE-1:0]                   cr_valid;
   cr_t [NUM_ACE-1:0]                    cr;
   logic [NUM_ACE-1:0]                   cd_valid;
@@ -457,6 +459,8 @@ module zci_top
       .i_snp              (ac[p]),
       .o_snp_ready        (ac_ready[p]),
       .i_snp_timed_out    (snp_timed_out[p]),
+      .o_ac_taken         (ac_taken[p]),
+      .o_line_taken       (line_taken[p]),
       .o_cr_valid         (cr_valid[p]),
       .o_cr               (cr[p]),
       .o_cd_valid         (cd_valid[p]),
@@ -802,6 +806,8 @@ module zci_top
     .o_ac_valid           (ac_valid),
     .o_ac                 (ac),
     .i_ac_ready           (ac_ready),
+    .i_ac_taken           (ac_taken),
+    .i_line_taken         (line_taken),
     .i_cr_valid           (cr_valid),
     .i_cr                 (cr),
     .i_cd_valid           (cd_valid),

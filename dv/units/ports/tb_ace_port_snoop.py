@@ -936,3 +936,75 @@ async def test_timeout_then_quarantine(dut):
     dut._log.info("timeout then quarantine: lapse at %d, reset cleared the owed answer",
                   quiet_from + SNOOP_TIMEOUT + 1)
     env.finish()
+
+
+@cocotb.test()
+async def test_timer_reports(dut):
+    """The port reports the master's AC handshake and the fourth beat of its line one cycle after
+    each, also after ACREADY was low and while the engine holds the line in the port's queue."""
+    env, script = await make(dut, 57)
+    reports = {"AC": [], "line": []}
+
+    def watch():
+        script.step()
+        if int(dut.o_ac_taken.value):
+            reports["AC"].append(env.cycle)
+        if int(dut.o_line_taken.value):
+            reports["line"].append(env.cycle)
+
+    env.snoop_hook = watch
+    for wait, resp, cd_first in ((0, 0b00001, 0), (6, 0b00001, 2), (3, 0b01000, 0)):
+        reports["AC"].clear()
+        reports["line"].clear()
+        script.ac_accept = wait == 0
+        script.cd_ready = False
+        own = script.snoop(Answer(env.rng, resp, cd_first=cd_first))
+        await wait_for(env, lambda: int(dut.o_acvalid.value), what="AC offered")
+        await env.run(wait, until_idle=False)
+        script.ac_accept = True
+        await wait_for(env, lambda: own.cr_cycle is not None and own.cd_sent == (4 if own.has_data else 0),
+                       what="answer taken from the master")
+        await env.run(8, until_idle=False)
+        if own.has_data and script.cd_out:
+            env.error(f"{len(script.cd_out)} beats passed on while the engine held CD ready low")
+        script.cd_ready = True
+        await check_own_answer(env, script, own)
+        want_line = [own.cd_cycles[3] + 1] if own.has_data else []
+        if reports["AC"] != [own.taken_at + 1] or reports["line"] != want_line:
+            env.error(f"ACREADY low {wait} cycles: AC taken at {own.taken_at}, beats at {own.cd_cycles}, "
+                      f"reported at {reports['AC']} and {reports['line']}")
+        dut._log.info("ACREADY low %d cycles: AC taken at %d reported at %s, last beat at %s reported at %s",
+                      wait, own.taken_at, reports["AC"], own.cd_cycles[-1:], reports["line"])
+        script.cr_out = []
+        script.cd_out = []
+    env.finish()
+
+
+@cocotb.test()
+async def test_timeout_cd_race(dut):
+    """After a CR in time, a beat taken in the engine's timeout cycle or in the next, when the port
+    hears of the timeout, is the first late beat of its line. It is logged at once as LATE_SNOOP on
+    CD, and the rest of the line is absorbed without a further event."""
+    env, script = await make(dut, 58)
+    for offset, before in ((-1, 3), (0, 3), (-1, 2), (0, 1)):
+        what = f"beat {before} taken {offset} cycles from the timeout report"
+        late = script.snoop(Answer(env.rng, 0b00001, cd_ok=before))
+        await wait_for(env, lambda: late.cr_seen and late.cd_seen == before, what=f"{what}: CR and beats")
+        await env.run(10, until_idle=False)
+        passed_cd = len(script.cd_out)
+        late.cd_ok = before + 1
+        for _ in range(-offset):
+            await env.step()
+        heard = await timeout_and_hear(env, script)
+        expect_late(env, CHAN_CD)
+        if late.cd_cycles[-1] != heard + offset:
+            env.error(f"{what}: beat taken at cycle {late.cd_cycles[-1]}, timeout heard at {heard}")
+        await env.run(10, until_idle=False)
+        if env.expect_flt:
+            env.error(f"{what}: LATE_SNOOP on CD not logged at the late beat")
+        late.cd_ok = 4
+        await settle_answers(env, script)
+        if len(script.cd_out) != passed_cd:
+            env.error(f"{what}: {len(script.cd_out) - passed_cd} late beats passed on")
+        await release_and_check_own(env, script, what)
+    env.finish()

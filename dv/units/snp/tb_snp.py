@@ -31,6 +31,8 @@ SYN_CR_ERROR = 14
 CHAN_CR = 6
 CHAN_CD = 7
 
+BOUNDARY_TIMEOUT = 20
+
 SNOOPS = [0b0000, 0b0001, 0b0010, 0b0011, 0b0111, 0b1000, 0b1001, 0b1101]
 MASK_FIELDS = ["kept", "was_unique", "pass_dirty", "data", "wpend", "error", "timeout"]
 
@@ -80,6 +82,8 @@ class PortModel:
         self.cd_hold = None
         self.cd_done = True
         self.late_cr_at = None
+        self.taken_at = None
+        self.line_at = None
         self.quar = False
         self.cr_fault = None
         self.dropped = None
@@ -126,7 +130,7 @@ class PortModel:
         self.cd_beats = deque(range(beats))
         self.cd_from = cycle + cd_delay
         self.cd_done = beats == 0
-        if mode == "drop_cd":
+        if mode in ("drop_cd", "late_cd"):
             req.outcome[self.index] = {"timeout": 1, "error": bit(resp, ERROR)}
             bench.expect_fault(SYN_SNOOP_TIMEOUT, self.index, req, CHAN_CD)
             if bit(resp, ERROR):
@@ -146,6 +150,33 @@ class PortModel:
             if bit(resp, ERROR):
                 bench.expect_fault(SYN_CR_ERROR, self.index, req, CHAN_CR)
                 self.cr_fault = req
+
+    def schedule_reports(self, cycle):
+        """Time the port's reports of the master's AC handshake and of its fourth CD beat.
+
+        The port offers the AC in the cycle after the engine hands it over, and
+        the master takes it after ac_wait more cycles, or never when ac_wait is
+        None. Each report follows its handshake by one cycle, as the CR does.
+        The master sends the line into the port's queue at full rate, one cycle
+        ahead of each beat's first offer to the engine. A plan that sends the
+        CR or CD earlier than a port could pulls the reports forward, which
+        only matters to benches without a timeout.
+        """
+        wait = self.bench.ac_wait
+        self.taken_at = None if wait is None else cycle + 2 + wait
+        if self.taken_at is not None and self.cr_at is not None:
+            self.taken_at = min(self.taken_at, self.cr_at)
+        self.line_at = None
+        if len(self.cd_beats) == LINE_BEATS:
+            self.line_at = self.cd_from + LINE_BEATS - 1
+            if self.taken_at is not None:
+                self.line_at = max(self.line_at, self.taken_at)
+
+    def reports(self, cycle):
+        if self.quar:
+            self.taken_at = None
+            self.line_at = None
+        return int(cycle == self.taken_at), int(cycle == self.line_at)
 
     def quarantine(self, cycle):
         """The open snoop ends as timed out; a CR not yet sent is lost with its error."""
@@ -214,9 +245,10 @@ class PortModel:
 
 class SnpBench:
     def __init__(self, dut, timeout=0, req_rate=0.5, ac_ready_rate=0.7, cd_rate=0.8,
-                 lbw_ready_rate=0.7, max_cr_delay=12, late_cr=0, generate=True):
+                 lbw_ready_rate=0.7, max_cr_delay=12, late_cr=0, generate=True, ac_wait=0):
         self.dut = dut
         self.timeout = timeout
+        self.ac_wait = ac_wait
         self.req_rate = req_rate
         self.ac_ready_rate = ac_ready_rate
         self.cd_rate = cd_rate
@@ -297,6 +329,8 @@ class SnpBench:
         dut.i_req_valid.value = 0
         dut.i_req.value = 0
         dut.i_ac_ready.value = 0
+        dut.i_ac_taken.value = 0
+        dut.i_line_taken.value = 0
         dut.i_cr_valid.value = 0
         dut.i_cr.value = 0
         dut.i_cd_valid.value = 0
@@ -344,14 +378,20 @@ class SnpBench:
 
         # Port answers
         ac_ready, cr_valid, crs, cd_valid, cds = [], [], [], [], []
+        ac_taken, line_taken = [], []
         for port in self.ports:
             ac_ready.append(int(port.ready()))
+            taken, line = port.reports(cycle)
+            ac_taken.append(taken)
+            line_taken.append(line)
             cv, c, dv, d = port.drive(cycle)
             cr_valid.append(cv)
             crs.append(c)
             cd_valid.append(dv)
             cds.append(d)
         dut.i_ac_ready.value = pack_array(1, ac_ready)
+        dut.i_ac_taken.value = pack_array(1, ac_taken)
+        dut.i_line_taken.value = pack_array(1, line_taken)
         dut.i_cr_valid.value = pack_array(1, cr_valid)
         dut.i_cr.value = pack_array(CR.width, crs)
         dut.i_cd_valid.value = pack_array(1, cd_valid)
@@ -419,6 +459,7 @@ class SnpBench:
                 self.ac_cycles.append(cycle)
                 self.ac_ports.append(p)
                 port.on_ac(cycle, AC.unpack(field(ac_word, AC.width, p)))
+                port.schedule_reports(cycle)
             cd_hs = bool(cd_valid[p] and bit(cd_ready, p))
             port.after(cd_hs)
         self.sample_extra()
@@ -584,26 +625,96 @@ async def errors_and_timeouts(dut):
     bench.check()
 
 
+async def boundary_case(dut, what, wait, plan, lbw_busy=0):
+    """Run one snoop to port 0 with ACREADY low for wait cycles and return its bench."""
+    bench = SnpBench(dut, timeout=BOUNDARY_TIMEOUT, ac_ready_rate=1.0, cd_rate=1.0,
+                     lbw_ready_rate=0.0 if lbw_busy else 1.0, generate=False, ac_wait=wait)
+    await bench.reset()
+    bench.plan = lambda port, req: plan(bench, port, req)
+    bench.script.append((bench.cycle + 1, 0, 0b0001, 0b0001))
+    for _ in range(lbw_busy):
+        await bench.step()
+    bench.lbw_ready_rate = 1.0
+    await bench.run(0, drain=300)
+    bench.check()
+    faults = dict(bench.faults_seen)
+    dut._log.info(f"{what}: {bench.done} results, fault events {faults}")
+    assert bench.done == 1, f"{what}: no result"
+    return bench
+
+
+def late_cr(bench, port, cycles):
+    """Answer with a CR that the engine sees the given number of cycles after the handshake."""
+    bench.ports[port].late_cr_at = bench.cycle + cycles
+    return "drop_cr", 1, 0, 0, 1
+
+
 @cocotb.test()
 async def timeout_boundary(dut):
-    """A CR exactly at the timeout is in time, one cycle later it is not."""
-    await start(dut, timeout=20, ac_ready_rate=1.0, generate=False)
-    for delay in (20, 21):
-        bench = SnpBench(dut, timeout=20, ac_ready_rate=1.0, generate=False)
-        await bench.reset()
-        bench.script.append((2, 0, 0b0001, 0b0001))
-        if delay <= bench.timeout:
-            bench.plan = lambda port, req: ("normal", delay, 1 << IS_SHARED, 0, 1)
-        else:
-            def late(port, req, bench=bench):
-                bench.ports[port].late_cr_at = bench.cycle + delay
-                return "drop_cr", 1, 0, 0, 1
-            bench.plan = late
-        await bench.run(0, drain=200)
-        bench.check()
-        faults = sum(bench.faults_seen.values())
-        dut._log.info(f"CR {delay} cycles after the AC with timeout 20: {faults} fault events")
-        assert faults == (delay > 20)
+    """A CR exactly SNOOP_TIMEOUT cycles after the master's AC handshake is in time, one cycle
+    later it is not, however long ACREADY was low before the handshake."""
+    await start(dut, generate=False)
+    limit = BOUNDARY_TIMEOUT
+    for wait in (0, 3, 11):
+        for k in (limit - 1, limit, limit + 1):
+            what = f"CR {k} cycles after the AC handshake, ACREADY low {wait} cycles"
+            # The engine sees the CR one cycle after its handshake, which comes
+            # 1 + wait cycles after the engine hands the AC over
+            seen = 2 + wait + k
+            if k <= limit:
+                def plan(bench, port, req, seen=seen):
+                    return "normal", seen, 1 << IS_SHARED, 0, 1
+            else:
+                def plan(bench, port, req, seen=seen):
+                    return late_cr(bench, port, seen)
+            bench = await boundary_case(dut, what, wait, plan)
+            assert sum(bench.faults_seen.values()) == (k > limit), what
+
+
+@cocotb.test()
+async def timeout_boundary_line(dut):
+    """The last CD beat exactly SNOOP_TIMEOUT cycles after the AC handshake is in time, one cycle
+    later it is not. Beats that a busy line buffer leaves in the port's queue count as taken."""
+    await start(dut, generate=False)
+    limit = BOUNDARY_TIMEOUT
+    for wait in (0, 5):
+        for k in (limit - 1, limit, limit + 1):
+            what = f"last CD beat {k} cycles after the AC handshake, ACREADY low {wait} cycles"
+            # The first beat reaches the port three cycles before the last
+            first = wait + k - 1
+            mode = "normal" if k <= limit else "late_cd"
+
+            def plan(bench, port, req, first=first, mode=mode, wait=wait):
+                return mode, 3 + wait, 1 << DATA_TRANSFER, 0, first
+
+            bench = await boundary_case(dut, what, wait, plan, lbw_busy=limit + wait + 8)
+            assert sum(bench.faults_seen.values()) == (k > limit), what
+
+    # A line that reaches the port early but waits there for the line buffer
+    what = "line in the port's queue past the limit"
+    bench = await boundary_case(dut, what, 0,
+                                lambda bench, port, req: ("normal", 3, 1 << DATA_TRANSFER, 0, 2),
+                                lbw_busy=3 * limit)
+    assert not bench.faults_seen, what
+
+
+@cocotb.test()
+async def timeout_ac_not_taken(dut):
+    """An AC must be taken in one of the first SNOOP_TIMEOUT cycles of ACVALID, and an AC that is
+    never taken times out as a missing CR."""
+    await start(dut, generate=False)
+    limit = BOUNDARY_TIMEOUT
+    bench = await boundary_case(dut, "AC taken in the last cycle", limit - 1,
+                                lambda bench, port, req: ("normal", limit + 2, 1 << IS_SHARED, 0, 1))
+    assert not bench.faults_seen, "an AC taken in time was timed out"
+    bench = await boundary_case(dut, "AC taken one cycle late", limit,
+                                lambda bench, port, req: late_cr(bench, port, limit + 4))
+    assert sum(bench.faults_seen.values()) == 1, "an AC taken late was not timed out"
+    bench = await boundary_case(dut, "AC never taken", None,
+                                lambda bench, port, req: ("drop_cr", 1, 0, 0, 1))
+    assert sum(bench.faults_seen.values()) == 1, "an AC never taken was not timed out"
+    reported = bench.timed_out_seen[0]
+    assert reported == 1, f"timeout reported to the port {reported} times"
 
 
 @cocotb.test()
