@@ -670,6 +670,19 @@ written with ``fill`` set, so they land only in bytes that the line does not
 hold yet, and W data moved in first survives. Every CD beat of every target is
 still written, and nothing else in the engine relies on CD overwriting.
 
+Only the port sees the master's handshakes, so the engine times a snoop from
+the port's reports. ``zci_ace_snoop`` pulses ``o_ac_taken`` one cycle after
+the AC handshake and ``o_line_taken`` one cycle after the fourth CD beat of the
+snoop's own line, the same delay as its CR. The engine's count starts when it
+hands the snoop to the port, which catches an AC that the master never takes,
+and starts again at ``o_ac_taken``. The deadline is judged one cycle after the
+last cycle in time, with the CR and line reports of that cycle counted, so the
+boundary at the master is exact. Beats that wait in the port's queue for the
+engine's FIFO or the line buffer therefore count as arrived. A snoop that
+missed its deadline stays late in ``late_r`` while its beats drain from the
+engine's FIFO, and an answer that arrives meanwhile does not save it. An answer
+in time clears the count, so CD is taken again.
+
 A port is out of snoops from its snoop timeout, or from the cycle its bit of
 ``i_quar`` rises, until the falling edge of that bit or reset. While it is out,
 it is offered no AC, its CR is ignored, its CD is taken and dropped, and every
@@ -716,7 +729,9 @@ without it, so a CR that the port takes in the timeout cycle or in the cycle
 that ``i_timed_out`` is high is late for the engine. The port logs such a CR
 as late on channel CR at once, owes the rest of its line without a mark, and
 does not pass it on. A CR taken a cycle earlier has reached the engine, whose
-timeout then names channel CD, and the port cuts the line as above. Beats
+timeout then names channel CD, and the port cuts the line as above. A beat of
+that line taken in either of the two cycles is its first late beat, so the port
+logs it on channel CD at once and owes the rest of the line without a mark. Beats
 still queued for an ended snoop are dropped, and ``o_cd_valid`` falls in the
 next cycle.
 

@@ -231,9 +231,16 @@ Flows and interface rules
      - none
      - not written yet
    * - F-18
-     - Snoop timeout boundary, CR at exactly SNOOP_TIMEOUT on time, one cycle
-       later a timeout, timed-out port no longer snooped
-     - ``tb_snp.timeout_boundary``,
+     - Snoop timeout boundary, CR or last CD beat at exactly SNOOP_TIMEOUT
+       after the AC handshake on time, one cycle later a timeout, with ACREADY
+       low before the handshake and the line held in the port's queue by a
+       busy line buffer. An AC not taken in the first SNOOP_TIMEOUT cycles of
+       ACVALID times out as a missing CR. The port reports the AC handshake
+       and the line's last beat one cycle after each. A timed-out port is no
+       longer snooped
+     - ``tb_snp.timeout_boundary``, ``tb_snp.timeout_boundary_line``,
+       ``tb_snp.timeout_ac_not_taken``,
+       ``tb_ace_port_snoop.test_timer_reports``,
        ``tb_snp.quarantined_port_answers_at_once``
      - covered
    * - F-19
@@ -475,12 +482,13 @@ Flows and interface rules
        after a software quarantine and release the port's next snoop takes
        its own CR and CD. At unit level, the port ends a snoop when the engine
        reports its timeout, takes a CR that reaches it in the timeout cycle or
-       the next as late, keeps an AC that the master has not taken and owes
-       its answer, and keeps owed answers through a later quarantine until
-       SNOOP_TIMEOUT cycles of it have passed or a reset
+       the next as late, logs a beat taken in those cycles after a CR in time
+       as the first late beat of its line, keeps an AC that the master has
+       not taken and owes its answer, and keeps owed answers through a later
+       quarantine until SNOOP_TIMEOUT cycles of it have passed or a reset
      - ``LateSnoopLoggedTest``, ``tb_ace_port_snoop.test_timeout_late_answers``,
-       ``test_timeout_cr_race``, ``test_timeout_ac_offered``,
-       ``test_timeout_then_quarantine``, and in ``tb_snp`` the check that
+       ``test_timeout_cr_race``, ``test_timeout_cd_race``,
+       ``test_timeout_ac_offered``, ``test_timeout_then_quarantine``, and in ``tb_snp`` the check that
        every snoop timeout is reported to its port once
      - covered
    * - F-43
