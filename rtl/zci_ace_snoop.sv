@@ -234,8 +234,8 @@ module zci_ace_snoop
   assign late_wait_nxt = late_wait_r | late_event;
   assign late_send_nxt = late_wait_nxt & i_flt_room;
 
-  // Report the master's AC handshake and its last CD beat to the engine's
-  // snoop timer one cycle later, as the CR is
+  // Report the master's AC handshake and the fourth beat of the line to the
+  // engine's snoop timer one cycle later, as the CR is
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ac_taken_r   <= 1'b0;
