@@ -550,9 +550,9 @@ A snooped port whose WriteBack, WriteClean or WriteEvict of the same line is
 pending must answer IsShared = 1 and PassDirty = 0 without data. The write
 counts as pending from the first cycle in which its AWVALID is high until its B
 handshake, because the master answers in this way while its AW still waits. A
-CR is taken as write-pending when the write was pending at the AC handshake or
-at the CR handshake, because the B can be handshaken between the two. A write
-that the port answers locally is never pending.
+CR is taken as write-pending when the write was pending at the AC handshake, or
+at the CR handshake for a CR without DataTransfer. A write that the port answers
+locally is never pending.
 
 While a snoop is open at an ACE port (AC presented and its CR not yet taken),
 the port does not start the B of a WriteBack, WriteClean or WriteEvict of the

@@ -199,9 +199,12 @@ Flows and interface rules
      - covered
    * - F-12
      - Write-pending marking from AWVALID, only for the port's own
-       memory-update writes
+       memory-update writes, taken at the AC handshake, or at the CR handshake
+       for a CR without DataTransfer, so a line passed with data ahead of a
+       later WriteEvict is kept
      - ``tb_ace_port.test_write_buffer_reserve``,
-       ``tb_ace_port.test_snoop_wpend``
+       ``tb_ace_port.test_snoop_wpend``,
+       ``tb_ace_port_snoop.test_wpend_data_cr``
      - covered
    * - F-13
      - A WriteBack whose port was removed by a snoop timeout writes nothing and
@@ -397,7 +400,7 @@ Flows and interface rules
        lapses with SNOOP_TIMEOUT 0 or outside a quarantine, and the next snoop
        gets its own CR and CD. A CD beat offered when the quarantine starts
        stays valid for that cycle only and is dropped by the engine
-     - ``tb_ace_port_snoop`` (every test)
+     - ``tb_ace_port_snoop`` (every test except ``test_wpend_data_cr``)
      - covered at unit level, the top-level test with the fault-injecting
        ACE model is not written yet
    * - F-34

@@ -286,12 +286,14 @@ module zci_ace_snoop
     if (snp_hs) ac_r <= i_snp;
 
     // Keep the write-pending state seen when the master took the snoop, because
-    // the write's B may be handshaken before the CR that answers it
+    // the write's B may be handshaken before the CR that answers it. A write
+    // started after the AC handshake counts only for a CR without data, because
+    // a master may pass its line with data and then write it back.
     if (ac_hs) wpend_ac_r <= i_wpend;
     if (cr_own) begin
       data_r     <= i_crresp[CR_DATA_TRANSFER];
       cr_r.resp  <= i_crresp;
-      cr_r.wpend <= i_wpend || wpend_ac_r;
+      cr_r.wpend <= wpend_ac_r || (i_wpend && !i_crresp[CR_DATA_TRANSFER]);
     end
   end
 

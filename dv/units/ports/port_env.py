@@ -1599,6 +1599,7 @@ class PortEnv:
                     self.error(f"AC {got} does not match the snoop")
                 o["ac_done"] = True
                 o["cr_at"] = self.cycle + self.rng.randint(*self.cr_delay)
+                o["wpend_ac"] = self.pending_mu(o["addr"] >> 6)
         dut.i_crvalid.value = 0
         dut.i_cdvalid.value = 0
         if o is not None and o["ac_done"] and not o["cr_done"] and self.cycle >= o["cr_at"]:
@@ -1607,7 +1608,9 @@ class PortEnv:
                 dut.i_crresp.value = o["crresp"]
                 if int(dut.o_crready.value):
                     o["cr_done"] = True
-                    self.expect_cr.append((o["crresp"], self.pending_mu(o["addr"] >> 6)))
+                    # Write-pending at the AC handshake, or at the CR handshake without data
+                    wpend = o["wpend_ac"] or (self.pending_mu(o["addr"] >> 6) and not o["crresp"] & 1)
+                    self.expect_cr.append((o["crresp"], int(wpend)))
         if (o is not None and o["ac_done"] and o["crresp"] & 1 and o["cd_sent"] < 4
                 and (o["cr_done"] or o["cd_first"])):
             n = o["cd_sent"]

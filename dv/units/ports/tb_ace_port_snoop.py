@@ -4,7 +4,7 @@ from collections import deque
 
 import cocotb
 
-from port_env import AC, CD, CHAN_CD, CHAN_CR, CR, SYN_LATE_SNOOP, PortEnv
+from port_env import AC, CD, CHAN_CD, CHAN_CR, CR, SYN_LATE_SNOOP, WE, PortEnv
 
 DATA_TRANSFER = 0b00001
 SNOOP_TIMEOUT = 50
@@ -16,8 +16,11 @@ QUAR_DELAY = 1
 class Answer:
     """How the master answers one AC it has taken."""
 
-    def __init__(self, rng, crresp, cr_ok=True, cd_ok=4, cd_first=0):
+    def __init__(self, rng, crresp, cr_ok=True, cd_ok=4, cd_first=0, stray=False):
         self.crresp = crresp
+        # A faulty master sends a CD line for a CR without DataTransfer
+        self.stray = stray
+        self.addr = None
         self.data = [rng.getrandbits(128) for _ in range(4)]
         self.cr_ok = cr_ok
         self.cd_ok = cd_ok
@@ -31,12 +34,20 @@ class Answer:
         self.drop_cycle = None
         self.cr_seen = False
         self.cd_seen = 0
+        # Write-pending state of the line at the AC and CR handshakes, and the mark passed on
+        self.wpend_ac = None
+        self.wpend_cr = None
+        self.wpend_out = None
         # Set when the master is reset before it has sent the whole answer
         self.lost = False
 
     @property
     def has_data(self):
         return bool(self.crresp & DATA_TRANSFER)
+
+    @property
+    def sends_cd(self):
+        return self.has_data or self.stray
 
 
 class SnoopScript:
@@ -73,6 +84,7 @@ class SnoopScript:
         env.snoop_hook = self.step
 
     def snoop(self, answer, addr=0x1000, snoop=0b0001, prot=0):
+        answer.addr = addr
         self.offer.append((dict(addr=addr, snoop=snoop, prot=prot), answer))
         self.plans.append(answer)
         return answer
@@ -80,7 +92,7 @@ class SnoopScript:
     def reset_master(self):
         """Reset the master, which then sends nothing more for the ACs it has taken."""
         for a in self.taken:
-            if not a.cr_sent or (a.has_data and a.cd_sent < 4):
+            if not a.cr_sent or (a.sends_cd and a.cd_sent < 4):
                 a.lost = True
         self.env.dut._log.info("cycle %d: master reset", self.env.cycle)
 
@@ -112,6 +124,8 @@ class SnoopScript:
             self.env.error(f"CR {resp:#x} passed on for a snoop answered {a.crresp:#x}")
         else:
             a.cr_seen = True
+            return a
+        return None
 
     def check_cd(self, data):
         a = self.open
@@ -150,8 +164,11 @@ class SnoopScript:
             self.cur = self.offer.popleft()
         dut.i_snp_valid.value = int(self.cur is not None)
         if int(dut.o_cr_valid.value) and not gone:
-            self.cr_out.append(CR.unpack(int(dut.o_cr.value))["resp"])
-            self.check_cr(self.cr_out[-1])
+            cr = CR.unpack(int(dut.o_cr.value))
+            self.cr_out.append(cr["resp"])
+            seen = self.check_cr(cr["resp"])
+            if seen is not None:
+                seen.wpend_out = cr["wpend"]
         cd_ready = gone or self.cd_ready
         dut.i_cd_ready.value = int(cd_ready)
         cd_valid = int(dut.o_cd_valid.value)
@@ -172,6 +189,7 @@ class SnoopScript:
         if self.ac_accept and int(dut.o_acvalid.value):
             self.taken.append(self.plans.popleft())
             self.taken[-1].taken_at = self.env.cycle
+            self.taken[-1].wpend_ac = self.env.pending_mu(self.taken[-1].addr >> 6)
 
         # Master: CR in AC order
         dut.i_crvalid.value = 0
@@ -179,18 +197,19 @@ class SnoopScript:
             self.cr_next += 1
         if self.cr_next < len(self.taken):
             a = self.taken[self.cr_next]
-            first = min(a.cd_first, 4 if a.has_data else 0)
+            first = min(a.cd_first, 4 if a.sends_cd else 0)
             if a.cr_ok and a.taken_at < self.env.cycle and a.cd_sent >= first:
                 dut.i_crvalid.value = 1
                 dut.i_crresp.value = a.crresp
                 if int(dut.o_crready.value):
                     a.cr_sent = True
                     a.cr_cycle = self.env.cycle
+                    a.wpend_cr = self.env.pending_mu(a.addr >> 6)
                     self.cr_next += 1
 
         # Master: CD lines in AC order
         dut.i_cdvalid.value = 0
-        while self.cd_next < len(self.taken) and (not self.taken[self.cd_next].has_data
+        while self.cd_next < len(self.taken) and (not self.taken[self.cd_next].sends_cd
                                                   or self.taken[self.cd_next].lost):
             self.cd_next += 1
         if self.cd_next < len(self.taken):
@@ -208,7 +227,7 @@ class SnoopScript:
 
     def answered(self):
         return self.cr_next == len(self.taken) and all(
-            a.cd_sent == 4 for a in self.taken if a.has_data and not a.lost)
+            a.cd_sent == 4 for a in self.taken if a.sends_cd and not a.lost)
 
 
 async def make(dut, seed, snoop_timeout=SNOOP_TIMEOUT):
@@ -936,3 +955,53 @@ async def test_timeout_then_quarantine(dut):
     dut._log.info("timeout then quarantine: lapse at %d, reset cleared the owed answer",
                   quiet_from + SNOOP_TIMEOUT + 1)
     env.finish()
+
+
+def expected_wpend(a):
+    """Write-pending mark of a CR: pending at the AC handshake, or at the CR handshake without data."""
+    return int(bool(a.wpend_ac) or (bool(a.wpend_cr) and not a.has_data))
+
+
+@cocotb.test()
+async def test_wpend_data_cr(dut):
+    """A CR is write-pending when the write was pending at the AC handshake, or at the CR handshake
+    for a CR without DataTransfer, so a line passed with data ahead of a later WriteEvict is kept."""
+    env, script = await make(dut, 57)
+    env.aw_req_filter = lambda req: False
+    rounds = (("write before the AC, clean CR", True, 0b01000),
+              ("write after the AC, clean CR", False, 0b01000),
+              ("write after the AC, CR with dirty data", False, 0b01101),
+              ("write before the AC, CR with data", True, 0b01101))
+    answers = []
+    for n, (what, write_first, resp) in enumerate(rounds):
+        addr = 0x40 * (300 + n)
+        if write_first:
+            env.write(WE, addr=addr, wid=n)
+            await env.run(10, until_idle=False)
+        a = script.snoop(Answer(env.rng, resp, cr_ok=False, cd_ok=0), addr=addr)
+        await wait_for(env, lambda: a.taken_at is not None, what=f"{what}: AC")
+
+        # The master starts its WriteEvict two cycles after it took the AC
+        if not write_first:
+            await env.run(2, until_idle=False)
+            env.write(WE, addr=addr, wid=n)
+        await env.run(10, until_idle=False)
+        a.cr_ok = True
+        a.cd_ok = 4
+        await wait_for(env, script.answered, what=f"{what}: answer")
+        await env.run(10, until_idle=False)
+        if a.wpend_ac != int(write_first) or a.wpend_cr != 1:
+            env.error(f"{what}: write pending {a.wpend_ac} at the AC and {a.wpend_cr} at the CR")
+        want = expected_wpend(a)
+        if a.wpend_out != want:
+            env.error(f"{what}: CR passed on with write-pending mark {a.wpend_out}, expected {want}")
+        dut._log.info("%s: AC at %d, CR at %d, write-pending mark %s", what, a.taken_at,
+                      a.cr_cycle, a.wpend_out)
+        answers.append(a)
+
+    # Every line sent with DataTransfer reaches the engine, and the held writes then complete
+    check_passed(env, script, answers)
+    env.aw_req_filter = None
+    await env.run()
+    env.finish()
+
