@@ -765,6 +765,14 @@ them in ``ahead_r`` against the next late CR with DataTransfer. CDREADY stays
 low for a snoop of the port's own while a CR is owed, but no such snoop is
 open then, because a port that owes answers is out of snoops.
 
+While no answer is owed, no AC is offered or open and no CR is awaited,
+CDREADY is high and a beat is taken and dropped, because the master sends CD
+only after the AC handshake of its snoop. A line sent under a CR without
+DataTransfer is therefore dropped as long as the master sends it before the
+port offers its next AC. Beats still offered after that AC handshake cannot be
+told from that snoop's own data. The decision uses registers and the snoop
+handshake only, so no path runs from CRVALID or CDVALID into it.
+
 Only the one snoop open or offered when the port leaves snoops owes an answer,
 because the engine sends it no further snoop until a release, and the release
 waits for the counts. The CR count is therefore one bit and the CD count is

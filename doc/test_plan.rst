@@ -399,7 +399,9 @@ Flows and interface rules
        cycles after the last handshake, the release then goes ahead, nothing
        lapses with SNOOP_TIMEOUT 0 or outside a quarantine, and the next snoop
        gets its own CR and CD. A CD beat offered when the quarantine starts
-       stays valid for that cycle only and is dropped by the engine
+       stays valid for that cycle only and is dropped by the engine. A CD
+       line sent under a CR without DataTransfer, also a late one, is taken
+       and dropped, and the next snoop gets its own line
      - ``tb_ace_port_snoop`` (every test except ``test_wpend_data_cr``)
      - covered at unit level, the top-level test with the fault-injecting
        ACE model is not written yet

@@ -80,6 +80,7 @@ module zci_ace_snoop
   logic                 cd_fwd;
   logic                 cd_valid;
   logic                 cd_owned;
+  logic                 cd_stray;
   logic [ CD_CNT_W-1:0] cd_count;
   cd_t                  cd_head;
   logic                 finish;
@@ -158,6 +159,12 @@ module zci_ace_snoop
   assign cr_wait_nxt = !close && ((ac_hs && !orphan_r) || (cr_wait_r && !cr_own));
   assign cd_open_nxt = !close && ((ac_hs && !orphan_r) ||
                                   (cd_open_r && !(own_cd && i_cdlast) && !(cr_own && !i_crresp[0])));
+
+  // Take and drop CD beats that no snoop owns, or a stray line sent under a CR
+  // without DataTransfer would pass for the next snoop's data. The master sends
+  // CD only after the AC handshake of its snoop, so no beat is owned while no
+  // AC is offered or taken and no CR is awaited.
+  assign cd_stray = !snp_hs && !acvalid_r && !cr_wait_r && !cd_open_r;
 
   // Count the CD beats of the open snoop, which its line still lacks when it closes
   assign own_beats_now = own_beats_r + CD_CNT_W'(own_cd && own_beats_r != LINE);
@@ -263,7 +270,7 @@ module zci_ace_snoop
       if (owed_cd_nxt != '0) cdready_r <= i_init_done;
       else if (owed_cr_nxt != '0) cdready_r <= i_init_done && !cd_open_nxt && ahead_nxt != LINE;
       else
-        cdready_r <= i_init_done && (i_quar || (cd_open_nxt &&
+        cdready_r <= i_init_done && (i_quar || cd_stray || (cd_open_nxt &&
                      (cd_count + CD_CNT_W'(cd_push) - CD_CNT_W'(cd_pop)) < CD_CNT_W'(CD_DEPTH)));
 
       cr_valid_r <= cr_own && !close;
@@ -426,6 +433,12 @@ module zci_ace_snoop
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_timed_out |=> !o_cr_valid);
   a_cr_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_cr_valid |=> !o_cr_valid);
+  a_stray_ready_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_cdready && !cd_open_r && owed_cr_r == '0 && owed_cd_r == '0 && !quar_r |->
+                   !acvalid_r && !cr_wait_r);
+  a_stray_not_pushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cd_push |-> cd_open_r);
   a_no_ready_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    !i_init_done |=> !o_snp_ready && !o_crready && !o_cdready);

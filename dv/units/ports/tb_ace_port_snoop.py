@@ -1005,3 +1005,47 @@ async def test_wpend_data_cr(dut):
     await env.run()
     env.finish()
 
+
+@cocotb.test()
+async def test_stray_cd_line(dut):
+    """A CD line sent under a CR without DataTransfer is taken and dropped, also after a late CR,
+    and the next snoop gets its own line, also when it sends it ahead of its CR."""
+    env, script = await make(dut, 58)
+    rounds = (("stray line after the CR", 0, 0),
+              ("stray line half ahead of the CR", 2, 4))
+    for what, ahead, own_first in rounds:
+        passed_cr = len(script.cr_out)
+        passed_cd = len(script.cd_out)
+        stray = script.snoop(Answer(env.rng, 0b11000, cd_first=ahead, stray=True))
+        await wait_for(env, lambda: stray.cr_sent, what=f"{what}: CR")
+        await wait_for(env, lambda: stray.cd_sent == 4, limit=50, what=f"{what}: stray line taken")
+        dut._log.info("%s: CR at %s, %d stray beats taken at %s", what, stray.cr_cycle,
+                      stray.cd_sent, stray.cd_cycles)
+
+        # The stray line may still be offered, so the next snoop waits for its AC
+        own = script.snoop(Answer(env.rng, 0b01101, cd_first=own_first), addr=0x2000)
+        await settle_answers(env, script)
+        script.cr_out = script.cr_out[passed_cr:]
+        script.cd_out = script.cd_out[passed_cd:]
+        check_passed(env, script, [stray, own])
+        script.cr_out = []
+        script.cd_out = []
+
+    # A late CR without DataTransfer is absorbed, and its stray line is dropped without an event
+    late = script.snoop(Answer(env.rng, 0b01000, cr_ok=False, stray=True))
+    await wait_for(env, lambda: late.taken_at is not None, what="late CR: AC")
+    await env.run(10, until_idle=False)
+    await timeout_and_hear(env, script)
+    expect_late(env, CHAN_CR)
+    await env.run(5, until_idle=False)
+    late.cr_ok = True
+    await wait_for(env, lambda: late.cr_sent, what="late CR")
+    await wait_for(env, lambda: late.cd_sent == 4, limit=50, what="late CR: stray line taken")
+    await env.run(10, until_idle=False)
+    if env.expect_flt:
+        env.error("late CR not logged as LATE_SNOOP")
+    if script.cr_out or script.cd_out:
+        env.error(f"late CR or its stray line passed on: CR {script.cr_out}, "
+                  f"{len(script.cd_out)} CD beats")
+    await release_and_check_own(env, script, "stray line after a late CR", resp=0b01101)
+    env.finish()
