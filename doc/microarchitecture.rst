@@ -769,9 +769,10 @@ While no answer is owed, no AC is offered or open and no CR is awaited,
 CDREADY is high and a beat is taken and dropped, because the master sends CD
 only after the AC handshake of its snoop. A line sent under a CR without
 DataTransfer is therefore dropped as long as the master sends it before the
-port offers its next AC. Beats still offered after that AC handshake cannot be
-told from that snoop's own data. The decision uses registers and the snoop
-handshake only, so no path runs from CRVALID or CDVALID into it.
+port offers its next AC. Beats that the master still offers then wait for that
+AC handshake and are taken as that snoop's data, because nothing tells them
+apart. The decision uses registers and the snoop handshake only, so no path
+runs from CRVALID or CDVALID into it.
 
 Only the one snoop open or offered when the port leaves snoops owes an answer,
 because the engine sends it no further snoop until a release, and the release
