@@ -315,6 +315,8 @@ slot chain returns their beats in address order across both slices. Only the
 last beat of the last piece carries RLAST, and only the last piece waits for
 RACK. The slot of an earlier piece is freed once its last beat has been taken
 on R, not when it is picked, because its tracker may send notices until then.
+The checker gives a barrier half or a DVM request one piece whatever its burst
+fields, because the port ignores them, so neither is ever split.
 
 When the last R beat or the B of a transaction has been handshaken, the port
 pulses ``o_rdone`` or ``o_bdone`` with the tracker. An ACE port pulses

@@ -145,9 +145,11 @@ module zci_port_check
                         BYTES_W'({i_line, LINE_OFS_W'(0)}) + burst_end > BYTES_W'(PAGE_BYTES);
 
   // Count the lines the burst touches
+  // Barriers and DVM requests ignore their burst fields and are one piece
   assign incr_lines = (burst_end + BYTES_W'(LINE_BYTES - 1)) >> LINE_OFS_W;
   assign wrap_lines = total_bytes >> LINE_OFS_W;
-  assign o_pieces = i_burst == BURST_INCR ? PIECE_W'(incr_lines) :
+  assign o_pieces = no_burst_check ? PIECE_W'(1) :
+                    i_burst == BURST_INCR ? PIECE_W'(incr_lines) :
                     i_burst == BURST_WRAP && wrap_lines > BYTES_W'(1) ? PIECE_W'(wrap_lines) :
                     PIECE_W'(1);
 

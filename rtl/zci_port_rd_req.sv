@@ -503,6 +503,8 @@ module zci_port_rd_req
   a_split_cpl_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    ar_hs && sp_busy_r |-> chk_txn == TXN_DVM_COMPLETE && i_arid != sp_id_r);
+  a_port_txn_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ar_hs && ar_port_txn |-> !ar_multi);
   a_normal_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) normal_cnt_r <= NCNT_W'(NORMAL_SLOTS));
   a_req_stable :

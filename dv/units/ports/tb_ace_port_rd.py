@@ -2,7 +2,7 @@
 
 import cocotb
 
-from port_env import (CU, DECERR, DVMC, DVMM, INCR, RC, RNS, RO, RS, SLVERR, SYN_NOT_SUPPORTED,
+from port_env import (CU, DECERR, DVMC, DVMM, INCR, OKAY, RC, RNS, RO, RS, SLVERR, SYN_NOT_SUPPORTED,
                       WB, WNS, WRAP, addr_in, make_env)
 
 DVM_SYNC = 0b100 << 12
@@ -380,4 +380,38 @@ async def test_barrier_dvm_checks(dut):
     if not after.presented or env.dvm_log or env.bar_log:
         env.error("an illegal barrier or DVM encoding was held or forwarded")
     dut._log.info("barrier and DVM checks: %d DECERR answers", len(recs))
+    env.finish()
+
+
+@cocotb.test()
+async def test_barrier_dvm_fields_ignored(dut):
+    """Barrier halves and DVM requests whose burst fields would cross a line get one response each."""
+    env = await make_env(dut, seed=112)
+    env.p_ar_gap = 0.0
+    # Each ignored burst would touch two lines: INCR from 0x30 over two 16-byte beats, or WRAP of 128 bytes
+    shapes = [(0x30, 1, INCR), (0x00, 7, WRAP)]
+    recs = []
+    for n, (offset, length, burst) in enumerate(shapes):
+        rid = 1 + n
+        recs.append(env.read(snoop=0, domain=0b01, bar=1, rid=rid, addr=addr_in(0, 2, offset),
+                             length=length, burst=burst))
+        recs.append(env.write(snoop=0, domain=0b10, bar=1, wid=rid, addr=addr_in(1, 3, offset),
+                              length=length, burst=burst))
+        recs.append(env.read(DVMM, addr=0x12_3400_0000 | offset, rid=10 + n, length=length,
+                             burst=burst))
+        recs.append(env.read(DVMM, addr=0x00_0006_0001 | offset, rid=12 + n, length=length,
+                             burst=burst))
+        recs.append(env.read(DVMM, addr=0x00_0007_0000 | offset, rid=12 + n, length=length,
+                             burst=burst))
+        recs.append(env.read(DVMC, addr=offset, rid=14 + n, length=length, burst=burst))
+    after = env.read(RNS, addr=addr_in(0, 4), rid=1, length=0, cpl_delay=2)
+    await env.run(limit=3000)
+    for rec in recs + [after]:
+        if not rec.delivered or rec.resp != OKAY:
+            env.error(f"{'write' if rec.write else 'read'} type {rec.txn} ID {rec.id} at {rec.addr:#x} "
+                      f"length {rec.len} burst {rec.burst}: delivered {rec.delivered}, response {rec.resp}")
+    if env.seen_flt:
+        env.error(f"fault events {env.seen_flt} for barriers and DVM requests with ignored fields")
+    dut._log.info("ignored fields: %d barrier halves and DVM requests each answered once, %d DVM "
+                  "requests sent", len(recs), len(env.dvm_log))
     env.finish()

@@ -482,3 +482,29 @@ async def test_barrier_aw_register(dut):
     dut._log.info("barrier AW register: pairs released at %s, write behind presented at %s",
                   env.bar_log, getattr(behind, "present_cycle", None))
     env.finish()
+
+
+@cocotb.test()
+async def test_barrier_fields_ignored(dut):
+    """Barrier halves whose burst fields would cross a line get one R beat or one B each."""
+    env = await make_env(dut, seed=40, ace=False)
+    # INCR from 0x30 over two 16-byte beats, and a WRAP of 128 bytes, each touching two lines
+    shapes = [(0x30, 1, INCR), (0x00, 7, WRAP), (0x20, 3, INCR)]
+    recs = []
+    for n, (offset, length, burst) in enumerate(shapes):
+        recs.append(env.read(snoop=0, domain=0b01, bar=1 | (n & 1) << 1, rid=1 + n, addr=addr_in(1, 302, offset),
+                             length=length, burst=burst))
+        recs.append(env.write(snoop=0, domain=0b10, bar=1 | (n & 1) << 1, wid=1 + n, addr=addr_in(0, 303, offset),
+                              length=length, burst=burst))
+    after = env.read(RNS, addr=addr_in(0, 304), rid=1, length=0, cpl_delay=2)
+    await env.run(limit=3000)
+    for rec in recs + [after]:
+        if not rec.delivered or rec.resp != OKAY:
+            env.error(f"{'write' if rec.write else 'read'} ID {rec.id} at {rec.addr:#x} length {rec.len} "
+                      f"burst {rec.burst}: delivered {rec.delivered}, response {rec.resp}")
+    if len(env.bar_log) != len(shapes):
+        env.error(f"{len(env.bar_log)} barrier pairs released, expected {len(shapes)}")
+    if env.seen_flt:
+        env.error(f"fault events {env.seen_flt} for well-formed barriers")
+    dut._log.info("ACE-Lite barrier fields ignored: %d pairs released at %s", len(shapes), env.bar_log)
+    env.finish()
