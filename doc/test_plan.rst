@@ -276,7 +276,11 @@ Flows and interface rules
        released and pairs a new barrier afresh), ``BarrierDvmTest`` (a DVM
        Complete passes a pending barrier, a DVM message taken after it waits),
        ``BarrierDecodeTest`` (illegal barrier encodings answered DECERR with
-       the right beat count and logged, a barrier's length ignored)
+       the right beat count and logged, a barrier's length ignored),
+       ``tb_ace_port_rd.test_barrier_dvm_fields_ignored`` and
+       ``tb_lite_port.test_barrier_fields_ignored`` (barrier halves and DVM
+       requests whose burst fields would cross a line get one R beat with
+       RLAST or one B)
      - barriers covered, DVM in F-30
    * - F-23
      - Quarantine, release and the walker
