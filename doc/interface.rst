@@ -661,7 +661,8 @@ two entries, and ARREADY and AWREADY are high while that register has an entry
 free. The port decides on a request only once it is at the head of the
 register, which is at the earliest in the cycle after its handshake, so none of
 its decisions depends on the AR or AW inputs of the same cycle. A request that
-cannot be taken yet waits in the register, and the request behind it waits too.
+cannot be taken yet waits in the register, and the request behind it waits too,
+a DVM Complete included.
 The register adds one cycle to every request. On an idle port an AR reaches the
 fabric two cycles after its handshake.
 
@@ -997,11 +998,11 @@ A DVM Sync is forwarded and answered in the same way. Every target of a Sync
 then owes a DVM Complete, which it sends as an AR with ARSNOOP 1110. The port
 answers a DVM Complete itself with one R beat (RRESP 0) as soon as its same-ID
 order allows, and it keeps three read slots for DVM Complete beyond the 16
-normal read slots, so a DVM Complete is taken even when every normal slot is
-open. Its R keeps its place in the same-ID order and in RACK order. A target
-owes its DVM Completes in the order in which it received the Syncs, and a
-DVM Complete counts for the oldest Sync it owes from the cycle its AR is
-taken. A DVM Complete from a port that owes none is answered and otherwise
+normal read slots, so a DVM Complete at the head of the AR input register is
+taken even when every normal slot is open. Its R keeps its place in the
+same-ID order and in RACK order. A target owes its DVM Completes in the order
+in which it received the Syncs, and a DVM Complete counts for the oldest Sync
+it owes from the cycle its AR is taken. A DVM Complete from a port that owes none is answered and otherwise
 ignored.
 
 When every target of a Sync has sent its DVM Complete, the fabric sends a DVM
@@ -1016,9 +1017,14 @@ counts cycles up to DVM_TIMEOUT. The timer of a target does not count in a
 cycle in which a request of that target waits for a snoop of another port,
 because a cluster blocked on a dead peer cannot send its DVM Complete.
 These paused cycles are limited to SNOOP_TIMEOUT per Sync, after which the
-timer counts in every cycle. When a timer reaches DVM_TIMEOUT, the fabric logs
-DVM_TIMEOUT for the target (channel AC, ID 0, the Sync's ARADDR) and counts
-that Sync as completed by the target. DVM_TIMEOUT = 0 disables the timers.
+timer counts in every cycle. Nor does the timer count in a cycle in which an
+AR waits at the head of the target's AR input register, because the target's
+DVM Complete may be waiting behind it. These cycles have no limit, because an
+AR waits there only until earlier requests of the port complete, and each of
+their waits on a master has a timeout of its own. When a timer reaches
+DVM_TIMEOUT, the fabric logs DVM_TIMEOUT for the target (channel AC, ID 0, the
+Sync's ARADDR) and counts that Sync as completed by the target.
+DVM_TIMEOUT = 0 disables the timers.
 
 When a port is quarantined, every Sync it owes counts as completed by it at
 once, it is no longer sent DVM messages, and its own open Sync is dropped, so

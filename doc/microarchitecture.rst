@@ -436,8 +436,12 @@ of each part with one R beat (OKAY).
 A DVM Complete is answered by the port like a local answer without a syndrome,
 and ``o_dvm_cpl`` pulses, from a flop, in the cycle after the read side takes
 its AR from the AR register, so two cycles after the AR handshake on an idle
-port. The ACE read slot table has ``ACE_RD_SLOTS + DVM_CPL_SLOTS`` slots. A
-normal AR, or the next piece of a read split, takes a slot only while fewer than
+port. ``o_ar_wait`` is a flop that is high in the cycle after one in which an
+AR waited at the head of the AR register, not taken by the read side. The
+port's DVM Complete may be behind that AR or on the AR wires, so ``zci_top``
+connects the flags of the four ACE ports to ``i_ar_wait`` of the barrier and
+DVM unit, which holds the port's DVM Complete timers with it. The ACE read slot
+table has ``ACE_RD_SLOTS + DVM_CPL_SLOTS`` slots. A normal AR, or the next piece of a read split, takes a slot only while fewer than
 ``ACE_RD_SLOTS`` normal slots are open. A DVM Complete may take any free slot,
 even while a split of another ID is running, in which case the split waits for
 one cycle. The read side's ready is registered and looks at the AR at the head
@@ -813,7 +817,9 @@ but only after its entries are gone, so a target never owes more than three.
 
 Every entry has a timer that starts in the cycle after the Sync snoop is done.
 In a cycle in which ``i_port_wait`` of the target is high, the timer pauses
-instead of counting, up to SNOOP_TIMEOUT paused cycles. An entry whose timer
+instead of counting, up to SNOOP_TIMEOUT paused cycles. In a cycle in which
+``i_ar_wait`` of the target is high, the timer stands still without using up
+any of those paused cycles, and these cycles have no cap. An entry whose timer
 has counted DVM_TIMEOUT cycles without its DVM Complete is settled, and the unit
 queues a DVM_TIMEOUT event for it. With no pause, a DVM Complete taken
 DVM_TIMEOUT cycles after the snoop engine's ``o_dvm_done`` is on time, and one

@@ -331,8 +331,10 @@ Flows and interface rules
        later reads, halves queue in order, DVM Complete passes it, DVM messages
        go out one at a time with both parts of a two-part message in one
        request (also across a barrier taken between the parts), DVM Complete
-       uses the three kept slots and ``o_dvm_cpl``, exclusive reads carry
-       ``excl``, and a quarantine completes pending barriers and DVM messages
+       uses the three kept slots and ``o_dvm_cpl``, a DVM Complete behind 17
+       or 18 reads that wait for memory is flagged on ``o_ar_wait`` while it
+       waits, exclusive reads carry ``excl``, and a quarantine completes
+       pending barriers and DVM messages
      - ``tb_ace_port_rd`` (every test)
      - covered at unit level
    * - F-28
@@ -370,7 +372,8 @@ Flows and interface rules
        ignored. A target that answers no DVM snoop times out, and a
        quarantined target or originator settles or drops its Syncs. The
        barrier and DVM unit alone is checked against a model of its pairing,
-       turns, Sync entries and timers
+       turns, Sync entries and timers, which stand still while the target's
+       AR waits in its port
      - ``DvmMessageTest``, ``DvmSyncTest``, ``DvmRandomTest``,
        ``DvmSnoopTimeoutTest``, ``DvmQuarantineSyncTest``,
        ``DvmLiteQuarantineTest``, ``tb_dvm`` (every test)

@@ -146,7 +146,8 @@ module zci_ace_port
     output dvm_req_t o_dvm,
     input  logic     i_dvm_ready,
     input  logic     i_dvm_done,
-    output logic     o_dvm_cpl
+    output logic     o_dvm_cpl,
+    output logic     o_ar_wait
 );
   logic       [8:0] flt_room;
   logic       [1:0] snp_flt_room;
@@ -217,6 +218,18 @@ module zci_ace_port
   );
 
   assign ar_take = ar_valid && rd_arready;
+
+  // Flag an AR that waits at the head of the register
+  // A DVM Complete may be waiting behind it or on the AR wires, so the barrier
+  // and DVM unit does not count the cycle against the port's DVM Complete.
+  logic ar_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) ar_wait_r <= 1'b0;
+    else ar_wait_r <= ar_valid && !rd_arready;
+  end
+
+  assign o_ar_wait = ar_wait_r;
 
   // Read and write channels
   zci_port_core #(

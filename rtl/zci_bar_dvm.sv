@@ -27,6 +27,7 @@ module zci_bar_dvm
     // Containment
     input  logic     [NUM_ACE-1:0] i_quar,
     input  logic     [NUM_ACE-1:0] i_port_wait,
+    input  logic     [NUM_ACE-1:0] i_ar_wait,
     input  timeout_t               i_dvm_timeout,
     input  timeout_t               i_snoop_timeout,
     output logic                   o_flt_valid,
@@ -305,6 +306,8 @@ module zci_bar_dvm
   // A timer counts in the cycles in which it does not pause, and it pauses only
   // while its target waits on another port's snoop and it has paused fewer than
   // SNOOP_TIMEOUT cycles. The last counted cycle is the expiry.
+  // It also stands still, without a cap, while the target's own port holds an
+  // AR at the head of its AR register, because the DVM Complete may be behind it.
   assign timeout_on  = i_dvm_timeout != '0;
   assign count_limit = i_dvm_timeout - timeout_t'(1);
 
@@ -314,8 +317,9 @@ module zci_bar_dvm
         logic running;
 
         running = owed_r[o][t] && sync_snooped_r[o] && timeout_on;
-        pausing[o][t] = running && i_port_wait[t] && paused_r[o][t] < i_snoop_timeout;
-        counting[o][t] = running && !pausing[o][t];
+        pausing[o][t] = running && !i_ar_wait[t] && i_port_wait[t] &&
+            paused_r[o][t] < i_snoop_timeout;
+        counting[o][t] = running && !i_ar_wait[t] && !pausing[o][t];
         expired[o][t] = counting[o][t] && count_r[o][t] >= count_limit && !popped[o][t] &&
             !i_quar[t];
 
@@ -490,6 +494,14 @@ module zci_bar_dvm
     ));
   end
 
+  ace_mask_t [NUM_ACE-1:0] expired_by_target;
+
+  always_comb begin
+    for (int o = 0; o < NUM_ACE; o++) begin
+      for (int t = 0; t < NUM_ACE; t++) expired_by_target[t][o] = expired[o][t];
+    end
+  end
+
   for (genvar p = 0; p < NUM_ACE; p++) begin : g_port_checks
     a_one_sync :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -515,6 +527,9 @@ module zci_bar_dvm
     ) <= NUM_ACE - 1);
     a_cpl_after_fwd :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) sync_cpl_r[p] |-> sync_snooped_r[p]);
+    a_ar_wait_no_expiry :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_ar_wait[p] |-> expired_by_target[p] == '0);
   end
 `endif
 

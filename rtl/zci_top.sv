@@ -343,6 +343,7 @@ module zci_top
   logic [NUM_ACE-1:0]                   dvm_ready;
   logic [NUM_ACE-1:0]                   dvm_done;
   logic [NUM_ACE-1:0]                   dvm_cpl;
+  logic [NUM_ACE-1:0]                   ar_wait;
   logic [NUM_ACE-1:0]                   mu_bdone_valid;
   wcancel_t [NUM_ACE-1:0]               mu_bdone;
   logic                                 dvm_snp_valid;
@@ -479,6 +480,7 @@ module zci_top
       .i_dvm_ready        (dvm_ready[p]),
       .i_dvm_done         (dvm_done[p]),
       .o_dvm_cpl          (dvm_cpl[p]),
+      .o_ar_wait          (ar_wait[p]),
       .o_mu_bdone_valid   (mu_bdone_valid[p]),
       .o_mu_bdone         (mu_bdone[p]),
       .o_flt_valid        (flt_valid[p]),
@@ -840,6 +842,7 @@ module zci_top
     .i_snp_lost           (dvm_snp_lost),
     .i_quar               (quar[NUM_ACE-1:0]),
     .i_port_wait          (port_wait),
+    .i_ar_wait            (ar_wait),
     .i_dvm_timeout        (dvm_timeout),
     .i_snoop_timeout      (snoop_timeout),
     .o_flt_valid          (flt_valid[FLT_DVM]),

@@ -132,6 +132,8 @@ class Bench:
         self.quar_history = deque([0, 0, 0], maxlen=3)
         self.port_wait = 0
         self.wait_fn = None
+        self.ar_wait = 0
+        self.ar_wait_fn = None
 
         # Snoop engine model
         self.engine_open = None
@@ -233,6 +235,7 @@ class Bench:
         dut.i_snp_lost.value = self.drive_lost
         dut.i_quar.value = self.quar
         dut.i_port_wait.value = self.port_wait
+        dut.i_ar_wait.value = self.ar_wait
         dut.i_dvm_timeout.value = self.dvm_timeout
         dut.i_snoop_timeout.value = self.snoop_timeout
         self.drive_valid = valid
@@ -264,6 +267,8 @@ class Bench:
         rng = self.rng
         if self.wait_fn is not None:
             self.port_wait = self.wait_fn(cycle)
+        if self.ar_wait_fn is not None:
+            self.ar_wait = self.ar_wait_fn(cycle)
         for port, when in list(self.quar_due.items()):
             if cycle >= when:
                 self.set_quar(self.quar | 1 << port, cycle)
@@ -554,6 +559,9 @@ class Bench:
                 if sync.t_cr is None or sync.t_cr >= self.cycle:
                     continue
                 timer = sync.timers[target]
+                # A target whose port holds an AR neither counts nor uses up its pause
+                if bit(self.ar_wait, target):
+                    continue
                 if bit(self.port_wait, target) and timer[1] < self.snoop_timeout:
                     timer[1] += 1
                 else:
@@ -887,6 +895,53 @@ async def test_timer_pause_zero(dut):
     bench.sync(0)
     await bench.drain(2000)
     expect_model_timeout(bench, 3, 80)
+    bench.finish()
+
+
+@cocotb.test()
+async def test_timer_ar_wait(dut):
+    """A target whose port holds its AR gets its DVM Complete in long after DVM_TIMEOUT + SNOOP_TIMEOUT."""
+    bench = Bench(dut, seed=19, dvm_timeout=100, snoop_timeout=50)
+    bench.complete_delay = lambda port, sync: 600 if port == 1 else 5
+    bench.ar_wait_fn = lambda cycle: 1 << 1 if cycle < hold_until[0] else 0
+    bench.port_wait = 1 << 1
+    hold_until = [0]
+    await bench.start()
+    hold_until[0] = bench.cycle + 590
+    bench.sync(0)
+    await bench.drain(3000)
+    if bench.faults_expected:
+        bench.fail("model expected a timeout, so the stimulus is wrong")
+    sync = bench.syncs[0]
+    bench.log(f"{sync}: last CR at {sync.t_cr}, port 1 Complete at {sync.settled.get(1)}, no timeout")
+    bench.finish()
+
+
+@cocotb.test()
+async def test_timer_ar_wait_then_hang(dut):
+    """A hanging target is caught DVM_TIMEOUT counted cycles after its port stops holding its AR."""
+    bench = Bench(dut, seed=20, dvm_timeout=100, snoop_timeout=50,
+                  complete_delay=lambda port, sync: None if port == 3 else 5)
+    waits = random.Random(20)
+    hold = {"until": 0}
+
+    # Hold the AR of port 3 for 400 cycles, then now and then
+    def ar_wait_fn(cycle):
+        return 1 << 3 if cycle < hold["until"] or waits.random() < 0.3 else 0
+    bench.ar_wait_fn = ar_wait_fn
+    await bench.start()
+    hold["until"] = bench.cycle + 400
+    bench.sync(2)
+    await bench.drain(3000)
+    want = [w for w in bench.faults_expected if w["port"] == 3]
+    sync = bench.syncs[0]
+    if len(want) != 1 or want[0]["cycle"] < sync.t_cr + 400 + 100:
+        bench.fail(f"model timeout {want} not after the held AR and DVM_TIMEOUT counted cycles from {sync.t_cr}")
+    elif want[0]["seen"] in (None, -1):
+        bench.fail("no DVM_TIMEOUT for the hanging target 3")
+    else:
+        bench.log(f"DVM_TIMEOUT of port 3 expected at {want[0]['cycle']}, seen at {want[0]['seen']}, "
+                  f"last CR at {sync.t_cr}")
     bench.finish()
 
 

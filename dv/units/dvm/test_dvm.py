@@ -71,6 +71,14 @@ def test_timer_pause_zero():
     run("test_timer_pause_zero")
 
 
+def test_timer_ar_wait():
+    run("test_timer_ar_wait")
+
+
+def test_timer_ar_wait_then_hang():
+    run("test_timer_ar_wait_then_hang")
+
+
 def test_sync_lost_target():
     run("test_sync_lost_target")
 

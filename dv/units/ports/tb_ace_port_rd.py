@@ -1,6 +1,7 @@
 """ACE port read side: barriers, DVM messages, DVM Complete and exclusives."""
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from port_env import (CU, DECERR, DVMC, DVMM, INCR, OKAY, RC, RNS, RO, RS, SLVERR, SYN_NOT_SUPPORTED,
                       WB, WNS, WRAP, addr_in, make_env)
@@ -415,3 +416,69 @@ async def test_barrier_dvm_fields_ignored(dut):
     dut._log.info("ignored fields: %d barrier halves and DVM requests each answered once, %d DVM "
                   "requests sent", len(recs), len(env.dvm_log))
     env.finish()
+
+
+# Cycles a DVM Complete may spend between its first ARVALID and o_dvm_cpl while the
+# port does not flag a waiting AR: the register's own latency on an idle read side
+DVMC_FREE_CYCLES = 4
+
+
+async def dvm_complete_behind_reads(dut, seed, count, same_id):
+    """Run count ReadNoSnoops held for 600 cycles, then a DVM Complete, and trace the AR wait flag."""
+    env = await make_env(dut, seed=seed)
+    env.p_ar_gap = 0.0
+    reads = [env.read(RNS, addr=addr_in(i % 2, 160 + i), rid=i % 8, length=0, cpl_delay=600)
+             for i in range(count)]
+    cpl = env.read(DVMC, rid=reads[-1].id if same_id else 30, length=0)
+    flag = getattr(dut, "o_ar_wait", None)
+    trace = []
+
+    async def sample():
+        while True:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            offered = (int(dut.i_arvalid.value) and int(dut.i_arsnoop.value) == 0b1110
+                       and not int(dut.i_arbar.value) & 1)
+            trace.append(dict(offered=bool(offered), head_wait=int(dut.ar_valid.value) and not int(dut.ar_take.value),
+                              wait=int(flag.value) if flag is not None else 0, cpl=int(dut.o_dvm_cpl.value)))
+
+    task = cocotb.start_soon(sample())
+    await env.run(limit=4000)
+    task.cancel()
+    if flag is None:
+        env.error("the port has no o_ar_wait flag, so every cycle of the wait counts for the DVM timer")
+    start = next((n for n, s in enumerate(trace) if s["offered"]), None)
+    end = next((n for n, s in enumerate(trace) if s["cpl"] and start is not None and n > start), None)
+    if start is None or end is None:
+        env.error(f"DVM Complete offered in trace cycle {start}, o_dvm_cpl in {end}")
+        env.finish()
+    counted = sum(1 for s in trace[start:end] if not s["wait"])
+    if end - start < 500:
+        env.error(f"DVM Complete reported {end - start} cycles after it was offered, so it did not wait behind "
+                  f"the held reads")
+    if counted > DVMC_FREE_CYCLES:
+        env.error(f"{counted} of the {end - start} cycles from the DVM Complete's ARVALID to o_dvm_cpl had "
+                  f"o_ar_wait low, more than {DVMC_FREE_CYCLES}")
+    # The flag follows an AR that waited at the head in the cycle before, and nothing else
+    for n in range(1, len(trace)):
+        if trace[n]["wait"] != int(bool(trace[n - 1]["head_wait"])):
+            env.error(f"o_ar_wait is {trace[n]['wait']} in trace cycle {n}, the AR at the head "
+                      f"{'waited' if trace[n - 1]['head_wait'] else 'did not wait'} in the cycle before")
+            break
+    if not cpl.delivered or cpl.resp != OKAY or (same_id and not cpl.last_cycle > reads[-1].last_cycle):
+        env.error("DVM Complete not answered OKAY after the reads of its ID")
+    dut._log.info("%d held reads: DVM Complete offered in trace cycle %d, o_dvm_cpl %d cycles later, "
+                  "%d of them with o_ar_wait low", count, start, end - start, counted)
+    env.finish()
+
+
+@cocotb.test()
+async def test_dvm_complete_behind_17_reads(dut):
+    """A DVM Complete in the AR register behind a read with no normal slot is flagged as waiting."""
+    await dvm_complete_behind_reads(dut, seed=113, count=17, same_id=False)
+
+
+@cocotb.test()
+async def test_dvm_complete_behind_18_reads(dut):
+    """A DVM Complete held on the AR wires by a full AR register is flagged as waiting."""
+    await dvm_complete_behind_reads(dut, seed=114, count=18, same_id=True)

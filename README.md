@@ -77,7 +77,8 @@ Software sees the registers through `sw/zci_regs.h`.
 - DVM messages, two-part messages included, forwarded to the other ACE ports,
   and DVM Sync with per-target DVM Complete bookkeeping, three read slots kept
   for DVM Complete on each ACE port, and a DVM Complete timeout that pauses
-  while the target waits on another port, capped at one snoop timeout.
+  while the target waits on another port, capped at one snoop timeout, and
+  while an AR waits at the head of the target's AR input register.
 - Exclusive accesses: CleanUnique exclusives for the ACE ports, and AXI
   exclusives (ReadNoSnoop and WriteNoSnoop, ReadOnce and WriteUnique) from every
   port with four monitors per port in each slice.
