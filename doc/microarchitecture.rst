@@ -441,8 +441,9 @@ AR waited at the head of the AR register, not taken by the read side. The
 port's DVM Complete may be behind that AR or on the AR wires, so ``zci_top``
 connects the flags of the four ACE ports to ``i_ar_wait`` of the barrier and
 DVM unit, which holds the port's DVM Complete timers with it. The ACE read slot
-table has ``ACE_RD_SLOTS + DVM_CPL_SLOTS`` slots. A normal AR, or the next piece of a read split, takes a slot only while fewer than
-``ACE_RD_SLOTS`` normal slots are open. A DVM Complete may take any free slot,
+table has ``ACE_RD_SLOTS + DVM_CPL_SLOTS`` slots. A normal AR, or the next
+piece of a read split, takes a slot only while fewer than ``ACE_RD_SLOTS``
+normal slots are open. A DVM Complete may take any free slot,
 even while a split of another ID is running, in which case the split waits for
 one cycle. The read side's ready is registered and looks at the AR at the head
 of the AR register, so in the cycle after it takes an AR it admits only a normal
