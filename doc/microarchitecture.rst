@@ -315,6 +315,8 @@ slot chain returns their beats in address order across both slices. Only the
 last beat of the last piece carries RLAST, and only the last piece waits for
 RACK. The slot of an earlier piece is freed once its last beat has been taken
 on R, not when it is picked, because its tracker may send notices until then.
+The checker gives a barrier half or a DVM request one piece whatever its burst
+fields, because the port ignores them, so neither is ever split.
 
 When the last R beat or the B of a transaction has been handshaken, the port
 pulses ``o_rdone`` or ``o_bdone`` with the tracker. An ACE port pulses
@@ -434,9 +436,14 @@ of each part with one R beat (OKAY).
 A DVM Complete is answered by the port like a local answer without a syndrome,
 and ``o_dvm_cpl`` pulses, from a flop, in the cycle after the read side takes
 its AR from the AR register, so two cycles after the AR handshake on an idle
-port. The ACE read slot table has ``ACE_RD_SLOTS + DVM_CPL_SLOTS`` slots. A
-normal AR, or the next piece of a read split, takes a slot only while fewer than
-``ACE_RD_SLOTS`` normal slots are open. A DVM Complete may take any free slot,
+port. ``o_ar_wait`` is a flop that is high in the cycle after one in which an
+AR waited at the head of the AR register, not taken by the read side. The
+port's DVM Complete may be behind that AR or on the AR wires, so ``zci_top``
+connects the flags of the four ACE ports to ``i_ar_wait`` of the barrier and
+DVM unit, which holds the port's DVM Complete timers with it. The ACE read slot
+table has ``ACE_RD_SLOTS + DVM_CPL_SLOTS`` slots. A normal AR, or the next
+piece of a read split, takes a slot only while fewer than ``ACE_RD_SLOTS``
+normal slots are open. A DVM Complete may take any free slot,
 even while a split of another ID is running, in which case the split waits for
 one cycle. The read side's ready is registered and looks at the AR at the head
 of the AR register, so in the cycle after it takes an AR it admits only a normal
@@ -835,7 +842,9 @@ but only after its entries are gone, so a target never owes more than three.
 
 Every entry has a timer that starts in the cycle after the Sync snoop is done.
 In a cycle in which ``i_port_wait`` of the target is high, the timer pauses
-instead of counting, up to SNOOP_TIMEOUT paused cycles. An entry whose timer
+instead of counting, up to SNOOP_TIMEOUT paused cycles. In a cycle in which
+``i_ar_wait`` of the target is high, the timer stands still without using up
+any of those paused cycles, and these cycles have no cap. An entry whose timer
 has counted DVM_TIMEOUT cycles without its DVM Complete is settled, and the unit
 queues a DVM_TIMEOUT event for it. With no pause, a DVM Complete taken
 DVM_TIMEOUT cycles after the snoop engine's ``o_dvm_done`` is on time, and one

@@ -1,8 +1,9 @@
 """ACE port read side: barriers, DVM messages, DVM Complete and exclusives."""
 
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 
-from port_env import (CU, DECERR, DVMC, DVMM, INCR, RC, RNS, RO, RS, SLVERR, SYN_NOT_SUPPORTED,
+from port_env import (CU, DECERR, DVMC, DVMM, INCR, OKAY, RC, RNS, RO, RS, SLVERR, SYN_NOT_SUPPORTED,
                       WB, WNS, WRAP, addr_in, make_env)
 
 DVM_SYNC = 0b100 << 12
@@ -381,3 +382,103 @@ async def test_barrier_dvm_checks(dut):
         env.error("an illegal barrier or DVM encoding was held or forwarded")
     dut._log.info("barrier and DVM checks: %d DECERR answers", len(recs))
     env.finish()
+
+
+@cocotb.test()
+async def test_barrier_dvm_fields_ignored(dut):
+    """Barrier halves and DVM requests whose burst fields would cross a line get one response each."""
+    env = await make_env(dut, seed=112)
+    env.p_ar_gap = 0.0
+    # Each ignored burst would touch two lines: INCR from 0x30 over two 16-byte beats, or WRAP of 128 bytes
+    shapes = [(0x30, 1, INCR), (0x00, 7, WRAP)]
+    recs = []
+    for n, (offset, length, burst) in enumerate(shapes):
+        rid = 1 + n
+        recs.append(env.read(snoop=0, domain=0b01, bar=1, rid=rid, addr=addr_in(0, 2, offset),
+                             length=length, burst=burst))
+        recs.append(env.write(snoop=0, domain=0b10, bar=1, wid=rid, addr=addr_in(1, 3, offset),
+                              length=length, burst=burst))
+        recs.append(env.read(DVMM, addr=0x12_3400_0000 | offset, rid=10 + n, length=length,
+                             burst=burst))
+        recs.append(env.read(DVMM, addr=0x00_0006_0001 | offset, rid=12 + n, length=length,
+                             burst=burst))
+        recs.append(env.read(DVMM, addr=0x00_0007_0000 | offset, rid=12 + n, length=length,
+                             burst=burst))
+        recs.append(env.read(DVMC, addr=offset, rid=14 + n, length=length, burst=burst))
+    after = env.read(RNS, addr=addr_in(0, 4), rid=1, length=0, cpl_delay=2)
+    await env.run(limit=3000)
+    for rec in recs + [after]:
+        if not rec.delivered or rec.resp != OKAY:
+            env.error(f"{'write' if rec.write else 'read'} type {rec.txn} ID {rec.id} at {rec.addr:#x} "
+                      f"length {rec.len} burst {rec.burst}: delivered {rec.delivered}, response {rec.resp}")
+    if env.seen_flt:
+        env.error(f"fault events {env.seen_flt} for barriers and DVM requests with ignored fields")
+    dut._log.info("ignored fields: %d barrier halves and DVM requests each answered once, %d DVM "
+                  "requests sent", len(recs), len(env.dvm_log))
+    env.finish()
+
+
+# Cycles a DVM Complete may spend between its first ARVALID and o_dvm_cpl while the
+# port does not flag a waiting AR: the register's own latency on an idle read side
+DVMC_FREE_CYCLES = 4
+
+
+async def dvm_complete_behind_reads(dut, seed, count, same_id):
+    """Run count ReadNoSnoops held for 600 cycles, then a DVM Complete, and trace the AR wait flag."""
+    env = await make_env(dut, seed=seed)
+    env.p_ar_gap = 0.0
+    reads = [env.read(RNS, addr=addr_in(i % 2, 160 + i), rid=i % 8, length=0, cpl_delay=600)
+             for i in range(count)]
+    cpl = env.read(DVMC, rid=reads[-1].id if same_id else 30, length=0)
+    flag = getattr(dut, "o_ar_wait", None)
+    trace = []
+
+    async def sample():
+        while True:
+            await FallingEdge(dut.i_clk)
+            await ReadOnly()
+            offered = (int(dut.i_arvalid.value) and int(dut.i_arsnoop.value) == 0b1110
+                       and not int(dut.i_arbar.value) & 1)
+            trace.append(dict(offered=bool(offered), head_wait=int(dut.ar_valid.value) and not int(dut.ar_take.value),
+                              wait=int(flag.value) if flag is not None else 0, cpl=int(dut.o_dvm_cpl.value)))
+
+    task = cocotb.start_soon(sample())
+    await env.run(limit=4000)
+    task.cancel()
+    if flag is None:
+        env.error("the port has no o_ar_wait flag, so every cycle of the wait counts for the DVM timer")
+    start = next((n for n, s in enumerate(trace) if s["offered"]), None)
+    end = next((n for n, s in enumerate(trace) if s["cpl"] and start is not None and n > start), None)
+    if start is None or end is None:
+        env.error(f"DVM Complete offered in trace cycle {start}, o_dvm_cpl in {end}")
+        env.finish()
+    counted = sum(1 for s in trace[start:end] if not s["wait"])
+    if end - start < 500:
+        env.error(f"DVM Complete reported {end - start} cycles after it was offered, so it did not wait behind "
+                  f"the held reads")
+    if counted > DVMC_FREE_CYCLES:
+        env.error(f"{counted} of the {end - start} cycles from the DVM Complete's ARVALID to o_dvm_cpl had "
+                  f"o_ar_wait low, more than {DVMC_FREE_CYCLES}")
+    # The flag follows an AR that waited at the head in the cycle before, and nothing else
+    for n in range(1, len(trace)):
+        if trace[n]["wait"] != int(bool(trace[n - 1]["head_wait"])):
+            env.error(f"o_ar_wait is {trace[n]['wait']} in trace cycle {n}, the AR at the head "
+                      f"{'waited' if trace[n - 1]['head_wait'] else 'did not wait'} in the cycle before")
+            break
+    if not cpl.delivered or cpl.resp != OKAY or (same_id and not cpl.last_cycle > reads[-1].last_cycle):
+        env.error("DVM Complete not answered OKAY after the reads of its ID")
+    dut._log.info("%d held reads: DVM Complete offered in trace cycle %d, o_dvm_cpl %d cycles later, "
+                  "%d of them with o_ar_wait low", count, start, end - start, counted)
+    env.finish()
+
+
+@cocotb.test()
+async def test_dvm_complete_behind_17_reads(dut):
+    """A DVM Complete in the AR register behind a read with no normal slot is flagged as waiting."""
+    await dvm_complete_behind_reads(dut, seed=113, count=17, same_id=False)
+
+
+@cocotb.test()
+async def test_dvm_complete_behind_18_reads(dut):
+    """A DVM Complete held on the AR wires by a full AR register is flagged as waiting."""
+    await dvm_complete_behind_reads(dut, seed=114, count=18, same_id=True)
