@@ -15,13 +15,58 @@ if {[info exists ::env(ZCI_KEEP)]} {
   }
 }
 
-# Point every instance of a unit without parameters at its first copy, so
-# that the copy is mapped once. The front end elaborates each instance into a
-# module of its own, and these are the same logic under different names.
-foreach unit {zci_trk_entry zci_sf zci_lbuf zci_mem_if} {
+# Map the copies of a unit with the same logic once. The front end elaborates
+# every instance into a module of its own, named by its instance path, and
+# keeps no parameter values, so a copy is pointed at another only when their
+# texts match with private names numbered alike and every submodule in the
+# same class. A parameter that changes the logic (SLICE of zci_sf) therefore
+# keeps a module of its own for each value.
+proc logic_class {module} {
+  global logic_of classes
+  if {[dict exists $logic_of $module]} {
+    return [dict get $logic_of $module]
+  }
+  set lines {}
+  foreach line [split [tee -q -s result.string dump $module] "\n"] {
+    if {[regexp {^(autoidx|module) |^\s*attribute \\src } $line]} {
+      continue
+    }
+    if {[regexp {^(  cell \\)([^$ ]+)\$(\S+)( .*)$} $line -> head base path tail]} {
+      set line "$head$base#[logic_class "$base\$$path"]$tail"
+    }
+    lappend lines $line
+  }
+  regexp {^[^$]+} $module base
+  set key [list $base [join $lines "\n"]]
+  if {![dict exists $classes $key]} {
+    dict set classes $key [dict size $classes]
+  }
+  set class [dict get $classes $key]
+  dict set logic_of $module $class
+  return $class
+}
+
+# Sort the copies by logic on a renamed copy of the design
+set units {zci_trk_entry zci_sf zci_lbuf zci_mem_if}
+set logic_of {}
+set classes {}
+set groups {}
+design -push-copy
+yosys rename -enumerate
+foreach unit $units {
   set copies [lsort [split [string trim \
     [tee -q -s result.string select -list-mod "${unit}\$*"]] "\n"]]
-  puts "keep: $unit has [llength $copies] instances mapped as [lindex $copies 0]"
+  foreach copy $copies {
+    dict lappend groups [list $unit [logic_class $copy]] $copy
+  }
+}
+design -pop
+
+# Point every copy at the first of its class
+dict for {key copies} $groups {
+  set count [llength $copies]
+  puts "keep: [lindex $copies 0] stands for $count [expr {$count == 1 ? "instance" : "instances"}]\
+    of [lindex $key 0]"
   foreach copy [lrange $copies 1 end] {
     chtype -map $copy [lindex $copies 0]
   }

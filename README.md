@@ -244,6 +244,12 @@ unit's ports and, separately, those between the unit's own registers, which the
 port paths would otherwise hide. The microarchitecture document gives the
 breakdown of one ACE port and of the tracker.
 
+`make synth` of `zci_top` keeps every unit and tracker entry as a module of
+its own. Copies of a tracker entry, filter, line buffer or memory interface
+whose elaborated logic is the same are mapped once, and a copy whose
+parameters change its logic keeps its own module, so the two filter slices,
+which differ in SLICE, are mapped apart.
+
 `zci_ace_port` synthesized alone (`synth SYN_DESIGN=zci_ace_port`) meets
 timing with a worst setup slack of +49.8 ps and no negative endpoint, in
 81,417 cells, 10,893 flops and 11,049.8 um2. The same run on the RTL before the
