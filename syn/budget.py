@@ -33,16 +33,22 @@ def bus_of(name):
 
 
 def sdc_figures(path):
-    """Clock period, uncertainty and send share, as the SDC sets them."""
+    """Clock period, uncertainty, shares, port load and driving cell, as the SDC sets them."""
     text = Path(path).read_text()
     figures = {}
-    for key, pattern in (("period", r"^set clock_period\s+([\d.]+)"),
-                         ("uncertainty", r"^set clock_uncertainty\s+([\d.]+)"),
-                         ("send_share", r"^set send_share\s+([\d.]+)")):
-        match = re.search(pattern, text, re.M)
+    for key in ("clock_period", "clock_uncertainty", "send_share", "wire_share", "port_load",
+                "driving_cell"):
+        match = re.search(rf"^set {key}\s+(\S+)\s*$", text, re.M)
         if not match:
             fail(f"no {key} found in {path}")
-        figures[key] = float(match.group(1))
+        figures[key] = match.group(1)
+    for key in ("clock_period", "clock_uncertainty", "send_share", "wire_share", "port_load"):
+        try:
+            figures[key] = float(figures[key])
+        except ValueError:
+            fail(f"{key} in {path} is not a number: {figures[key]}")
+    figures["period"] = figures.pop("clock_period")
+    figures["uncertainty"] = figures.pop("clock_uncertainty")
     return figures
 
 
@@ -110,11 +116,13 @@ def unit_models(args, figures, libs, variants):
         model_path = work / f"{key}.model"
         if key not in models:
             script = Path(__file__).resolve().parent / "budget.tcl"
-            newest = max(netlist.stat().st_mtime, script.stat().st_mtime)
+            newest = max(netlist.stat().st_mtime, script.stat().st_mtime, Path(args.sdc).stat().st_mtime)
             if not model_path.exists() or model_path.stat().st_mtime < newest:
                 log(f"modelling {key} from {netlist}")
                 run_sta({"DESIGN_NAME": unit, "ZCI_BUDGET_MODE": "model", "ZCI_NETLIST": str(netlist),
                          "ZCI_LIBS": " ".join(libs), "ZCI_PERIOD": f"{figures['period']:g}",
+                         "ZCI_DRIVING_CELL": figures["driving_cell"],
+                         "ZCI_PORT_LOAD": f"{figures['port_load']:g}",
                          "ZCI_MODEL": str(model_path) + ".tmp"}, work / f"{key}.model.log")
                 os.replace(str(model_path) + ".tmp", model_path)
             else:
@@ -214,6 +222,7 @@ class Graph:
     def __init__(self, figures, owner, owner_unit, models, drivers, loads):
         self.period = figures["period"]
         self.uncertainty = figures["uncertainty"]
+        self.wire = figures["wire_share"]
         send = figures["send_share"] * self.period
         self.owner = owner
         self.owner_unit = owner_unit
@@ -232,9 +241,10 @@ class Graph:
             for (bus_in, bus_out), delay in models[label]["thru"].items():
                 self.thru_out.setdefault((name, bus_in), []).append(((name, bus_out), delay))
                 self.thru_in.setdefault((name, bus_out), []).append(((name, bus_in), delay))
-        # Treat the outside as a unit that sends by the send share and receives in the rest
-        self.top_arrival = send
-        self.top_required = send - self.uncertainty
+        # Treat the outside as a unit that sends by the send share and receives in the
+        # rest, each less half the wire share of the net to or from it
+        self.top_arrival = send - self.wire / 2
+        self.top_required = send + self.wire / 2 - self.uncertainty
 
     def model(self, node):
         return self.models[self.owner[node[0]]]
@@ -275,21 +285,22 @@ class Graph:
             times = [self.model(node)["out"].get(node[1], -math.inf)]
             for in_node, delay in self.thru_in.get(node, ()):
                 for driver in self.fanin.get(in_node, ()):
-                    times.append(arrival[driver] + delay)
+                    times.append(arrival[driver] + self.wire + delay)
             arrival[node] = max(times)
+        # Take the wire share of the net off the required time at its loads
         required = {}
         for node in reversed(order):
             times = []
             for load in self.fanout.get(node, ()):
                 if load[0] == TOP:
-                    times.append(self.top_required)
+                    times.append(self.top_required - self.wire)
                     continue
                 register = self.model(load)["in"].get(load[1])
                 if register is not None:
-                    times.append(self.period - self.uncertainty - register)
+                    times.append(self.period - self.uncertainty - register - self.wire)
                 for out_node, delay in self.thru_out.get(load, ()):
                     if out_node in required:
-                        times.append(required[out_node] - delay)
+                        times.append(required[out_node] - delay - self.wire)
             required[node] = min(times, default=math.inf)
         return arrival, required
 
@@ -323,7 +334,7 @@ class Graph:
                 keep(self.unit(node), node[1], "out", self.period - self.uncertainty - split)
             for load in loads:
                 if load[0] != TOP:
-                    keep(self.unit(load), load[1], "in", split)
+                    keep(self.unit(load), load[1], "in", split + self.wire)
         return delays, nets
 
     def unit(self, node):
@@ -404,9 +415,17 @@ def main():
     delays, nets = graph.budgets()
 
     period = figures["period"]
+    log(f"every net between units gets {figures['wire_share']:g} ps, every input is driven by"
+        f" {figures['driving_cell']} and every output loaded with {figures['port_load']:g} fF")
     for node, at, rt, split in nets:
         log(f"net {node[0]}.{node[1]}: arrival {at:.1f}, required {rt:.1f},"
             f" slack {rt - at:.1f}, split at {split:.1f} ps")
+
+    # List the chains that the wire shares leave short
+    short = sorted((rt - at, node) for node, at, rt, _ in nets if rt < at)
+    for slack, node in short:
+        log(f"miss: the chain through net {node[0]}.{node[1]} is {-slack:.1f} ps short with its wire shares")
+    log(f"{len(short)} of {len(nets)} budgeted nets are on a chain that misses with its wire shares")
     for module in sorted({module for module, _ in delays}):
         for kind, side in (("in", "from its inputs"), ("out", "up to its outputs")):
             shares = [(period - delay) / period for (name, _), (port_kind, delay) in delays.items()

@@ -52,6 +52,10 @@ if {$mode eq "model"} {
   set_input_delay 0 -clock port_clock [dict values $inputs]
   set_output_delay 0 -clock port_clock [dict values $outputs]
 
+  # Drive and load the ports as the unit SDC does
+  set_driving_cell -lib_cell $::env(ZCI_DRIVING_CELL) -pin Y [concat {*}[dict values $inputs]]
+  set_load $::env(ZCI_PORT_LOAD) [concat {*}[dict values $outputs]]
+
   set model [open $::env(ZCI_MODEL) w]
 
   # Write the latest output arrival from a register

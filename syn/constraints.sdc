@@ -6,17 +6,24 @@ create_clock -name core_clock -period $clock_period [get_ports i_clk]
 set clock_uncertainty 50
 set_clock_uncertainty $clock_uncertainty [get_clocks core_clock]
 
-# Split each cross-unit path between the two units. The driving unit may use
-# 40 % of the period up to its output port and the receiving unit 60 % from its
-# input port, so the two budgets add up to exactly one period. The ports of a
+# Split each cross-unit path between the two units and the net that joins
+# them. The net gets a fixed wire share, and the rest of the period is split
+# 40 % to the driving unit up to its output port and 60 % to the receiving unit
+# from its input port, each less half the wire share. The ports of a
 # port-to-port path through a unit are budgeted apart below.
 set send_share 0.40
 set recv_share [expr {1.0 - $send_share}]
-set input_max  [expr {$clock_period * $send_share}]
-set output_max [expr {$clock_period * $recv_share}]
+
+# Allow 150 ps for the net between two units, about 160 um of signal wire with
+# a BUFx4 repeater every 100 um at the slow corner, the distance between the
+# facing pins of neighbouring units in a die of about 0.6 mm2
+set wire_share 150
+set input_max  [expr {$clock_period * $send_share + $wire_share / 2.0}]
+set output_max [expr {$clock_period * $recv_share + $wire_share / 2.0}]
 
 # Hold the other way round. A driving unit must not change its outputs earlier
 # than 2 % of the period after the edge, and a receiving unit relies on no more.
+# The net adds no hold margin, because a short net has almost no delay.
 set hold_share 0.02
 set input_min  [expr {$clock_period * $hold_share}]
 set output_min [expr {-$clock_period * $hold_share}]
@@ -41,8 +48,18 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 }
 set clock_ref [get_pins [lindex [lsort $clock_refs] 0]]
 
+# Drive every input from BUFx2, the size of the last repeater of a net between units
+set driving_cell BUFx2_ASAP7_75t_R
+
+# Load every output with 9 fF, four gate inputs of about 0.51 fF (BUFx2, BUFx4
+# pin A) and 40 um of signal wire at 0.173 fF/um up to the net's first repeater
+set port_load 9.0
+
 # Budget the ports
 set data_inputs [delete_from_list [all_inputs] [get_ports i_clk]]
+
+set_driving_cell -lib_cell $driving_cell -pin Y $data_inputs
+set_load $port_load [all_outputs]
 
 set_input_delay -max $input_max -clock core_clock -reference_pin $clock_ref $data_inputs
 set_input_delay -min $input_min -clock core_clock -reference_pin $clock_ref $data_inputs

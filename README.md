@@ -268,31 +268,44 @@ the RTL without the input registers gave +44.2 ps, with +47.6 ps from `i_arlen`
 into the R engine and +56.7 ps from `i_awlen` into AWREADY, in 69,743 cells and
 9,920 flops. `make synth-hier` was not run again with the input registers.
 
-Each unit is laid out on its own (`make pnr SYN_DESIGN=<unit>`). The driving
-unit may use 40% of the 2,222 ps period up to its output port and the receiving
-unit 60% from its input port, so a path between units is timed in full, and
-hold allows 2% of the period on either side. Both budgets count from the clock
-at one register of the unit, and a port of `zci_top` is timed as if the outside
-were a unit with the same rule. The 50 ps clock uncertainty of a path between
-units is counted once, at the receiving register, so the output budgets of a
-unit give it back for setup and for hold. The ports of `zci_top` keep it.
+Each unit is laid out on its own (`make pnr SYN_DESIGN=<unit>`). A path
+between two units is split into three parts that add up to the 2,222 ps period.
+The net between the units is given a wire share of 150 ps, about 160 um of
+signal wire with a BUFx4 repeater every 100 um at the slow corner, which is the
+distance between the facing pins of neighbouring units in a die of about
+0.6 mm2. The driving unit may use 40% of the period less 75 ps up to its output
+port (813.8 ps), and the receiving unit 60% less 75 ps from its input port
+(1,258.2 ps). Hold allows 2% of the period on either side and counts no delay
+on the net. Every data input is driven by a BUFx2_ASAP7_75t_R, the size of the
+net's last repeater, and every output is loaded with 9 fF, four gate inputs of
+about 0.51 fF and 40 um of wire up to the net's first repeater. Both budgets
+count from the clock at one register of the unit, and a port of `zci_top` is
+timed as if the outside were a unit with the same rule. The 50 ps clock
+uncertainty of a path between units is counted once, at the receiving
+register, so the output budgets of a unit give it back for setup and for hold.
+The ports of `zci_top` keep it. The wire share is an allowance: the assembled
+layout of the units is not timed, so a net longer than its share is not found.
 
 A path that runs from an input port straight to an output port of a unit
 crosses three or more units, and 40/60 would leave it no time. The ports of
 such paths are budgeted from `syn/layout/budgets.tcl`, which the unit SDC
 applies after the 40/60 rule and which `make budgets` writes. It times every
-unit netlist of a `make synth-hier` run alone at the slow corner for the delay
-from its registers to each output, from each input to its registers and from
-each input to each output (the worst bit of each bus), and composes these on
-the top level's wiring like a static timing analysis of unit ports. Every net
-between units that touches a port-to-port path, at either end, is then split at
-T = AT + S * AT / (AT + P - RT), where AT is the net's arrival time, RT its
-required time, S = RT - AT its slack and P the period, so every unit on a chain
-gets a share of the chain's slack in proportion to its own delay. The driving
+unit netlist of a `make synth-hier` run alone at the slow corner, with the
+input drive and output load of the unit SDC, for the delay from its registers
+to each output, from each input to its registers and from each input to each
+output (the worst bit of each bus), and composes these on the top level's
+wiring like a static timing analysis of unit ports, with the 150 ps wire share
+on every net between units. Every net between units that touches a
+port-to-port path, at either end, is then split at
+T = AT + S * AT / (AT + P - RT), where AT is the arrival time at the driving
+pin, RT the required time there with the net's wire share taken off,
+S = RT - AT the slack and P the period, so every unit on a chain gets a share
+of the chain's slack in proportion to its own delay. The driving
 unit's output gets an output delay of P - T less the 50 ps clock uncertainty,
 because the uncertainty is counted once on the chain, and every receiving
-unit's input gets an input delay of T. A unit with several instances takes the
-tightest value of them, and all other ports keep 40/60. `BUDGET_SYN_DIR` names
+unit's input gets an input delay of T + 150 ps. A chain whose slack is negative
+is listed as a miss in the log of the target. A unit with several instances
+takes the tightest value of them, and all other ports keep 40/60. `BUDGET_SYN_DIR` names
 the synthesis run, and `BUDGET_OVERRIDES` takes `unit=netlist` pairs that time
 every instance of a unit from a later netlist of its own. The target ends by
 timing every unit alone with the new SDC.
