@@ -1,12 +1,14 @@
 #!/usr/bin/env python3
 """Layout figures of one unit from the OpenROAD flow's reports."""
 
+import math
 import re
 import sys
 from pathlib import Path
 
 PLATFORM = "asap7"
 VARIANT = "base"
+CORNERS = ("WC", "BC")
 
 
 class ReportError(Exception):
@@ -28,8 +30,8 @@ def parse_figures(text, path):
             break
         figures[" ".join(fields[:2]) if fields[1] in ("WC", "BC") else fields[0]] = fields
     needed = ["design", "setup_wns WC", "setup_tns WC", "setup_wns_budget WC",
-              "setup_wns_through WC", "hold_wns BC", "hold_tns BC",
-              "antenna_violations", "die", "core", "macros", "cells", "design_area",
+              "setup_wns_through WC", "setup_wns BC", "hold_wns WC", "hold_wns BC",
+              "hold_tns BC", "antenna_violations", "die", "core", "macros", "cells", "design_area",
               "utilization"]
     for key in needed:
         if key not in figures:
@@ -42,6 +44,14 @@ def number(fields, index, path):
         return float(fields[index])
     except (IndexError, ValueError):
         raise ReportError(f"{path}: cannot parse '{' '.join(fields)}'") from None
+
+
+def slack(fields, path):
+    """A worst slack in ps. A corner with no timed path has no figure and fails."""
+    value = number(fields, 2, path)
+    if not math.isfinite(value) or abs(value) >= 1e9:
+        raise ReportError(f"{path}: no timed path for '{' '.join(fields[:2])}' ({fields[2]})")
+    return value
 
 
 def parse_power(text, path):
@@ -99,12 +109,12 @@ def main():
         def value(key, index=2):
             return number(figures[key], index, figures_path)
 
-        setup_wns = value("setup_wns WC")
+        setup_wns = {corner: slack(figures[f"setup_wns {corner}"], figures_path) for corner in CORNERS}
+        hold_wns = {corner: slack(figures[f"hold_wns {corner}"], figures_path) for corner in CORNERS}
         setup_tns = value("setup_tns WC")
         budget_wns = value("setup_wns_budget WC")
         through = figures["setup_wns_through WC"]
         through_wns = None if through[2:] == ["none"] else value("setup_wns_through WC")
-        hold_wns = value("hold_wns BC")
         hold_tns = value("hold_tns BC")
         antennas = int(value("antenna_violations", 1))
         die = [value("die", i) for i in (1, 2, 3)]
@@ -124,14 +134,16 @@ def main():
 
     print(f"unit               {unit}")
     print(f"cells              {cells} and {macros} macros")
-    print(f"setup WNS at WC    {setup_wns:.1f} ps")
+    print(f"setup WNS at WC    {setup_wns['WC']:.1f} ps")
     print(f"setup TNS at WC    {setup_tns:.1f} ps")
     print(f"  register paths   {budget_wns:.1f} ps")
     if through_wns is None:
         print("  port to port     none")
     else:
         print(f"  port to port     {through_wns:.1f} ps")
-    print(f"hold WNS at BC     {hold_wns:.1f} ps (TNS {hold_tns:.1f} ps)")
+    print(f"setup WNS at BC    {setup_wns['BC']:.1f} ps")
+    print(f"hold WNS at WC     {hold_wns['WC']:.1f} ps")
+    print(f"hold WNS at BC     {hold_wns['BC']:.1f} ps (TNS {hold_tns:.1f} ps)")
     print(f"DRC violations     {drc}")
     print(f"antenna violations {antennas}")
     print(f"die                {die[0]:.2f} x {die[1]:.2f} um, {die[2]:.0f} um^2")
@@ -141,10 +153,8 @@ def main():
     print(f"flow run time      {elapsed / 60:.1f} min")
 
     missed = []
-    if setup_wns < 0:
-        missed.append("setup at WC")
-    if hold_wns < 0:
-        missed.append("hold at BC")
+    for check, wns in (("setup", setup_wns), ("hold", hold_wns)):
+        missed += [f"{check} at {corner}" for corner in CORNERS if wns[corner] < 0]
     if drc:
         missed.append("DRC")
     if antennas:

@@ -347,37 +347,46 @@ unit with a floorplan of its own has a file there: `zci_sf` a fixed die with
 its 32 macros in rows (`zci_sf_macros.tcl`), and `zci_resp` and `zci_arb` a low
 utilization, because their dies are sized for their pins. Hold is repaired
 20 ps past zero at the fast corner, and the resizer may add buffers up to 60%
-of the instances, because every output must hold for 2% of the period.
+of the instances, because every output must hold for 2% of the period. No
+layout uses an ECO or a metal change, and the tree holds no such script.
+
+`make pnr SYN_DESIGN=<unit>` ends with `make pnr-report`, which prints the
+worst setup and hold slack at the slow corner (WC) and at the fast corner (BC),
+all four on the parasitics extracted from the routed layout. The report fails
+if any of the four is negative, if one is missing or no path was timed, or if
+the detailed router or the antenna check left a violation.
 `make pnr-retime SYN_DESIGN=<unit>` times a finished layout again with its
-extracted parasitics under the current SDC.
+extracted parasitics under the current SDC and judges it the same way.
 
-The table gives every unit laid out for this release. Cells are the standard
-cells of the routed layout without taps and fillers. Setup is the worst slack
-at the slow corner (WC) and hold at the fast corner (BC), both on the
-parasitics extracted from the routed layout, and DRC is the count of the
-detailed router. Each layout was made by `make pnr SYN_DESIGN=<unit>` and
-timed again by `make pnr-retime SYN_DESIGN=<unit>` under the SDC of this
-release. The runs counted the clock uncertainty at both ends of a path
-between units, and the `zci_sf` run also had the 40/60 rule alone, so the
-figure of the run itself is given in parentheses where it differs. `zci_resp`
-was laid out again under the generated budgets of this release, which time its
-beat-read pass-through, in 13.4 minutes of flow time. Its worst setup path is
-that pass-through (+201.4 ps), and its register paths have +415.4 ps.
+The table gives every unit laid out so far. Cells are the standard cells of the
+routed layout without taps and fillers, and DRC is the count of the detailed
+router. None of these layouts is signed off under the SDC and layout check of
+this release. Each was made by `make pnr` under an earlier SDC, without the
+wire share, the input drive and the output load, and was judged on setup at WC
+and hold at BC only, so its setup at BC and hold at WC were not recorded. The
+figures are those of `make pnr-retime` under the SDC of commit c31f9c6, and
+the figure of the run itself is given in parentheses where it differs, because
+the runs counted the clock uncertainty at both ends of a path between units and
+the `zci_sf` run also had the 40/60 rule alone. The builds of these layouts are
+not kept, so none can be timed again without a new layout run. `zci_resp` was
+laid out under the generated budgets that time its beat-read pass-through, in
+13.4 minutes of flow time. Its worst setup path is that pass-through
+(+201.4 ps), and its register paths have +415.4 ps.
 
-| Unit | Cells | Macros | Die area (um2) | WC setup WNS | BC hold WNS | DRC |
-|---|---|---|---|---|---|---|
-| `zci_sf` | 20,246 | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 131,465 | +159.1 ps (+4.4 ps) | +8.8 ps (-8.2 ps) | 0 |
-| `zci_mem_if` | 15,128 | none | 3,703 | +2.3 ps | +16.7 ps (-13.3 ps) | 0 |
-| `zci_resp` | 9,369 | none | 5,209 | +201.4 ps | +16.7 ps | 0 |
-| `zci_arb` | 27,682 | none | 10,965 | +16.9 ps | +16.0 ps (+5.1 ps) | 0 |
-| `zci_bar_dvm` | 7,187 | none | 2,299 | +303.5 ps | +16.7 ps | 0 |
-| `zci_snp` | 29,180 | none | 8,251 | -74.0 ps (-36.5 ps) | +14.8 ps | 0 |
-| `zci_regs` | 36,607 instances with taps, after global route | none | 9,971 | -35.8 ps after global route | +17.1 ps after global route | not finished: 11,941 violations at 60% of the first detailed routing pass, stopped there |
-| `zci_lbuf` | 51,166 instances with taps, after global route | 4 fakeregfile_128x64 | 17,252 | -12.7 ps after global route | +18.9 ps after global route | not finished: 25,312 violations after the first detailed routing pass, stopped in the second |
+| Unit | Cells | Macros | Die area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Timed under | Target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `zci_sf` | 20,246 | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 131,465 | +159.1 ps (+4.4 ps) | not recorded | not recorded | +8.8 ps (-8.2 ps) | 0 | SDC of c31f9c6, setup WC and hold BC only, not signed off | `pnr`, `pnr-retime` |
+| `zci_mem_if` | 15,128 | none | 3,703 | +2.3 ps | not recorded | not recorded | +16.7 ps (-13.3 ps) | 0 | SDC of c31f9c6, setup WC and hold BC only, not signed off | `pnr`, `pnr-retime` |
+| `zci_resp` | 9,369 | none | 5,209 | +201.4 ps | not recorded | not recorded | +16.7 ps | 0 | SDC of c31f9c6, setup WC and hold BC only, not signed off | `pnr`, `pnr-retime` |
+| `zci_arb` | 27,682 | none | 10,965 | +16.9 ps | not recorded | not recorded | +16.0 ps (+5.1 ps) | 0 | SDC of c31f9c6, setup WC and hold BC only, not signed off | `pnr`, `pnr-retime` |
+| `zci_bar_dvm` | 7,187 | none | 2,299 | +303.5 ps | not recorded | not recorded | +16.7 ps | 0 | SDC of c31f9c6, setup WC and hold BC only, not signed off | `pnr`, `pnr-retime` |
+| `zci_snp` | 29,180 | none | 8,251 | -74.0 ps (-36.5 ps) | not recorded | not recorded | +14.8 ps | 0 | SDC of c31f9c6, setup WC and hold BC only, misses setup | `pnr`, `pnr-retime` |
+| `zci_regs` | 36,607 instances with taps, after global route | none | 9,971 | -35.8 ps after global route | not recorded | not recorded | +17.1 ps after global route | not finished: 11,941 violations at 60% of the first detailed routing pass, stopped there | SDC of the release before c31f9c6, global route only, misses setup | `pnr`, stopped |
+| `zci_lbuf` | 51,166 instances with taps, after global route | 4 fakeregfile_128x64 | 17,252 | -12.7 ps after global route | not recorded | not recorded | +18.9 ps after global route | not finished: 25,312 violations after the first detailed routing pass, stopped in the second | SDC of the release before c31f9c6, global route only, misses setup | `pnr`, stopped |
 
 Every unit above has no antenna violation. The `zci_sf` layout is the third
 attempt. Its detailed routing started from the global route of the second,
-whose synthesis netlist is the same as that of this release apart from source
+whose synthesis netlist is the same as that of c31f9c6 apart from source
 names, and took four passes (3,640, 527, 327, 11 and then no violation) in
 1 hour 32 minutes on five threads with 17.6 GB at its peak. Under the SDC of
 its run its worst hold path was the output `o_lkp_rsp[57]`, whose register
@@ -391,15 +400,15 @@ timing is that of synthesis: alone with the generated budgets they have
 +37.8 to +40.3 ps over the four ACE ports, +16.7 ps and +43.0 ps (`budgets`),
 and the whole design is timed from the joined netlist (`synth-hier`).
 
-`zci_snp` was laid out again on the RTL of this release (`make pnr
+`zci_snp` was laid out again on the RTL of c31f9c6 (`make pnr
 SYN_DESIGN=zci_snp`, 72 minutes of flow time on four threads) under the
-budgets of the previous release, and timed again under this release's with
+budgets of the release before it, and timed again under those of c31f9c6 with
 `make pnr-retime`. The figure of its run is in parentheses. It misses setup on
 the CD payload output to the line buffer (see the known issues). The layouts of
-`zci_regs` and `zci_lbuf` are those of the previous release, stopped in
-detailed routing, with figures from global route. They missed setup on the
-chain from the QUAR register of `zci_regs` through the snoop unit and the line
-buffer's write grant back into the snoop unit, which this release cut with a
+`zci_regs` and `zci_lbuf` were made before c31f9c6, stopped in detailed
+routing, with figures from global route. They missed setup on the chain from
+the QUAR register of `zci_regs` through the snoop unit and the line buffer's
+write grant back into the snoop unit, which c31f9c6 had already cut with a
 register on the quarantine in the snoop unit's write pick and a line buffer
 snoop ready that no longer depends on the snoop write's valid. Neither was laid
 out again.
@@ -480,7 +489,7 @@ A test named here is run by `make test` and reported as an expected failure.
 |---|---|
 | Unit timing alone | with the budgets of this release, the ACE-Lite port 6 netlist of the `make synth-hier` run has -5.8 ps alone and the slice 0 filter netlist -217.7 ps, although the whole design has no negative path and the other variants of the same RTL have +28.2 ps or more and +59.4 ps. The filter synthesized again alone from the final RTL has +35.2 ps, so the filter figure follows the netlist, not the RTL. The line buffer notices of the ports now end in registers, and no notice path is among the worst 20,000 endpoints of the whole design (`budgets`, `synth SYN_DESIGN=zci_sf`, `synth-hier`) |
 | Port budget model | `make budgets` takes the worst bit of each bus and joins two buses when any of their bits are wired together, so a bus can carry a chain that none of its bits has, and such a budget is tighter than needed. The delay of the five gates of `zci_top` itself is not counted, and none of them is on a budgeted net in this release. The tracker and ACE-Lite port netlists given in `BUDGET_OVERRIDES` were synthesized at their default parameters and stand in for every slice and port. A chain with little slack leaves little to each of its units, so the QUAR output of `zci_regs` must arrive within 108.9 ps of the clock (+0.9 ps alone before placement), which placement may not keep (`budgets`) |
-| Layout | `zci_snp` was laid out a second time, on the RTL with the QUAR chain cut, and routed with no DRC or antenna violation and +14.8 ps of hold at BC, but it misses setup at WC: -36.5 ps under the budgets of its run and -74.0 ps retimed under the budgets of this release, from the CD queue count (`u_chan.fifo_cnt_r`) through the one-hot payload pick to the line buffer write data (`o_lbw`). The generated budget gives that output only about 840 ps, a split in proportion to the synthesized delays that the wires of the layout overrun, and a register on `o_lbw` would add a cycle to the dirty-hit path, which is at its 22 + d limit. `zci_regs` and `zci_lbuf` were not laid out again, so their figures are those of the previous release's global route (-35.8 and -12.7 ps at WC on the chain that this release cut). The `zci_sf` layout meets timing only under the SDC of the previous release: under that of its run, which counted the clock uncertainty at both ends of a path between units, one output missed hold at BC by -8.2 ps, and its RTL changed in this release (the clear walk) and was not laid out again. The ACE ports, ACE-Lite ports and tracker slices are too large to lay out on these machines, and no reduced-size or sub-unit layout of them was made (`pnr`, `pnr-retime`) |
+| Layout | no unit layout is signed off under the SDC and layout check of this release, which give every net between units 150 ps, drive every input and load every output, and judge setup and hold at both corners. The layouts in the table were made under earlier SDCs and judged on setup at WC and hold at BC only, their setup at BC and hold at WC were not recorded, and their builds are not kept. `zci_snp` was laid out a second time, on the RTL with the QUAR chain cut, and routed with no DRC or antenna violation and +14.8 ps of hold at BC, but it misses setup at WC: -36.5 ps under the budgets of its run and -74.0 ps retimed under those of c31f9c6, from the CD queue count (`u_chan.fifo_cnt_r`) through the one-hot payload pick to the line buffer write data (`o_lbw`). The generated budget gave that output only about 840 ps, a split in proportion to the synthesized delays that the wires of the layout overrun, and a register on `o_lbw` would add a cycle to the dirty-hit path, which is at its 22 + d limit. `zci_regs` and `zci_lbuf` were not laid out again, so their figures are those of an earlier global route (-35.8 and -12.7 ps at WC on the chain that c31f9c6 cut). The `zci_sf` layout met setup at WC and hold at BC only when retimed under the SDC of c31f9c6: under that of its run, which counted the clock uncertainty at both ends of a path between units, one output missed hold at BC by -8.2 ps, and its RTL changed afterwards (the clear walk) and was not laid out again. The ACE ports, ACE-Lite ports and tracker slices are too large to lay out on these machines, and no reduced-size or sub-unit layout of them was made. The assembled layout of the units is not timed, so the wire share is an allowance that no run checks, and a net from one unit to many (the QUAR output of `zci_regs` goes to twelve units) spans more than two neighbouring units (`pnr`, `pnr-retime`) |
 | Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded. The `retire_unbounded` task (k-induction to depth 28 with the hazard invariants and invariants on owed answers, open waits and ages) fails its induction step from start states that no run from reset reaches, and it takes 25 to 70 minutes a run. Invariants on the first cycles after reset (a request up to 4 cycles old is in the lookup stage that its age gives, and nothing but the first lookups has started before the first filter answer) were tried in a copy of the harness. They removed the earlier failing starts, young trackers with fault events waiting and a lookup decided before its answer could come, and the step then failed from a start at cycle 2 in which a ReadShared sits behind a live ReadOnce of the same line at age 27. At 3 trackers with both reserves at 1 only one normal request can be live, but no invariant ties the harness's allocation flags (`can_normal_r`, `can_mu_r`) to the tracker counts. That invariant and those that bound the time left to a tracker by its age in each later step of its flow, replays and evictions included, are not written, and the first-cycle invariants are not in the harness because they slow the default `retire` task. An eviction tracker that fails by a snoop timeout, looks its line up again and hands over may take more than 26 cycles, which the bounded task does not reach because the earliest eviction is allocated in cycle 6 (found by reasoning, not run). The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
 | Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks (`v2_locks_r` in `zci_trk_decide`) was run again, outside the repository, on the RTL with the registered lookup decision. It passed the `hazard` task to 17 cycles and the `retire` task to 32 cycles, and `hazard_unbounded` proved it safe at 4 trackers without write-pending answers. The lock term is therefore not needed by any proof at these sizes, because a lock that only the victim check can see was taken in the decision cycle by a victim take of the same way, which has put a tracker on the victim line, and the line compare replays the lookup first. No proof task or harness assertion pins the lock term. The formal tasks do not read the concurrent assertions of the RTL, so the lock rule rests on `a_victim_way_unlocked` and `a_victim_not_locked` in simulation |
 | Same-cycle victim way | a lookup decision counts the way that the victim check weighs in the same cycle as locked, because a quarantine that starts after the victim's answer can show that way free to a later lookup of its set. `tb_trk_hold.same_cycle_victim_way` quarantines the only holder of the victim way in the cycle of the victim's answer and allocates a second miss of the set 0 to 7 cycles after the first. With a gap of one cycle the second miss is answered with that way free in the cycle of the victim take, replays and takes the next way (`test`). The tracker has no quarantine input, so the quarantine is applied by the testbench's filter model, which masks the port out of its entries and answers again the lookups in flight. No copy of the tracker without the rule was run against this test, so it is not shown that the test fails without it, and no top-level test starts a quarantine in that window. The `hazard` proof checks the rule to depth 14, and `a_one_lock_per_way` checks it in simulation |
