@@ -48,8 +48,8 @@ proc logic_class {module} {
 
 # Sort the copies by logic on a renamed copy of the design
 set units {zci_trk_entry zci_sf zci_lbuf zci_mem_if}
-set logic_of {}
-set classes {}
+set ::logic_of {}
+set ::classes {}
 set groups {}
 design -push-copy
 yosys rename -enumerate
