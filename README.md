@@ -172,22 +172,19 @@ job at a time for each design, and the units run side by side. On eight shared
 cores the run takes 50 to 75 minutes, about 30 of them in the timing of the
 joined netlist.
 
-The figures below were measured by `make synth-hier` on the RTL of this
-release before its last change, the broadcast of a full-line WriteNoSnoop in a
-set with lost poison and the two noted sets of a restarted clear walk, which
-touched `zci_trk_decide`, `zci_trk_snoop`, `zci_trk_pkg` and `zci_sf_walk` and
-was not synthesized again. The run took 43 minutes on eight cores shared with test runs (load 10 to 25),
-with the timing of the joined netlist repeated after the report's AWREADY
-check was changed to start at the AW input registers. The first column is the
-run of the previous release, before the tracker took its free picks from
-registers.
+The figures below were measured by `make synth-hier` on the RTL and SDC of
+commit c31f9c6, before the RTL repairs of this release and before the wire
+share, port drive and port load were added to the SDC. Neither change was
+synthesized again. The run took 44 minutes on eight cores shared with test and
+lint runs. The first column is the run of the previous release, before the
+tracker took its free picks from registers.
 
-| Figure | Previous release | This release |
+| Figure | Previous release | c31f9c6 |
 |---|---|---|
-| Standard cells | 1,367,218 | 1,393,500 |
-| Flops | 147,815 | 150,253 |
+| Standard cells | 1,367,218 | 1,388,656 |
+| Flops | 147,815 | 150,277 |
 | Macros | 32 fakeram7_2048x39, 40 fakeregfile_128x64, 16 fakeregfile_64x64 | the same |
-| Area (um2) | 294,449.1 | 297,381.8 |
+| Area (um2) | 294,449.1 | 296,937.6 |
 | Worst setup slack | -81.9 ps | +167.8 ps |
 | Total negative setup slack | -77.1 ns | 0 |
 | Endpoints with negative slack, of the 20,000 worst | 1,273 | 0 |
@@ -196,8 +193,8 @@ registers.
 |---|---|---|---|---|
 | `g_ace[0..3].u_port` (each) | 80,806 to 81,035 | 10,949 and 10,950 | 2 fakeregfile_64x64 | 10,981.4 to 11,005.4 |
 | `g_lite[0..3].u_port` (each) | 71,147 to 71,276 | 10,296 and 10,297 | 2 fakeregfile_64x64 | 9,790.1 to 9,815.1 |
-| `g_slice[0..1].u_trk` (each) | 268,567 and 271,516 | 20,689 | none | 32,330.2 and 32,471.0 |
-| `g_slice[0..1].u_sf` (each) | 12,171 and 12,193 | 1,163 | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 60,308.6 and 60,318.0 |
+| `g_slice[0..1].u_trk` (each) | 268,547 and 266,515 | 20,689 | none | 32,224.0 and 32,087.9 |
+| `g_slice[0..1].u_sf` (each) | 12,183 and 12,358 | 1,175 | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 60,329.1 and 60,342.7 |
 | `g_slice[0..1].u_lbuf` (each) | 55,282 | 4,379 | 4 fakeregfile_128x64 | 7,401.2 |
 | `g_slice[0..1].u_mem` (each) | 9,590 | 1,956 | none | 1,385.6 |
 | `u_arb` | 21,596 | 2,280 | none | 2,637.7 |
@@ -208,7 +205,9 @@ registers.
 
 The ten worst path groups are listed below, each a start and an end register
 or port with bit and entry indices dropped. A start in `(top)` is an input
-port of `zci_top`, timed with 40% of the period outside.
+port of `zci_top`, timed with 40% of the period outside. Under the SDC of this
+release such an input arrives 75 ps later and is driven by a BUFx2, which this
+run did not time.
 
 | Slack (ps) | Endpoints | From | To |
 |---|---|---|---|
@@ -220,8 +219,8 @@ port of `zci_top`, timed with 40% of the period outside.
 | +246.3 | 944 | `i_apb_paddr` (top) | `u_regs/u_log.log_r` |
 | +253.2 | 2 | `i_ace_cdvalid` (top) | `g_ace.u_port/u_snoop.silent_r` |
 | +258.0 | 26 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.used_r` |
-| +272.2 | 384 | `u_trk/u_events.u_flt.rd_cnt_r` | `u_trk/u_events.u_flt.rd_cnt_r` |
 | +274.4 | 24 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.normal_r` |
+| +278.2 | 4 | `i_lite_wvalid` (top) | `g_lite.u_port/u_core.u_wr.u_wdata.o_wready` |
 
 The worst path runs from WVALID of an ACE port through the write data room
 checks, with no net of more than 10 loads. The tracker groups that failed in
@@ -234,8 +233,9 @@ allocation, eviction and retirement, and gives every group of eight entries
 its own allocation and eviction enables, CAM flags and decision selects. The
 three cross-unit paths that the report names are AWREADY from the AW input
 registers at +735.2 ps, the tracker checks through the pick into the ports at
-+285.4 ps, and the port beat request to the line buffer macro address at
-+1,250.2 ps.
++333.9 ps, and the port beat request to the line buffer macro address at
++1,250.2 ps. The joined netlist has no wire between units, so this timing does
+not count the wire share.
 
 `make synth SYN_DESIGN=<unit>` synthesizes and times one unit alone at its
 default parameters with the unit SDC, and `VERILOG_TOP_PARAMS` (for example
@@ -283,7 +283,7 @@ count from the clock at one register of the unit, and a port of `zci_top` is
 timed as if the outside were a unit with the same rule. The 50 ps clock
 uncertainty of a path between units is counted once, at the receiving
 register, so the output budgets of a unit give it back for setup and for hold.
-The ports of `zci_top` keep it. The wire share is an allowance: the assembled
+The ports of `zci_top` keep it. The wire share is an allowance. The assembled
 layout of the units is not timed, so a net longer than its share is not found.
 
 A path that runs from an input port straight to an output port of a unit
@@ -300,47 +300,56 @@ port-to-port path, at either end, is then split at
 T = AT + S * AT / (AT + P - RT), where AT is the arrival time at the driving
 pin, RT the required time there with the net's wire share taken off,
 S = RT - AT the slack and P the period, so every unit on a chain gets a share
-of the chain's slack in proportion to its own delay. The driving
-unit's output gets an output delay of P - T less the 50 ps clock uncertainty,
+of the chain's slack in proportion to its own delay. The driving unit's output
+gets an output delay of P - T less the 50 ps clock uncertainty,
 because the uncertainty is counted once on the chain, and every receiving
 unit's input gets an input delay of T + 150 ps. A chain whose slack is negative
 is listed as a miss in the log of the target. A unit with several instances
-takes the tightest value of them, and all other ports keep 40/60. `BUDGET_SYN_DIR` names
-the synthesis run, and `BUDGET_OVERRIDES` takes `unit=netlist` pairs that time
-every instance of a unit from a later netlist of its own. The target ends by
+takes the tightest value of them, and all other ports keep 40/60.
+`BUDGET_SYN_DIR` names the synthesis run, and `BUDGET_OVERRIDES` takes
+`unit=netlist` pairs that time every instance of a unit from a later netlist
+of its own. The target ends by
 timing every unit alone with the new SDC.
 
 The budgets of this release come from the `make synth-hier` run above
-(`budgets`), and the target then timed every unit netlist of that run alone
-with them. The chain from the QUAR output of `zci_regs` through the snoop unit
-and the line buffer write grant back into the snoop unit, which had 18.7 ps of
-slack in the previous release, is cut by the register on the quarantine in the
-snoop unit's write pick and by the line buffer's snoop ready, which no longer
-depends on the snoop write's valid.
+(`make budgets`), and the target then timed every unit netlist of that run
+alone with them. The last column gives the same netlists under the SDC and
+budget rules of c31f9c6, with no wire share, drive or load.
 
-| Unit | Worst setup slack alone | Worst port-to-port slack alone |
+| Unit | Worst setup slack alone | Worst port-to-port slack alone | Worst setup slack alone, rules of c31f9c6 |
+|---|---|---|---|
+| `zci_ace_port` | -61.3, -55.7, -31.8 and +1.1 ps at ports 3, 1, 0 and 2 | no port-to-port path | +31.0 to +37.8 ps |
+| `zci_lite_port` | -114.4, -108.7, -101.4 and -31.8 ps at ports 4, 7, 6 and 5 | no port-to-port path | -5.8 ps at port 6, +28.2 to +37.7 ps at the others |
+| `zci_trk` | -398.2 and -495.3 ps at slices 0 and 1 | -69.7 and -75.8 ps | +40.7 ps at both slices |
+| `zci_sf` | -56.8 and -36.8 ps at slices 0 and 1 | no port-to-port path | +35.2 and +59.8 ps |
+| `zci_lbuf` | -49.4 ps | -49.4 ps | +91.8 ps |
+| `zci_mem_if` | +30.0 ps | +30.0 ps | +39.1 ps |
+| `zci_arb` | -143.7 ps | -143.7 ps | +101.3 ps |
+| `zci_snp` | -28.6 ps | +427.1 ps | +85.9 ps |
+| `zci_resp` | +162.3 ps | +162.3 ps | +270.1 ps |
+| `zci_regs` | -16.1 ps | no port-to-port path | +12.4 ps |
+| `zci_bar_dvm` | +518.8 ps | +757.9 ps | +599.3 ps |
+
+Fourteen of the 105 budgeted nets lie on chains whose slack does not cover
+their wire shares, and every unit on such a chain gets a negative budget.
+These chains are listed below with their slack at the driving pin.
+
+| Chain | Nets between units | Slack |
 |---|---|---|
-| `zci_ace_port` | +31.0 to +37.8 ps over the four ports | no port-to-port path |
-| `zci_lite_port` | -5.8 ps at port 6, +28.2 to +37.7 ps at the other three | no port-to-port path |
-| `zci_trk` | +0.8 and +43.1 ps over the two slices | +0.8 and +43.1 ps |
-| `zci_sf` | -217.7 and +59.4 ps over the two slices | no port-to-port path |
-| `zci_lbuf` | +90.2 ps | +90.2 ps |
-| `zci_mem_if` | +21.4 ps | +21.4 ps |
-| `zci_arb` | +84.1 ps | +84.1 ps |
-| `zci_snp` | +87.7 ps | +595.5 ps |
-| `zci_resp` | +270.1 ps | +270.1 ps |
-| `zci_regs` | +10.0 ps | no port-to-port path |
-| `zci_bar_dvm` | +599.3 ps | +1,108.8 ps |
+| QUOTA of `zci_regs` through the tracker's port checks (`o_port_ok`, `o_port_next_ok`) and the arbiter's AR and AW ready into the ports | 3 | -346.1 ps |
+| the tracker's port checks through the arbiter's ready into the ports | 2 | -340.0 to -309.3 ps |
+| the snoop unit's line buffer write (`o_lbw`) through the line buffer's write notice (`o_wr`) into the tracker | 2 | -107.3 and -100.5 ps |
+| the tracker's allocation flags (`o_can_alloc_mu`, `o_can_alloc_normal`) through the arbiter | 2 | -63.1 to -30.6 ps |
 
-Two unit netlists have a negative path alone although the whole design has
-none (see the known issues). `zci_sf` synthesized alone on the final RTL of
-this release (`synth SYN_DESIGN=zci_sf`, slice 0, with these budgets) has
-+35.2 ps, and +354.1 ps between its registers, in 12,183 cells.
-
-Under the earlier SDC, which left these paths no time outside the beat read,
-the port-to-port delays of the same models give -940.6 ps in `zci_arb`,
--912.5 ps in `zci_lbuf`, -701.1 ps in `zci_snp`, -555.8 ps in `zci_bar_dvm`,
--429.9 ps in `zci_trk` and -125.7 ps in `zci_mem_if` (`budgets`).
+Without the wire shares the QUOTA chain would have +103.9 ps, the line buffer
+write chain +192.7 ps and the allocation flag chains +236.9 ps or more. The
+QUAR output of `zci_regs` must be valid 180.8 ps after the clock and the twelve
+units that take it see it at 330.8 ps. The worst path of each ACE and ACE-Lite
+port runs from the AR or AW ready of the arbiter (`i_ar_req_ready`,
+`i_aw_req_ready`), whose budget is cut by the QUOTA chain. The tracker's worst
+path runs from `i_alloc_req`, whose net has no buffer tree in the synthesis
+netlist, so the BUFx2 drive alone takes 514.4 ps of it. The filter's runs from
+`i_lkp_valid` into the macro address, 75 ps later than before.
 
 The flow settings shared by every unit are in `syn/layout/common.mk`, and a
 unit with a floorplan of its own has a file there: `zci_sf` a fixed die with
@@ -386,8 +395,7 @@ laid out under the generated budgets that time its beat-read pass-through, in
 
 Every unit above has no antenna violation. The `zci_sf` layout is the third
 attempt. Its detailed routing started from the global route of the second,
-whose synthesis netlist is the same as that of c31f9c6 apart from source
-names, and took four passes (3,640, 527, 327, 11 and then no violation) in
+whose synthesis netlist was the same apart from source names, and took four passes (3,640, 527, 327, 11 and then no violation) in
 1 hour 32 minutes on five threads with 17.6 GB at its peak. Under the SDC of
 its run its worst hold path was the output `o_lkp_rsp[57]`, whose register
 changes 86 ps after the reference clock against 94.4 ps asked, the 2% output
@@ -396,9 +404,9 @@ hold and the uncertainty that the receiving unit also counts.
 `zci_ace_port` (about 80,700 cells after synthesis), `zci_lite_port` (about
 69,000) and `zci_trk` (about 270,000) were not laid out, because they are larger
 than what routes in the 24 GB of these machines (about 45,000 cells). Their
-timing is that of synthesis: alone with the generated budgets they have
-+37.8 to +40.3 ps over the four ACE ports, +16.7 ps and +43.0 ps (`budgets`),
-and the whole design is timed from the joined netlist (`synth-hier`).
+timing is that of synthesis alone with the generated budgets (see the table of
+unit timing above), and the whole design is timed from the joined netlist
+(`synth-hier`).
 
 `zci_snp` was laid out again on the RTL of c31f9c6 (`make pnr
 SYN_DESIGN=zci_snp`, 72 minutes of flow time on four threads) under the
@@ -487,8 +495,8 @@ A test named here is run by `make test` and reported as an expected failure.
 
 | Item | Reason |
 |---|---|
-| Unit timing alone | with the budgets of this release, the ACE-Lite port 6 netlist of the `make synth-hier` run has -5.8 ps alone and the slice 0 filter netlist -217.7 ps, although the whole design has no negative path and the other variants of the same RTL have +28.2 ps or more and +59.4 ps. The filter synthesized again alone from the final RTL has +35.2 ps, so the filter figure follows the netlist, not the RTL. The line buffer notices of the ports now end in registers, and no notice path is among the worst 20,000 endpoints of the whole design (`budgets`, `synth SYN_DESIGN=zci_sf`, `synth-hier`) |
-| Port budget model | `make budgets` takes the worst bit of each bus and joins two buses when any of their bits are wired together, so a bus can carry a chain that none of its bits has, and such a budget is tighter than needed. The delay of the five gates of `zci_top` itself is not counted, and none of them is on a budgeted net in this release. The tracker and ACE-Lite port netlists given in `BUDGET_OVERRIDES` were synthesized at their default parameters and stand in for every slice and port. A chain with little slack leaves little to each of its units, so the QUAR output of `zci_regs` must arrive within 108.9 ps of the clock (+0.9 ps alone before placement), which placement may not keep (`budgets`) |
+| Unit timing alone | with the budgets of this release, 15 of the 19 unit netlists of the `make synth-hier` run of c31f9c6 have a negative path alone, the worst -495.3 ps in tracker slice 1, although the joined netlist has none. Fourteen budgeted nets lie on chains that the 150 ps wire share of each net leaves short: QUOTA of `zci_regs` through the tracker's port checks and the arbiter's AR and AW ready into the ports by up to 346.1 ps, the snoop unit's line buffer write through the line buffer's write notice into the tracker by up to 107.3 ps, and the tracker's allocation flags through the arbiter by up to 63.1 ps. The arbiter's AR and AW ready depend on the tracker's port checks and allocation flags through about 900 ps of its own logic. The tracker's worst path starts at `i_alloc_req`, whose net the synthesis netlist does not buffer, so the BUFx2 drive takes 514.4 ps of it. No RTL was changed for these misses and no unit was synthesized again under the new SDC (`budgets`) |
+| Port budget model | `make budgets` takes the worst bit of each bus and joins two buses when any of their bits are wired together, so a bus can carry a chain that none of its bits has, and such a budget is tighter than needed. The delay of the five gates of `zci_top` itself is not counted, and none of them is on a budgeted net in this release. Every net between units gets the same 150 ps whatever its length and fanout, and the split of a chain's slack counts the wire shares before a net as delay of the units upstream. A chain with little slack leaves little to each of its units, so the QUOTA output of `zci_regs` must be valid 103.2 ps after the clock, which its netlist misses by 16.1 ps alone (`budgets`) |
 | Layout | no unit layout is signed off under the SDC and layout check of this release, which give every net between units 150 ps, drive every input and load every output, and judge setup and hold at both corners. The layouts in the table were made under earlier SDCs and judged on setup at WC and hold at BC only, their setup at BC and hold at WC were not recorded, and their builds are not kept. `zci_snp` was laid out a second time, on the RTL with the QUAR chain cut, and routed with no DRC or antenna violation and +14.8 ps of hold at BC, but it misses setup at WC: -36.5 ps under the budgets of its run and -74.0 ps retimed under those of c31f9c6, from the CD queue count (`u_chan.fifo_cnt_r`) through the one-hot payload pick to the line buffer write data (`o_lbw`). The generated budget gave that output only about 840 ps, a split in proportion to the synthesized delays that the wires of the layout overrun, and a register on `o_lbw` would add a cycle to the dirty-hit path, which is at its 22 + d limit. `zci_regs` and `zci_lbuf` were not laid out again, so their figures are those of an earlier global route (-35.8 and -12.7 ps at WC on the chain that c31f9c6 cut). The `zci_sf` layout met setup at WC and hold at BC only when retimed under the SDC of c31f9c6: under that of its run, which counted the clock uncertainty at both ends of a path between units, one output missed hold at BC by -8.2 ps, and its RTL changed afterwards (the clear walk) and was not laid out again. The ACE ports, ACE-Lite ports and tracker slices are too large to lay out on these machines, and no reduced-size or sub-unit layout of them was made. The assembled layout of the units is not timed, so the wire share is an allowance that no run checks, and a net from one unit to many (the QUAR output of `zci_regs` goes to twelve units) spans more than two neighbouring units (`pnr`, `pnr-retime`) |
 | Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded. The `retire_unbounded` task (k-induction to depth 28 with the hazard invariants and invariants on owed answers, open waits and ages) fails its induction step from start states that no run from reset reaches, and it takes 25 to 70 minutes a run. Invariants on the first cycles after reset (a request up to 4 cycles old is in the lookup stage that its age gives, and nothing but the first lookups has started before the first filter answer) were tried in a copy of the harness. They removed the earlier failing starts, young trackers with fault events waiting and a lookup decided before its answer could come, and the step then failed from a start at cycle 2 in which a ReadShared sits behind a live ReadOnce of the same line at age 27. At 3 trackers with both reserves at 1 only one normal request can be live, but no invariant ties the harness's allocation flags (`can_normal_r`, `can_mu_r`) to the tracker counts. That invariant and those that bound the time left to a tracker by its age in each later step of its flow, replays and evictions included, are not written, and the first-cycle invariants are not in the harness because they slow the default `retire` task. An eviction tracker that fails by a snoop timeout, looks its line up again and hands over may take more than 26 cycles, which the bounded task does not reach because the earliest eviction is allocated in cycle 6 (found by reasoning, not run). The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
 | Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks (`v2_locks_r` in `zci_trk_decide`) was run again, outside the repository, on the RTL with the registered lookup decision. It passed the `hazard` task to 17 cycles and the `retire` task to 32 cycles, and `hazard_unbounded` proved it safe at 4 trackers without write-pending answers. The lock term is therefore not needed by any proof at these sizes, because a lock that only the victim check can see was taken in the decision cycle by a victim take of the same way, which has put a tracker on the victim line, and the line compare replays the lookup first. No proof task or harness assertion pins the lock term. The formal tasks do not read the concurrent assertions of the RTL, so the lock rule rests on `a_victim_way_unlocked` and `a_victim_not_locked` in simulation |
