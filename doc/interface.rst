@@ -704,13 +704,20 @@ A write enters the fabric only when its data is in the write buffer: the whole
 write on an ACE port, and each line piece on an ACE-Lite port. A tracker
 therefore never invalidates other copies for data that may never come.
 
-When the last W beat of an AW has not been taken WDATA_TIMEOUT cycles after the
-write side took the AW, the port logs ``WDATA_TIMEOUT`` on channel W and cancels
-the write. A last beat taken in exactly that cycle is on time. The write side
-takes the AW from the input register, one cycle after the handshake when there
-is room, so the count never includes cycles in which the port could not take
-the W beats. The beats already taken are dropped, the pieces of an ACE-Lite
-burst that have already entered the fabric complete, and the write gets SLVERR
+The port times the W data of each write with W beats that its write side has
+taken. The count of a write starts in the first cycle in which its W beats are
+next on the channel. That is the cycle after the write side takes its AW from
+the input register (one cycle after the handshake when there is room), or the
+cycle after the write before it has had its last W beat taken or was
+cancelled, whichever is later. The count includes only cycles in which WREADY
+is high. The port holds WREADY low in every cycle in which it cannot take a W
+beat, for example while a beat of an ACE-Lite burst waits for a buffer line,
+so such cycles never count. When the count of a write reaches WDATA_TIMEOUT
+and its last W beat has not been taken, the port logs ``WDATA_TIMEOUT`` on
+channel W and cancels the write. A last beat taken in the cycle in which the
+count reaches WDATA_TIMEOUT is on time. The beats already taken are dropped,
+the pieces of an ACE-Lite burst that have already entered the fabric complete,
+and the write gets SLVERR
 (or the worse response of such a piece) in its same-ID B order without waiting
 for the missing beats. A
 cancelled WriteBack, WriteClean or WriteEvict is reported with its line to the
@@ -1302,8 +1309,8 @@ Offset Name              Access Reset        Fields
                                              0 disables
 0x01C  DVM_TIMEOUT       RW     4096         [15:0] cycles from a Sync's last CR to each
                                              target's DVM Complete, 0 disables
-0x020  WDATA_TIMEOUT     RW     4096         [15:0] cycles from AW to the last W beat,
-                                             0 disables
+0x020  WDATA_TIMEOUT     RW     4096         [15:0] cycles with WREADY high for a
+                                             write's W beats, 0 disables
 0x024  RD_INTERLEAVE_OFF RW     0            [7:0] one bit per port, 1 keeps the R beats of
                                              one transaction together across IDs
 0x028  QOS_AGE           RW     256          [9:0] cycles after which a waiting request is

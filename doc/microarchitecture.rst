@@ -374,6 +374,12 @@ promised when its AW is taken, so an ACE W beat never waits for a line. The
 ACE-Lite write side keeps its registered ready, which needs room for its largest
 AW in the cycle after it has taken one.
 
+The W data timeout counts the cycles with WREADY high for the write at the
+head of the steering queue, and the counter clears when the head leaves. The
+present cycle counts when WREADY is high in it, so the counter is compared with
+the limit and with the limit less one, both registered, and the registered
+WREADY picks the result. WVALID then enters the timeout only at its last gate.
+
 An AW counts as write-pending for snoops while it is offered on the inputs,
 while it waits in either entry of the AW register, and while its slot is open.
 For the inputs, a second checker decodes the raw AW, and its answer is kept

@@ -83,22 +83,26 @@ module zci_port_wdata
     logic [LEN_W-1:0]   len;
     logic [PROM_W-1:0]  promise;
     logic               revisit;
-    timeout_t           stamp;
   } steer_t;
 
   localparam int STEER_W = $bits(steer_t);
 
-  timeout_t now_r;
+  timeout_t limit_r;
+  timeout_t limit_less_r;
   logic     wroom_r;
 
-  // Stamp each AW and keep the fault queue room for the timeout event
+  // Register the W data timeout limit and the fault queue room for its event.
+  // The limit comes from the registers unit, and taking it from a local flop
+  // keeps that path off the cancel and buffer room logic.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      now_r   <= '0;
-      wroom_r <= 1'b0;
+      limit_r      <= '0;
+      limit_less_r <= '0;
+      wroom_r      <= 1'b0;
     end else begin
-      now_r   <= now_r + timeout_t'(1);
-      wroom_r <= i_flt_room;
+      limit_r      <= i_wdata_timeout;
+      limit_less_r <= i_wdata_timeout - timeout_t'(1);
+      wroom_r      <= i_flt_room;
     end
   end
 
@@ -121,8 +125,7 @@ module zci_port_wdata
           burst: i_burst,
           len: i_len,
           promise: i_lines,
-          revisit: i_revisit,
-          stamp: now_r
+          revisit: i_revisit
       };
 
   zci_fifo #(
@@ -186,7 +189,8 @@ module zci_port_wdata
   logic                   next_extra;
   logic                   cancel;
   logic                   wto_fire;
-  timeout_t               wto_elapsed;
+  logic                   wto_due;
+  timeout_t               wto_count_r;
   logic     [ PROM_W-1:0] returned;
   logic     [     SW-1:0] head_slot;
 
@@ -262,10 +266,18 @@ module zci_port_wdata
     end
   end
 
-  // W data timeout of the head write, counted from its AW handshake
-  assign wto_elapsed = now_r - steer_head.stamp;
-  assign wto_fire = steer_valid && !i_quar && i_wdata_timeout != '0 &&
-                    wto_elapsed >= i_wdata_timeout && !(w_hs && w_last) && wroom_r;
+  // Count the head write's cycles with WREADY high, from the cycle it becomes
+  // the head. This cycle counts only when WREADY is high in it, so both limits
+  // are compared and WREADY picks one.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) wto_count_r <= '0;
+    else if (steer_pop || !steer_valid) wto_count_r <= '0;
+    else if (wto_count_r != '1) wto_count_r <= wto_count_r + timeout_t'(wready_r);
+  end
+
+  assign wto_due = wready_r ? wto_count_r >= limit_less_r : wto_count_r >= limit_r;
+  assign wto_fire = steer_valid && !i_quar && limit_r != '0 && wto_due && !(w_hs && w_last) &&
+                    wroom_r;
   assign cancel = wto_fire || (i_quar && steer_valid);
   assign returned = steer_head.drain ? '0 : steer_head.promise - taken_r;
 
@@ -494,6 +506,13 @@ module zci_port_wdata
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take && at_first |-> promised);
   a_no_ready_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_init_done |=> !o_wready);
+  a_wto_not_on_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   steer_valid && limit_r != '0 && wto_due && !wready_r && $stable(
+      limit_r
+  ) |-> $past(
+      wto_due
+  ));
 `endif
 
 endmodule

@@ -482,3 +482,104 @@ async def test_barrier_aw_register(dut):
     dut._log.info("barrier AW register: pairs released at %s, write behind presented at %s",
                   env.bar_log, getattr(behind, "present_cycle", None))
     env.finish()
+
+
+async def step_counting(env, rec, counted):
+    """Step once and count the cycle if the write side holds rec and WREADY is high in it.
+
+    The write side takes an AW one cycle after its handshake when there is room, and the W data
+    count starts in the cycle after that.
+    """
+    await env.step()
+    if env.cycle >= rec.accept_cycle + 2 and int(env.dut.o_wready.value):
+        counted += 1
+    return counted
+
+
+@cocotb.test()
+async def test_wdata_timeout_buffer_hold(dut):
+    """Four 4 KB bursts stalled by a full write buffer for longer than WDATA_TIMEOUT finish OKAY."""
+    env = await make_env(dut, seed=40, ace=False)
+    env.wdata_timeout = 600
+    env.p_w_gap = 0.0
+    env.p_aw_req_ready = 0.0
+    recs = [env.write(WNS, addr=0x20000 + 0x1000 * n, wid=0x60 + n, length=255) for n in range(4)]
+
+    # The fabric takes no piece, so the buffer fills and the port holds WREADY low
+    held = 0
+    for _ in range(1800):
+        await env.step()
+        if int(dut.i_wvalid.value) and not int(dut.o_wready.value):
+            held += 1
+    taken = sum(rec.wbeats_sent for rec in recs)
+    dut._log.info("buffer hold: %d beats taken, WREADY low under a W beat for %d cycles", taken, held)
+    if held <= 2 * env.wdata_timeout:
+        env.error(f"WREADY held low under a W beat for only {held} cycles, the case is not reached")
+
+    env.p_aw_req_ready = 1.0
+    await env.run(limit=20000)
+    for rec in recs:
+        if not rec.delivered or not all(part.presented for part in rec.parts):
+            env.error(f"write ID {rec.id:#x} did not finish with every piece in the fabric")
+    dut._log.info("buffer hold: %d writes answered, last B in cycle %d", len(recs),
+                  max(rec.last_cycle for rec in recs if rec.delivered))
+    env.finish()
+
+
+@cocotb.test()
+async def test_wdata_timeout_count(dut):
+    """The W data count skips the cycles with WREADY low and times out at exactly WDATA_TIMEOUT.
+
+    Each burst is alone, so its count starts in the cycle after the write side takes its AW.
+    """
+    env = await make_env(dut, seed=41, ace=False)
+    limit = 150
+    env.wdata_timeout = limit
+    env.p_w_gap = 0.0
+    for late, base, ident in ((False, 0x30000, 0x70), (True, 0x31000, 0x71)):
+        # Eighteen lines, of which the buffer holds sixteen until the fabric takes pieces
+        env.p_aw_req_ready = 0.0
+        rec = env.write(WNS, addr=base, wid=ident, length=71)
+        rec.w_limit = 71
+        while not getattr(rec, "aw_done", False):
+            await env.step()
+        counted = 0
+        for _ in range(300):
+            counted = await step_counting(env, rec, counted)
+        held_at = counted
+        env.p_aw_req_ready = 1.0
+
+        # Offer the last beat from the last counted cycle that is on time, or from the one after
+        release = limit if late else limit - 1
+        deadline = env.cycle + 4 * limit
+        while counted < release and env.cycle < deadline:
+            counted = await step_counting(env, rec, counted)
+        if counted < release:
+            env.error(f"only {counted} cycles counted by cycle {env.cycle}, WREADY stayed low")
+        if late:
+            rec.cancel_expected = True
+            env.expect_flt.append((SYN_WDATA_TIMEOUT, 0, ident, rec.addr, CHAN_W))
+            seen = len(env.seen_flt)
+            while len(env.seen_flt) == seen and counted < limit + 50 and env.cycle < deadline:
+                counted = await step_counting(env, rec, counted)
+            if len(env.seen_flt) == seen:
+                env.error(f"no WDATA_TIMEOUT within {counted} counted cycles")
+            env.withdraw_w(rec)
+            if rec in env.wr_unpresented:
+                env.wr_unpresented.remove(rec)
+        else:
+            rec.w_limit = None
+        await env.run(limit=5000)
+        entered = sum(part.presented for part in rec.parts)
+        dut._log.info("W data count: %s last beat, %d cycles counted when the hold ended, %d pieces "
+                      "entered", "late" if late else "on-time", held_at, entered)
+        if held_at >= limit - 1:
+            env.error(f"{held_at} cycles counted across the hold, WREADY low must not count")
+        if not rec.delivered:
+            env.error(f"write ID {ident:#x} got no B")
+        if late and entered != 17:
+            env.error(f"{entered} pieces entered for the late write, expected the 17 filled lines")
+        if not late and entered != 18:
+            env.error(f"{entered} pieces entered for the on-time write, expected 18")
+    env.finish()
+
