@@ -946,7 +946,10 @@ are:
 * A half that waits ACK_TIMEOUT cycles for a partner while the other channel
   has none is answered DECERR, and logs BAR_PROTOCOL if it passed the checks.
   The wait starts when the half becomes the oldest unpaired half of its
-  channel, and ACK_TIMEOUT = 0 lets it wait without limit.
+  channel, and it does not count in cycles in which the other channel has a
+  request offered or waiting in its input register. The half times out in the
+  cycle after the wait has counted ACK_TIMEOUT cycles, and ACK_TIMEOUT = 0 lets
+  it wait without limit.
 
 A half answered DECERR as a protocol fault still waits for the earlier
 requests of its channel before its response is given. Quarantine drops every

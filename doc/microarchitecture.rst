@@ -417,7 +417,10 @@ halves per channel in the order they were taken, each with its ID, AxBAR[1]
 and whether it failed a check, and a pointer to the oldest half not yet judged
 on each channel. In every cycle it judges at most one pair: two matching
 oldest halves, two differing ones (both faulted), or one oldest half that has
-waited ``ACK_TIMEOUT`` cycles while the other channel has none. A fault waits
+waited ``ACK_TIMEOUT`` cycles while the other channel has none. The wait counter
+holds in cycles in which the other channel's valid is high at the pins or its
+input register has a request, and a half expires only on the registered count,
+so the pins reach only the counter's enable. A fault waits
 until the port's event queue for that channel has room. Judged halves leave
 the queue in order: a failed half at once (the checker already answered it),
 a good half of a failed or faulted pair when its own side is ready, with a

@@ -265,6 +265,7 @@ module zci_ace_port
       .i_awsnoop          (i_awsnoop),
       .i_awdomain         (i_awdomain),
       .i_awbar            (i_awbar),
+      .i_offered          ({i_awvalid, i_arvalid}),
       .i_wvalid           (i_wvalid),
       .o_wready           (o_wready),
       .i_wdata            (i_wdata),

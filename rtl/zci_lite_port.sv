@@ -282,6 +282,7 @@ module zci_lite_port
       .i_awsnoop          (aw.snoop[AWSNOOP_W-1:0]),
       .i_awdomain         (aw.domain),
       .i_awbar            (aw.bar),
+      .i_offered          ({i_awvalid, i_arvalid}),
       .i_wvalid           (i_wvalid),
       .o_wready           (o_wready),
       .i_wdata            (i_wdata),

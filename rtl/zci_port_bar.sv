@@ -21,6 +21,9 @@ module zci_port_bar
     input  logic [1:0]              i_take_fail,
     output logic [1:0]              o_room,
 
+    // A request is offered or waits in the channel's input register
+    input logic [1:0] i_busy,
+
     // Each channel's oldest good half has every earlier request complete
     input  logic [1:0]             i_side_ready,
     output logic [1:0]             o_side_done,
@@ -63,6 +66,7 @@ module zci_port_bar
   logic                                     both_open;
   logic                                     lone;
   logic                                     match;
+  logic                                     pause;
   logic                                     expired;
   timeout_t                                 wait_r;
 
@@ -86,7 +90,11 @@ module zci_port_bar
   assign both_open = has_open[0] && has_open[1];
   assign lone = has_open[0] != has_open[1];
   assign match = open_id[0] == open_id[1] && open_sync[0] == open_sync[1];
-  assign expired = lone && i_timeout != '0 && wait_r + timeout_t'(1) >= i_timeout;
+
+  // The lone half expires once the count has reached the timeout, so the busy
+  // inputs, which come from the port's pins, reach only the count.
+  assign pause = has_open[0] ? i_busy[1] : i_busy[0];
+  assign expired = lone && i_timeout != '0 && wait_r >= i_timeout;
 
   always_comb begin
     judge     = '0;
@@ -110,11 +118,11 @@ module zci_port_bar
     end
   end
 
-  // Time the lone half; the count starts again for each half
+  // Time the lone half while the other channel has nothing to take
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) wait_r <= '0;
     else if (!lone || |judge || i_quar) wait_r <= '0;
-    else if (!expired) wait_r <= wait_r + timeout_t'(1);
+    else if (!pause && !expired) wait_r <= wait_r + timeout_t'(1);
   end
 
   // Retire judged heads
@@ -239,6 +247,11 @@ module zci_port_bar
                    i_pair_done && !i_quar |-> head_good[0] && head_good[1]);
   a_fault_logged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_flt_valid & ~room_r) == '0);
+  a_wait_paused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   lone && pause && judge == '0 && !i_quar |=> wait_r == $past(
+      wait_r
+  ));
 `endif
 
 endmodule

@@ -54,6 +54,9 @@ module zci_port_core
     input  logic  [ DOMAIN_W-1:0] i_awdomain,
     input  logic  [    BAR_W-1:0] i_awbar,
 
+    // ARVALID and AWVALID at the port's pins, ahead of the input registers
+    input logic [1:0] i_offered,
+
     input  logic  i_wvalid,
     output logic  o_wready,
     input  data_t i_wdata,
@@ -157,6 +160,8 @@ module zci_port_core
   logic                               aw_bar_take;
   logic                               aw_bar_sync;
   logic     [ID_BITS-1:0]             aw_bar_id;
+  logic     [        1:0]             bar_busy;
+  logic                               aw_held;
 
   // Keep the acknowledge timers off on ACE-Lite, which has no RACK or WACK
   if (LITE) begin : g_no_ack
@@ -173,6 +178,12 @@ module zci_port_core
   assign bar_take[0] = ar_take && i_arbar[0] && !i_quar;
   assign bar_take[1] = aw_bar_take;
 
+  // Note each channel with a request offered or in its input register. An ACE
+  // port's AW register is inside the write channel, and ACE-Lite registers
+  // are ahead of this module, so their heads arrive as the valids here.
+  assign bar_busy[0] = i_offered[0] || i_arvalid;
+  assign bar_busy[1] = i_offered[1] || i_awvalid || aw_held;
+
   zci_port_bar #(
       .PORT   (PORT),
       .ID_BITS(ID_BITS)
@@ -186,6 +197,7 @@ module zci_port_core
       .i_take_sync ({aw_bar_sync, i_arbar[1]}),
       .i_take_fail ({aw_local, ar_local}),
       .o_room      (bar_room),
+      .i_busy      (bar_busy),
       .i_side_ready(bar_side_ready),
       .o_side_done (bar_side_done),
       .o_side_resp (bar_side_resp),
@@ -336,6 +348,7 @@ module zci_port_core
       .o_mu_bdone_valid (o_mu_bdone_valid),
       .o_mu_bdone       (o_mu_bdone),
       .o_drained        (o_wr_drained),
+      .o_aw_held        (aw_held),
       .o_aw_local       (aw_local),
       .o_bar_take       (aw_bar_take),
       .o_bar_take_id    (aw_bar_id),

@@ -78,6 +78,7 @@ module zci_port_wr
     output logic     o_mu_bdone_valid,
     output wcancel_t o_mu_bdone,
     output logic     o_drained,
+    output logic     o_aw_held,
 
     output logic               o_aw_local,
     output logic               o_bar_take,
@@ -557,6 +558,7 @@ module zci_port_wr
 
   // An AW still in the register keeps the port from draining
   assign o_drained = resp_drained && !aw_held;
+  assign o_aw_held = aw_held;
 
   // Fault events: checker, WACK timeout, B acceptance timeout, W data timeout, late WACK
   always_comb begin

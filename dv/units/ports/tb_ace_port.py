@@ -1215,3 +1215,35 @@ async def test_random_write_barrier(dut):
     dut._log.info("random writes and barriers: %d writes, %d barrier pairs, %d snoops",
                   len(env.wr_done), pairs, len(env.cr_log))
     env.finish()
+
+
+@cocotb.test()
+async def test_barrier_behind_held_writes(dut):
+    """A barrier AW half held in the AW register behind writes waiting for buffer lines still pairs."""
+    env = await make_env(dut, seed=29)
+    env.ack_timeout = 100
+    env.p_w_gap = 0.0
+    env.p_aw_req_ready = 0.0
+    writes = [env.write(WNS, addr=addr_in(n % 2, 360 + n), wid=n % 4, cpl_delay=2) for n in range(18)]
+    rbar = read_barrier(env, rid=7, sync=True)
+    wbar = write_barrier(env, wid=7, sync=True)
+
+    # The fabric takes no write, so the buffer lines stay in use and AWREADY falls
+    await env.run(500, until_idle=False)
+    if getattr(rbar, "accept_cycle", None) is None or getattr(wbar, "aw_done", False):
+        env.error("AR half not taken, or AW half taken, while the write buffer was full")
+    env.p_aw_req_ready = 1.0
+    await env.run()
+    gap = wbar.accept_cycle - rbar.accept_cycle
+    dut._log.info("barrier behind held writes: AW half taken %d cycles after the AR half, pair "
+                  "released in cycle %s", gap, env.bar_log)
+    if gap <= 3 * env.ack_timeout:
+        env.error(f"AW half taken {gap} cycles after the AR half, the case is not reached")
+    if len(env.bar_log) != 1 or not (rbar.delivered and wbar.delivered):
+        env.error(f"pair released {len(env.bar_log)} times, halves answered {rbar.delivered}, "
+                  f"{wbar.delivered}")
+    if not all(rec.delivered for rec in writes):
+        env.error("an earlier write did not finish")
+    if env.seen_flt:
+        env.error(f"fault events {env.seen_flt} for a correct barrier")
+    env.finish()

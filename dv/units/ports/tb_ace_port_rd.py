@@ -381,3 +381,36 @@ async def test_barrier_dvm_checks(dut):
         env.error("an illegal barrier or DVM encoding was held or forwarded")
     dut._log.info("barrier and DVM checks: %d DECERR answers", len(recs))
     env.finish()
+
+
+@cocotb.test()
+async def test_barrier_behind_held_reads(dut):
+    """A barrier AR half held behind reads waiting for read slots still pairs, past ACK_TIMEOUT."""
+    env = await make_env(dut, seed=109)
+    env.ack_timeout = 100
+    env.p_ar_gap = 0.0
+    env.p_ar_req_ready = 0.0
+    reads = [env.read(RNS, addr=addr_in(n % 2, 120 + n), rid=n % 4, length=0, cpl_delay=2)
+             for n in range(20)]
+    rbar = read_barrier(env, rid=6, sync=1)
+    wbar = write_barrier(env, wid=6, sync=1)
+
+    # The fabric takes no read, so every read slot stays open and ARREADY falls
+    await env.run(500, until_idle=False)
+    if not getattr(wbar, "aw_done", False) or getattr(rbar, "accept_cycle", None) is not None:
+        env.error("AW half not taken, or AR half taken, while every read slot was open")
+    env.p_ar_req_ready = 1.0
+    await env.run()
+    gap = rbar.accept_cycle - wbar.accept_cycle
+    dut._log.info("barrier behind held reads: AR half taken %d cycles after the AW half, pair "
+                  "released in cycle %s", gap, env.bar_log)
+    if gap <= 3 * env.ack_timeout:
+        env.error(f"AR half taken {gap} cycles after the AW half, the case is not reached")
+    if len(env.bar_log) != 1 or not (rbar.delivered and wbar.delivered):
+        env.error(f"pair released {len(env.bar_log)} times, halves answered {rbar.delivered}, "
+                  f"{wbar.delivered}")
+    if not all(rec.delivered for rec in reads):
+        env.error("an earlier read did not finish")
+    if env.seen_flt:
+        env.error(f"fault events {env.seen_flt} for a correct barrier")
+    env.finish()

@@ -583,3 +583,32 @@ async def test_wdata_timeout_count(dut):
             env.error(f"{entered} pieces entered for the on-time write, expected 18")
     env.finish()
 
+
+@cocotb.test()
+async def test_barrier_behind_held_writes(dut):
+    """A barrier AW half held behind writes waiting for buffer lines still pairs, past ACK_TIMEOUT."""
+    env = await make_env(dut, seed=42, ace=False)
+    env.ack_timeout = 100
+    env.p_w_gap = 0.0
+    env.p_aw_req_ready = 0.0
+    writes = [env.write(WNS, addr=0x40000 + 0x100 * n, wid=0x20 + n % 4, length=15) for n in range(20)]
+    rbar = read_barrier(env, rid=1, sync=True)
+    wbar = write_barrier(env, wid=1, sync=True)
+    await env.run(500, until_idle=False)
+    if not getattr(rbar, "accept_cycle", None) or getattr(wbar, "aw_done", False):
+        env.error("AR half not taken, or AW half taken, while the buffer was full")
+    env.p_aw_req_ready = 1.0
+    await env.run(limit=20000)
+    gap = wbar.accept_cycle - rbar.accept_cycle
+    dut._log.info("barrier behind held writes: AW half taken %d cycles after the AR half, pair "
+                  "released in cycle %s", gap, env.bar_log)
+    if gap <= 3 * env.ack_timeout:
+        env.error(f"AW half taken {gap} cycles after the AR half, the case is not reached")
+    if len(env.bar_log) != 1 or not (rbar.delivered and wbar.delivered):
+        env.error(f"pair released {len(env.bar_log)} times, halves answered {rbar.delivered}, "
+                  f"{wbar.delivered}")
+    if not all(rec.delivered for rec in writes):
+        env.error("an earlier write did not finish")
+    if env.seen_flt:
+        env.error(f"fault events {env.seen_flt} for a correct barrier")
+    env.finish()
