@@ -466,7 +466,7 @@ A test named here is run by `make test` and reported as an expected failure.
 | Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks (`v2_locks_r` in `zci_trk_decide`) was run again, outside the repository, on the RTL with the registered lookup decision. It passed the `hazard` task to 17 cycles and the `retire` task to 32 cycles, and `hazard_unbounded` proved it safe at 4 trackers without write-pending answers. The lock term is therefore not needed by any proof at these sizes, because a lock that only the victim check can see was taken in the decision cycle by a victim take of the same way, which has put a tracker on the victim line, and the line compare replays the lookup first. No proof task or harness assertion pins the lock term. The formal tasks do not read the concurrent assertions of the RTL, so the lock rule rests on `a_victim_way_unlocked` and `a_victim_not_locked` in simulation |
 | Same-cycle victim way | a lookup decision counts the way that the victim check weighs in the same cycle as locked, because a quarantine that starts after the victim's answer can show that way free to a later lookup of its set. `tb_trk_hold.same_cycle_victim_way` quarantines the only holder of the victim way in the cycle of the victim's answer and allocates a second miss of the set 0 to 7 cycles after the first. With a gap of one cycle the second miss is answered with that way free in the cycle of the victim take, replays and takes the next way (`test`). The tracker has no quarantine input, so the quarantine is applied by the testbench's filter model, which masks the port out of its entries and answers again the lookups in flight. No copy of the tracker without the rule was run against this test, so it is not shown that the test fails without it, and no top-level test starts a quarantine in that window. The `hazard` proof checks the rule to depth 14, and `a_one_lock_per_way` checks it in simulation |
 | Barrier cost | a memory barrier waits for the completion of every earlier transaction, as a synchronization barrier does, which is later than the point at which they become observable; while a barrier AW half is pending the write side of an ACE-Lite port takes AWs from its AW register every other cycle, and on both port kinds a second barrier AW waits at the head of the AW register, with the AWs behind it, until the first completes |
-| Barrier pairing queue | a lone barrier half from a faulty master holds a pairing queue entry for ACK_TIMEOUT cycles; with ACK_TIMEOUT = 0 four such halves stop that channel of the port until quarantine. `test_lone_barrier_halves` shows this on ACE port 1 and ACE-Lite port 6. After four lone AR halves the port takes two more ARs into its input register and then holds ARREADY low, while its AW channel, the other seven ports and their barriers carry on and nothing is logged. A software quarantine drops the halves and answers the waiting reads with SLVERR, and after the release the port pairs new barriers |
+| Barrier pairing queue | a lone barrier half from a faulty master holds a pairing queue entry until its wait has counted ACK_TIMEOUT cycles, and the wait does not count while the master keeps a request offered or waiting on the other channel; with ACK_TIMEOUT = 0 four such halves stop that channel of the port until quarantine. `test_lone_barrier_halves` shows this on ACE port 1 and ACE-Lite port 6. After four lone AR halves the port takes two more ARs into its input register and then holds ARREADY low, while its AW channel, the other seven ports and their barriers carry on and nothing is logged. A software quarantine drops the halves and answers the waiting reads with SLVERR, and after the release the port pairs new barriers |
 | DVM cost | each DVM message takes one extra cycle in the barrier and DVM unit, which registers its decode before taking it, and the fabric forwards one DVM message at a time |
 | Held response before local answers | the local answers a quarantined port gives wait behind an R beat or B it holds, so a master that takes neither before or after its reset keeps the port from draining and the release waits, as it already does for the local answers alone. `test_held_response_containment` shows this for an R beat of ACE port 2 and a B of ACE-Lite port 5, with the local answer of the other channel and the traffic of the other seven ports not delayed. With no local answer owed, the release does not wait for a held beat: a probe of ACE-Lite port 5 saw the release take effect while its B was still offered, so the first B of the released port is the held one, which the reset master must recognize and drop |
 | Owed acknowledge never sent | with the acknowledge timeouts only logged, a master that never sends an owed RACK or WACK has each later acknowledge absorbed in its place, so every later transaction on that channel waits out its timeout until quarantine or reset, as the specification describes. A held R beat or B that the master takes after the release owes its acknowledge in the same way |
