@@ -376,6 +376,12 @@ promised when its AW is taken, so an ACE W beat never waits for a line. The
 ACE-Lite write side keeps its registered ready, which needs room for its largest
 AW in the cycle after it has taken one.
 
+The W data timeout counts the cycles with WREADY high for the write at the
+head of the steering queue, and the counter clears when the head leaves. The
+present cycle counts when WREADY is high in it, so the counter is compared with
+the limit and with the limit less one, both registered, and the registered
+WREADY picks the result. WVALID then enters the timeout only at its last gate.
+
 An AW counts as write-pending for snoops while it is offered on the inputs,
 while it waits in either entry of the AW register, and while its slot is open.
 For the inputs, a second checker decodes the raw AW, and its answer is kept
@@ -413,7 +419,10 @@ halves per channel in the order they were taken, each with its ID, AxBAR[1]
 and whether it failed a check, and a pointer to the oldest half not yet judged
 on each channel. In every cycle it judges at most one pair: two matching
 oldest halves, two differing ones (both faulted), or one oldest half that has
-waited ``ACK_TIMEOUT`` cycles while the other channel has none. A fault waits
+waited ``ACK_TIMEOUT`` cycles while the other channel has none. The wait counter
+holds in cycles in which the other channel's valid is high at the pins or its
+input register has a request, and a half expires only on the registered count,
+so the pins reach only the counter's enable. A fault waits
 until the port's event queue for that channel has room. Judged halves leave
 the queue in order: a failed half at once (the checker already answered it),
 a good half of a failed or faulted pair when its own side is ready, with a
