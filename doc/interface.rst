@@ -1139,7 +1139,7 @@ port answered itself
 
 The channel field uses AR 0, AW 1, W 2, R 3, B 4, AC 5, CR 6 and CD 7. A snoop
 event (SNOOP_TIMEOUT, CR_ERROR, SNOOP_PROTOCOL) names the snooped port, not the
-requester. Its ID field holds the slice in bit 6 and the tracker index in bits
+requester, and every snooped port that raises one logs its own. Its ID field holds the slice in bit 6 and the tracker index in bits
 [5:0], and its address is the snooped line. BAR_PROTOCOL names the port, the
 channel and the ID of the half, with address 0, because a barrier's address is
 ignored. A LATE_ACK event names the port and channel R for a RACK or B for a

@@ -1972,7 +1972,7 @@ so that a write whose data is dropped (WriteEvict) never lands in a reused
 line.
 
 A pending event in ``zci_trk_flt`` holds only its code and channel, and the
-snooped port for SNOOP_PROTOCOL. The fault picker takes the line, the port and
+mask of snooped ports for SNOOP_PROTOCOL. The fault picker takes the line, the port and
 the ID from the tracker's state in the cycle it logs the event, so a tracker
 must keep them from the raise of an event until it is logged. A live tracker
 changes its line only at a hand-over, which the victim check of the eviction
@@ -1988,7 +1988,9 @@ pending event instead would take 45 flops per tracker, 2,880 in a slice.
 
 A tracker can wait on the pending writes of several ports, so it keeps one
 cancel event per writer, and the picker logs them from the lowest port up, each
-naming its own writer. The assertions ``a_event_line_kept``,
+naming its own writer. In the same way, every snooped port that keeps a copy
+under an invalidating snoop gets a SNOOP_PROTOCOL of its own, logged one per
+cycle from the lowest port up. The assertions ``a_event_line_kept``,
 ``a_event_port_kept`` and ``a_event_logged_fields`` of ``zci_trk_flt`` compare
 every waiting and logged event in simulation with the fields captured when it
 was raised.

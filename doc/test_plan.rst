@@ -178,8 +178,11 @@ Flows and interface rules
      - covered
    * - F-8
      - IsShared = 1 on an invalidating snoop with no pending write logs
-       SNOOP_PROTOCOL for the snooped port and removes it from the entry
-     - ``tb_trk.snoop_faults`` (last case)
+       SNOOP_PROTOCOL for the snooped port and removes it from the entry. Two
+       or more ports answering so on one snoop log one event each, also while
+       other trackers log memory read errors
+     - ``tb_trk.snoop_faults`` (last case), ``tb_trk_events.snoop_protocol_per_port``,
+       ``tb_trk_events.snoop_protocol_burst``
      - covered
    * - F-9
      - Checker order, response, beat count and syndrome of every local answer,

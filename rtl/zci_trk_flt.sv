@@ -42,8 +42,8 @@ module zci_trk_flt
   chan_e     [TRACKERS-1:0]               lkp_chan_nxt;
   trk_vec_t                               snp_pend_r;
   trk_vec_t                               snp_pend_nxt;
-  port_t     [TRACKERS-1:0]               snp_port_r;
-  port_t     [TRACKERS-1:0]               snp_port_nxt;
+  ace_mask_t [TRACKERS-1:0]               snp_ports_r;
+  ace_mask_t [TRACKERS-1:0]               snp_ports_nxt;
   logic      [TRACKERS-1:0][RD_CNT_W-1:0] rd_cnt_r;
   logic      [TRACKERS-1:0][RD_CNT_W-1:0] rd_cnt_nxt;
   trk_vec_t                               wr_pend_r;
@@ -82,21 +82,23 @@ module zci_trk_flt
     trk_state_t entry;
     ace_mask_t  source;
     ace_idx_t   writer;
+    ace_idx_t   snooped;
 
     lkp_pend_nxt    = lkp_pend_r;
     lkp_code_nxt    = lkp_code_r;
     lkp_chan_nxt    = lkp_chan_r;
     snp_pend_nxt    = snp_pend_r;
-    snp_port_nxt    = snp_port_r;
+    snp_ports_nxt   = snp_ports_r;
     rd_cnt_nxt      = rd_cnt_r;
     wr_pend_nxt     = wr_pend_r;
     data_port_nxt   = data_port_r;
     cancel_pend_nxt = cancel_pend_r;
 
-    // Log one event of the picked tracker, a cancel for its lowest writer first
+    // Log one event of the picked tracker, a snoop event or a cancel for its lowest port first
     index           = trk_index(pick);
     entry           = i_state[index];
     writer          = ace_idx_t'(mask_port(cancel_pend_r[index]));
+    snooped         = ace_idx_t'(mask_port(snp_ports_r[index]));
     flt_valid_nxt   = pick != '0;
     flt_nxt         = flt_r;
     flt_nxt.addr    = {entry.line, LINE_OFS_W'(0)};
@@ -116,9 +118,10 @@ module zci_trk_flt
     end else if (snp_pend_r[index]) begin
       flt_nxt.code = SYN_SNOOP_PROTOCOL;
       flt_nxt.chan = CHAN_CR;
-      flt_nxt.port = snp_port_r[index];
+      flt_nxt.port = port_t'(snooped);
       flt_nxt.id = id_t'({1'(SLICE), index});
-      snp_pend_nxt[index] = 1'b0;
+      snp_ports_nxt[index][snooped] = 1'b0;
+      snp_pend_nxt[index] = (snp_ports_r[index] & (snp_ports_r[index] - 1'b1)) != '0;
     end else if (cancel_pend_r[index] != '0) begin
       flt_nxt.code = SYN_MEM_WRITE_ERROR;
       flt_nxt.chan = CHAN_W;
@@ -142,9 +145,9 @@ module zci_trk_flt
       lkp_code_nxt[i_lkp.trk] = i_lkp.code;
       lkp_chan_nxt[i_lkp.trk] = i_lkp.chan;
     end
-    if (i_snp.valid) begin
-      snp_pend_nxt[i_snp.trk] = 1'b1;
-      snp_port_nxt[i_snp.trk] = i_snp.port;
+    if (i_snp.snooped != '0) begin
+      snp_pend_nxt[i_snp.trk]  = 1'b1;
+      snp_ports_nxt[i_snp.trk] = i_snp.snooped;
     end
     if (i_mem_rbeat_valid && i_mem_rbeat.err) begin
       rd_cnt_nxt[i_mem_rbeat.trk] = rd_cnt_nxt[i_mem_rbeat.trk] + RD_CNT_W'(1);
@@ -171,6 +174,7 @@ module zci_trk_flt
     if (!i_rst_n) begin
       lkp_pend_r  <= '0;
       snp_pend_r  <= '0;
+      snp_ports_r <= '0;
       rd_cnt_r    <= '0;
       wr_pend_r   <= '0;
       cancel_pend_r <= '0;
@@ -178,6 +182,7 @@ module zci_trk_flt
     end else begin
       lkp_pend_r  <= lkp_pend_nxt;
       snp_pend_r  <= snp_pend_nxt;
+      snp_ports_r <= snp_ports_nxt;
       rd_cnt_r    <= rd_cnt_nxt;
       wr_pend_r   <= wr_pend_nxt;
       cancel_pend_r <= cancel_pend_nxt;
@@ -188,7 +193,6 @@ module zci_trk_flt
   always_ff @(posedge i_clk) begin
     lkp_code_r  <= lkp_code_nxt;
     lkp_chan_r  <= lkp_chan_nxt;
-    snp_port_r  <= snp_port_nxt;
     data_port_r <= data_port_nxt;
     flt_r       <= flt_nxt;
   end
@@ -221,7 +225,7 @@ module zci_trk_flt
       named_raise[t] = (i_lkp.valid && i_lkp.trk == trk_t'(t))
           || (i_mem_rbeat_valid && i_mem_rbeat.err && i_mem_rbeat.trk == trk_t'(t))
           || (i_mem_b_valid && i_mem_b.err && i_mem_b.trk == trk_t'(t));
-      raise[t] = named_raise[t] || (i_snp.valid && i_snp.trk == trk_t'(t))
+      raise[t] = named_raise[t] || (i_snp.snooped != '0 && i_snp.trk == trk_t'(t))
           || i_state[t].cancel_hit != '0;
       named_pend[t] = lkp_pend_r[t] || rd_cnt_r[t] != '0 || wr_pend_r[t];
       named_port[t] = i_state[t].is_evict ? data_port_r[t] : i_state[t].port;
@@ -272,7 +276,10 @@ module zci_trk_flt
         i_lkp.valid && i_lkp.trk == trk_t'(t) |-> !lkp_pend_r[t]);
     a_snp_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_snp.valid && i_snp.trk == trk_t'(t) |-> !snp_pend_r[t]);
+        i_snp.snooped != '0 && i_snp.trk == trk_t'(t) |-> !snp_pend_r[t]);
+    a_snp_ports :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        snp_pend_r[t] == (snp_ports_r[t] != '0));
     a_wr_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_mem_b_valid && i_mem_b.err && i_mem_b.trk == trk_t'(t) |-> !wr_pend_r[t]);

@@ -51,14 +51,14 @@ package zci_trk_pkg;
     sf_entry_t  victim;
   } victim_t;
 
-  // Fault before it is expanded into a syndrome; a snoop fault names the snooped port
+  // Fault before it is expanded into a syndrome. The event named after the request is valid
+  // on its own, and each snooped port in the mask raises one SNOOP_PROTOCOL of the tracker.
   typedef struct packed {
-    logic  valid;
-    syn_e  code;
-    chan_e chan;
-    trk_t  trk;
-    logic  snooped;
-    port_t port;
+    logic      valid;
+    syn_e      code;
+    chan_e     chan;
+    trk_t      trk;
+    ace_mask_t snooped;
   } flt_note_t;
 
   // Allocation of one tracker, by the arbiter or by a back-invalidation

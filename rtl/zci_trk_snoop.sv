@@ -219,12 +219,8 @@ module zci_trk_snoop
     o_cmd.cpl_direct = o_cmd.cpl && i_cpl_direct_ok && !o_cmd.cpl_hold_io;
 
     o_flt            = '0;
-    o_flt.valid      = s1_valid_r && rogue != '0;
-    o_flt.code       = SYN_SNOOP_PROTOCOL;
-    o_flt.chan       = CHAN_CR;
     o_flt.trk        = s1_r.trk;
-    o_flt.snooped    = 1'b1;
-    o_flt.port       = mask_port(rogue);
+    o_flt.snooped    = s1_valid_r ? rogue : '0;
 
     // Look for the pending writes among the trackers chained on this line
     bs_valid_nxt     = s1_valid_r && wait_ports != '0;

@@ -3,7 +3,7 @@
 import os
 import random
 import sys
-from collections import deque
+from collections import Counter, deque
 from pathlib import Path
 
 import cocotb
@@ -19,8 +19,8 @@ from trk_model import (  # noqa: E402
     REQ, SLVERR, SNP_CLEAN_INVALID, SNP_CLEAN_SHARED, SNP_MAKE_INVALID, SNP_READ_ONCE,
     SNP_READ_UNIQUE, SNP_REQ, SNP_RSP, SYN_ALL_WAYS_POISONED, SYN_MEM_READ_ERROR,
     SYN_MEM_WRITE_ERROR, SYN_POISON_READ, SYN_SNOOP_PROTOCOL, UNIQUE_WRITES, UPD, WCANCEL, WRITE_BACK,
-    WRITE_CLEAN, WRITE_EVICT, WRITE_NO_SNOOP, WRITES, FilterModel, History, line_data, line_of,
-    set_of,
+    WRITE_CLEAN, WRITE_EVICT, WRITE_NO_SNOOP, WRITES, CHAN_CR, FilterModel, History, line_data,
+    line_of, set_of, snoop_protocol_ports,
 )
 
 VALID_STATES = ("UC", "UD", "SC", "SD")
@@ -116,6 +116,7 @@ class Harness:
         self.notes_seen = 0
         self.open_reads = {}
         self.faults = []
+        self.protocol_expected = Counter()
         self.errors = []
         self.snoops = []
         self.mem_reads = []
@@ -335,7 +336,9 @@ class Harness:
         for port in range(NUM_ACE):
             if req["targets"] >> port & 1:
                 for name, bit in self.snoop_port(port, line, req["snoop"], req["trk"]).items():
-                    rsp[name] |= bit << port
+                    rsp[name] = rsp.get(name, 0) | bit << port
+        for port in snoop_protocol_ports(req["snoop"], rsp):
+            self.protocol_expected[(port, req["trk"], line, CHAN_CR)] += 1
         due = max(self.cycle + self.rng.randint(*self.snoop_delay), self.last_snp + 1)
         self.last_snp = due
         self.snp_results.append((due, SNP_RSP.pack(**rsp)))
@@ -814,6 +817,13 @@ class Harness:
             logged = sum(1 for f in self.faults if f["code"] == code)
             if logged != sent:
                 self.error(f"{sent} memory errors of syndrome {code} sent, {logged} logged")
+
+        # Check one SNOOP_PROTOCOL per port that kept a copy under an invalidating snoop
+        logged = Counter((f["port"], f["id"], f["addr"] >> 6, f["chan"]) for f in self.faults
+                         if f["code"] == SYN_SNOOP_PROTOCOL)
+        if logged != self.protocol_expected:
+            self.error(f"SNOOP_PROTOCOL events missing {dict(self.protocol_expected - logged)}, "
+                       f"unexpected {dict(logged - self.protocol_expected)}")
         self.check_end()
         assert not self.errors, "\n".join(self.errors[:20])
 

@@ -69,6 +69,7 @@ SYN_POISON_READ = 19
 SYN_MEM_READ_ERROR = 20
 SYN_MEM_WRITE_ERROR = 21
 SYN_ALL_WAYS_POISONED = 25
+CHAN_CR = 6
 
 
 class Packed:
@@ -116,6 +117,17 @@ RBEAT = Packed(("trk", 6), ("beat", 2), ("last", 1), ("err", 1))
 MEM_B = Packed(("trk", 6), ("err", 1))
 CPL = Packed(("port", 3), ("slot", 5), ("trk", 6), ("is_write", 1), ("has_data", 1), ("resp", 4))
 FLT = Packed(("code", 5), ("port", 3), ("id", 8), ("addr", 40), ("chan", 3))
+
+
+def snoop_protocol_ports(snoop, rsp):
+    """Ports that kept a copy under an invalidating snoop, each logged as SNOOP_PROTOCOL.
+
+    A port that timed out, failed or had a write pending is not counted.
+    """
+    if snoop not in INVALIDATING_SNOOPS:
+        return []
+    kept = rsp.get("kept", 0) & ~(rsp.get("timeout", 0) | rsp.get("error", 0) | rsp.get("wpend", 0))
+    return [port for port in range(NUM_ACE) if kept >> port & 1]
 
 
 def line_of(set_index, tag, slice_bit=0):
