@@ -1122,7 +1122,7 @@ B not accepted for the timeout              B_ACCEPT_TIMEOUT (17)      responses
 W data missing for the timeout after AW     WDATA_TIMEOUT (18)         write cancelled, waiting         W      quarantine
                                                                        trackers answer SLVERR and
                                                                        poison the line
-Read of a poisoned line                     POISON_READ (19)           SLVERR                           AR     log
+Read of a poisoned line                     POISON_READ (19)           SLVERR                           AR, AW log
 Memory read error                           MEM_READ_ERROR (20)        SLVERR                           AR     log
 Memory write error                          MEM_WRITE_ERROR (21)       line poisoned when the data was  AW     log
                                                                        dirty, SLVERR to a write
@@ -1186,7 +1186,9 @@ a timeout. The event names channel CR when the CR is missing and CD when the
 data is. A port whose snoop has timed out is not snooped again until its
 quarantine is released or the fabric is reset, because CR carries no ID and a
 late CR would be taken as the answer to the next snoop. Later requests count it
-as not holding the line at once.
+as not holding the line at once and treat a line that it holds owner-unique as
+poisoned. Such a request is answered SLVERR and logs POISON_READ with its own
+port, ID and address, on channel AW for a partial WriteUnique and AR otherwise.
 
 The port ends the timed-out snoop at once, whatever POLICY holds, and owes the
 answer that the event names as missing. A late CR is logged as LATE_SNOOP on

@@ -673,7 +673,7 @@ still written, and nothing else in the engine relies on CD overwriting.
 A port is out of snoops from its snoop timeout, or from the cycle its bit of
 ``i_quar`` rises, until the falling edge of that bit or reset. While it is out,
 it is offered no AC, its CR is ignored, its CD is taken and dropped, and every
-request reports it as timed out at once. The engine removes such ports from
+request reports it as timed out at once, in both ``timeout`` and ``gone``. The engine removes such ports from
 every target mask, the broadcast snoops of degraded sets included, and leaving
 out the requester is the tracker's job. An AC that waits for the port when
 ``i_quar`` rises is withdrawn in that cycle, so the port must not expect an
@@ -1957,7 +1957,9 @@ set to ``{slice, tracker}``. Poison is written by the
 tracker's filter update in the following cases.
 
 * A snoop times out on a port named owner-unique, or a port answers CRRESP
-  Error with PassDirty or while named owner-unique.
+  Error with PassDirty or while named owner-unique. When that port was already
+  out of snoops (``gone``), the tracker also logs POISON_READ for the request,
+  because the port's SNOOP_TIMEOUT was logged only for the snoop that timed out.
 * A memory write of dirty data (WriteBack, WriteClean, clean-on-share or
   PassDirty data) gets an error response.
 * A bypassing write passes a memory error to its waiting tracker.
@@ -1972,7 +1974,9 @@ so that a write whose data is dropped (WriteEvict) never lands in a reused
 line.
 
 A pending event in ``zci_trk_flt`` holds only its code and channel, and the
-mask of snooped ports for SNOOP_PROTOCOL. The fault picker takes the line, the port and
+mask of snooped ports for SNOOP_PROTOCOL. The POISON_READ of a snoop result
+waits in the slot of the lookup's event, because a tracker that logs an event at
+its lookup sends no snoop. The fault picker takes the line, the port and
 the ID from the tracker's state in the cycle it logs the event, so a tracker
 must keep them from the raise of an event until it is logged. A live tracker
 changes its line only at a hand-over, which the victim check of the eviction

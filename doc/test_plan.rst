@@ -235,9 +235,14 @@ Flows and interface rules
      - not written yet
    * - F-18
      - Snoop timeout boundary, CR at exactly SNOOP_TIMEOUT on time, one cycle
-       later a timeout, timed-out port no longer snooped
+       later a timeout, timed-out port no longer snooped and flagged as out of
+       snoops in later results. A ReadOnce, CleanInvalid or partial WriteUnique
+       of a line that such a port holds owner-unique gets SLVERR with
+       POISON_READ naming the request, and a shared copy there or a fresh
+       timeout logs nothing in the tracker
      - ``tb_snp.timeout_boundary``,
-       ``tb_snp.quarantined_port_answers_at_once``
+       ``tb_snp.quarantined_port_answers_at_once``, ``tb_snp.out_of_snoops_flag``,
+       ``tb_trk_events.gone_owner_poison_read``, ``tb_trk_events.gone_port_not_owner``
      - covered
    * - F-19
      - AW and AR taken every cycle while the port has room, as the interface

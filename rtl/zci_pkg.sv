@@ -419,6 +419,8 @@ package zci_pkg;
     ace_mask_t wpend;
     ace_mask_t error;
     ace_mask_t timeout;
+    // Timed-out targets that were already out of snoops
+    ace_mask_t gone;
   } snp_rsp_t;
 
   // Snoop at an ACE port

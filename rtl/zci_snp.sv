@@ -275,9 +275,11 @@ module zci_snp
         result_nxt[e]         = '0;
         result_nxt[e].trk     = i_req[alloc_slice[e]].trk;
         result_nxt[e].timeout = i_req[alloc_slice[e]].targets & gone;
+        result_nxt[e].gone    = i_req[alloc_slice[e]].targets & gone;
       end else if (valid_r[e]) begin
         // Answer at once for ports that are no longer snooped
         result_nxt[e].timeout = result_r[e].timeout | (targets_r[e] & skip & ~done_r[e]);
+        result_nxt[e].gone    = result_r[e].gone | (targets_r[e] & skip & ~done_r[e]);
         done_nxt[e]           = done_r[e] | (targets_r[e] & skip);
       end
 
@@ -484,6 +486,9 @@ module zci_snp
         valid_r[e] |-> (sent_r[e] & ~targets_r[e]) == '0 && (done_r[e] & ~targets_r[e]) == '0);
     a_age_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_r[e] |-> !older_r[e][e]);
+    a_gone_timed_out :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        valid_r[e] |-> (result_r[e].gone & ~result_r[e].timeout) == '0);
   end
 `endif
 

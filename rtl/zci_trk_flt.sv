@@ -33,7 +33,8 @@ module zci_trk_flt
 
   typedef logic [$clog2(NUM_ACE)-1:0] ace_idx_t;
 
-  // Pending events, kept per tracker until they are logged
+  // Pending events, kept per tracker until they are logged. An event named after the request
+  // comes from the lookup or from the snoop result, never both, so the two share one slot.
   trk_vec_t                               lkp_pend_r;
   trk_vec_t                               lkp_pend_nxt;
   syn_e      [TRACKERS-1:0]               lkp_code_r;
@@ -145,6 +146,11 @@ module zci_trk_flt
       lkp_code_nxt[i_lkp.trk] = i_lkp.code;
       lkp_chan_nxt[i_lkp.trk] = i_lkp.chan;
     end
+    if (i_snp.valid) begin
+      lkp_pend_nxt[i_snp.trk] = 1'b1;
+      lkp_code_nxt[i_snp.trk] = i_snp.code;
+      lkp_chan_nxt[i_snp.trk] = i_snp.chan;
+    end
     if (i_snp.snooped != '0) begin
       snp_pend_nxt[i_snp.trk]  = 1'b1;
       snp_ports_nxt[i_snp.trk] = i_snp.snooped;
@@ -223,6 +229,7 @@ module zci_trk_flt
   always_comb begin
     for (int t = 0; t < TRACKERS; t++) begin
       named_raise[t] = (i_lkp.valid && i_lkp.trk == trk_t'(t))
+          || (i_snp.valid && i_snp.trk == trk_t'(t))
           || (i_mem_rbeat_valid && i_mem_rbeat.err && i_mem_rbeat.trk == trk_t'(t))
           || (i_mem_b_valid && i_mem_b.err && i_mem_b.trk == trk_t'(t));
       raise[t] = named_raise[t] || (i_snp.snooped != '0 && i_snp.trk == trk_t'(t))
@@ -273,7 +280,8 @@ module zci_trk_flt
     assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_cnt_r[t] <= RD_CNT_W'(LINE_BEATS));
     a_lkp_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_lkp.valid && i_lkp.trk == trk_t'(t) |-> !lkp_pend_r[t]);
+        (i_lkp.valid && i_lkp.trk == trk_t'(t)) || (i_snp.valid && i_snp.trk == trk_t'(t))
+        |-> !lkp_pend_r[t]);
     a_snp_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_snp.snooped != '0 && i_snp.trk == trk_t'(t) |-> !snp_pend_r[t]);
@@ -284,6 +292,9 @@ module zci_trk_flt
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_mem_b_valid && i_mem_b.err && i_mem_b.trk == trk_t'(t) |-> !wr_pend_r[t]);
   end
+  a_named_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(i_lkp.valid && i_snp.valid && i_lkp.trk == i_snp.trk));
   a_pick_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick & ~pend_any) == '0);
 `endif

@@ -58,6 +58,7 @@ module zci_trk_snoop
     trk_state_t entry;
     ace_mask_t  requester;
     ace_mask_t  timed_out;
+    ace_mask_t  gone;
     ace_mask_t  failed;
     ace_mask_t  pending;
     ace_mask_t  good;
@@ -72,12 +73,14 @@ module zci_trk_snoop
     logic       shared_read;
     logic       once_shared;
     logic       poison;
+    logic       poisoned_read;
     logic       use_data;
     logic       write_back;
     logic       dataless;
     logic       unique_write;
     logic       replaces;
     logic       lost;
+    logic       gone_slverr;
     logic       requester_keeps;
     logic       unique_elsewhere;
     logic       sole_owner;
@@ -94,6 +97,7 @@ module zci_trk_snoop
     replaces = entry.txn inside {TXN_MAKE_UNIQUE, TXN_WRITE_NO_SNOOP, TXN_WRITE_LINE_UNIQUE}
         || (entry.txn == TXN_WRITE_UNIQUE && entry.full_line);
     timed_out = s1_r.timeout & entry.targets;
+    gone = s1_r.gone & timed_out;
     failed = s1_r.error & entry.targets & ~timed_out;
     pending = s1_r.wpend & entry.targets & ~timed_out & ~failed;
     good = entry.targets & ~timed_out & ~failed & ~pending;
@@ -104,7 +108,10 @@ module zci_trk_snoop
 
     // Ports that time out on an owned line, or fail with dirty data, poison it
     lost = ((timed_out & owner) != '0) || ((failed & (s1_r.pass_dirty | owner)) != '0);
-    poison = !replaces && (lost || (entry.hit_poison && !txn_is_write(entry.txn)));
+    poisoned_read = entry.hit_poison && !txn_is_write(entry.txn);
+    poison = !replaces && (lost || poisoned_read);
+    gone_slverr = !replaces && !poisoned_read && (gone & owner) != '0
+        && entry.txn != TXN_BACK_INVAL;
     kept = invalidating ? '0 : (s1_r.kept & good) | failed | (pending & entry.ahead_wc);
     wait_ports = poison ? '0 : pending & ~entry.ahead_wb & ~entry.ahead_wc;
     use_data = good_data != '0 && !poison && wait_ports == '0;
@@ -218,7 +225,13 @@ module zci_trk_snoop
 
     o_cmd.cpl_direct = o_cmd.cpl && i_cpl_direct_ok && !o_cmd.cpl_hold_io;
 
+    // Log the SLVERR for a line lost at a port out of snoops as a read of a poisoned line,
+    // because the port's timeout was logged only for the snoop that timed out. A read of a
+    // lost poisoned line was already counted when its set broke.
     o_flt            = '0;
+    o_flt.valid      = s1_valid_r && gone_slverr;
+    o_flt.code       = SYN_POISON_READ;
+    o_flt.chan       = txn_is_write(entry.txn) ? CHAN_AW : CHAN_AR;
     o_flt.trk        = s1_r.trk;
     o_flt.snooped    = s1_valid_r ? rogue : '0;
 

@@ -32,7 +32,7 @@ CHAN_CR = 6
 CHAN_CD = 7
 
 SNOOPS = [0b0000, 0b0001, 0b0010, 0b0011, 0b0111, 0b1000, 0b1001, 0b1101]
-MASK_FIELDS = ["kept", "was_unique", "pass_dirty", "data", "wpend", "error", "timeout"]
+MASK_FIELDS = ["kept", "was_unique", "pass_dirty", "data", "wpend", "error", "timeout", "gone"]
 
 
 SNP_REQ = Packed(("trk", 6), ("addr", 40), ("snoop", 4), ("targets", 4), ("prot", 3))
@@ -150,6 +150,7 @@ class PortModel:
     def quarantine(self, cycle):
         """The open snoop ends as timed out; a CR not yet sent is lost with its error."""
         self.quar = True
+        offered = self.busy is None
         if self.busy is not None and not self.dead:
             req = self.busy
             outcome = req.outcome[self.index]
@@ -162,6 +163,7 @@ class PortModel:
             self.dropped = req
             self.dropped_at = cycle
             self.bench.drops += 1
+            offered = False
         elif self.busy is None and self.last is not None and not self.dead:
             # The master has sent everything, but CD beats may still wait for the line
             # buffer, and then the engine drops the snoop all the same
@@ -171,17 +173,22 @@ class PortModel:
                     and outcome.get("data") and not outcome.get("timeout")):
                 req.either[self.index] = {"timeout": 1, "error": outcome["error"]}
         self.dead = True
-        self.fail_queue()
+        self.fail_queue(offered)
 
     def release(self):
         self.quar = False
         self.dead = False
 
-    def fail_queue(self):
-        """Every request still waiting for this port is answered with a timeout."""
+    def fail_queue(self, offered=False):
+        """Every request still waiting for this port is answered at once as out of snoops.
+
+        An AC offered at a quarantine is dropped as an open snoop instead, so the flag of the
+        oldest request is left unchecked when its AC may have been offered.
+        """
         while self.queue:
             req = self.queue.popleft()
-            req.outcome[self.index] = {"timeout": 1, "error": 0}
+            req.outcome[self.index] = {"timeout": 1, "error": 0, "gone": None if offered else 1}
+            offered = False
 
     def drive(self, cycle):
         cr_valid, cr, cd_valid, cd = 0, 0, 0, 0
@@ -406,7 +413,7 @@ class SnpBench:
                 for p in range(NUM_ACE):
                     if bit(req.targets, p):
                         if self.ports[p].dead:
-                            req.outcome[p] = {"timeout": 1, "error": 0}
+                            req.outcome[p] = {"timeout": 1, "error": 0, "gone": 1}
                         else:
                             self.ports[p].queue.append(req)
                 self.pending[s] = None
@@ -464,6 +471,7 @@ class SnpBench:
             self.fail(f"result on slice {s} for trk {rsp['trk']} with no snoop open")
             return
         expected = {name: 0 for name in MASK_FIELDS}
+        unchecked = {name: 0 for name in MASK_FIELDS}
         data_ports = 0
         for p in range(NUM_ACE):
             if not bit(req.targets, p):
@@ -475,11 +483,14 @@ class SnpBench:
             if p in req.either and bit(rsp["timeout"], p):
                 outcome = req.either[p]
             for name, value in outcome.items():
-                expected[name] |= value << p
+                if value is None:
+                    unchecked[name] |= 1 << p
+                else:
+                    expected[name] |= value << p
             if not outcome["timeout"] and outcome.get("data"):
                 data_ports += 1
         for name in MASK_FIELDS:
-            if rsp[name] != expected[name]:
+            if rsp[name] & ~unchecked[name] != expected[name]:
                 self.fail(f"slice {s} trk {req.trk} {name}: got {rsp[name]:04b}, "
                           f"expected {expected[name]:04b}")
         counts = Counter(req.writes)
@@ -621,6 +632,42 @@ async def quarantined_port_answers_at_once(dut):
     await bench.run(0, drain=200)
     bench.check()
     assert bench.done == 7, f"{bench.done} results"
+
+
+class RecordingBench(SnpBench):
+    """Bench that keeps every result with the uid of its request."""
+
+    def __init__(self, dut, **kwargs):
+        super().__init__(dut, **kwargs)
+        self.results = {}
+
+    def on_rsp(self, s, rsp):
+        req = self.open[s].get(rsp["trk"])
+        if req is not None:
+            self.results[req.uid] = rsp
+        super().on_rsp(s, rsp)
+
+
+@cocotb.test()
+async def out_of_snoops_flag(dut):
+    """A result names the ports answered at once as out of snoops, and not a fresh timeout."""
+    random.seed(16)
+    bench = await start(dut, bench_class=RecordingBench, timeout=30, ac_ready_rate=1.0,
+                        generate=False)
+    first = bench.uid + 1
+
+    # Port 1 never answers the first snoop; the second waits behind it and the third comes later
+    bench.plan = lambda port, req: ("drop_cr", 1, 0, 0, 1) if port == 1 else ("normal", 3, 0, 0, 1)
+    bench.script.append((bench.cycle + 1, 0, 0b0011, 0b0111))
+    bench.script.append((bench.cycle + 2, 1, 0b0110, 0b0111))
+    await bench.run(0, drain=200)
+    bench.script.append((bench.cycle + 1, 0, 0b1010, 0b1001))
+    await bench.run(0, drain=200)
+    bench.check()
+    flags = [(bench.results[uid]["timeout"], bench.results[uid]["gone"])
+             for uid in range(first, first + 3)]
+    dut._log.info(f"timeout and out-of-snoops masks of the three results: {flags}")
+    assert flags == [(0b0010, 0b0000), (0b0010, 0b0010), (0b0010, 0b0010)], flags
 
 
 @cocotb.test()

@@ -137,6 +137,7 @@ class Harness:
         self.first_beat_error_lines = set()
         self.write_error_lines = set()
         self.timeout_ports = set()
+        self.gone_ports = set()
         self.error_ports = set()
         self.error_data_ports = set()
         self.rogue_ports = set()
@@ -254,6 +255,8 @@ class Harness:
             self.error(f"snoop of port {port} before the RACK of {read}")
         if port in self.timeout_ports:
             return {"timeout": 1}
+        if port in self.gone_ports:
+            return {"timeout": 1, "gone": 1}
         pend = self.pending[port].get(line)
         if pend is not None:
             # A ReadOnce or CleanShared snoop leaves the writer of a WriteClean in its own state

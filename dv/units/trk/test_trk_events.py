@@ -21,3 +21,11 @@ def test_trk_snoop_protocol_per_port():
 
 def test_trk_snoop_protocol_burst():
     run_one("snoop_protocol_burst")
+
+
+def test_trk_gone_owner_poison_read():
+    run_one("gone_owner_poison_read")
+
+
+def test_trk_gone_port_not_owner():
+    run_one("gone_port_not_owner")

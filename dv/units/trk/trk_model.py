@@ -69,6 +69,8 @@ SYN_POISON_READ = 19
 SYN_MEM_READ_ERROR = 20
 SYN_MEM_WRITE_ERROR = 21
 SYN_ALL_WAYS_POISONED = 25
+CHAN_AR = 0
+CHAN_AW = 1
 CHAN_CR = 6
 
 
@@ -109,7 +111,7 @@ UPD = Packed(("set", 11), ("way", 4), ("entry", ENTRY.width), ("touch", 1))
 SNP_REQ = Packed(("trk", 6), ("addr", 40), ("snoop", 4), ("targets", 4), ("prot", 3))
 SNP_RSP = Packed(
     ("trk", 6), ("kept", 4), ("was_unique", 4), ("pass_dirty", 4), ("data", 4), ("wpend", 4),
-    ("error", 4), ("timeout", 4),
+    ("error", 4), ("timeout", 4), ("gone", 4),
 )
 MEM_REQ = Packed(("trk", 6), ("line", 34), ("prot", 3))
 WCANCEL = Packed(("port", 3), ("line", 34))
@@ -128,6 +130,15 @@ def snoop_protocol_ports(snoop, rsp):
         return []
     kept = rsp.get("kept", 0) & ~(rsp.get("timeout", 0) | rsp.get("error", 0) | rsp.get("wpend", 0))
     return [port for port in range(NUM_ACE) if kept >> port & 1]
+
+
+def gone_owner_event(txn, port, ident, line):
+    """POISON_READ of a request that finds its line owner-unique at a port out of snoops.
+
+    The request is answered SLVERR as for a poisoned line and the event names the request.
+    """
+    chan = CHAN_AW if txn in WRITES else CHAN_AR
+    return {"code": SYN_POISON_READ, "port": port, "id": ident, "addr": line << 6, "chan": chan}
 
 
 def line_of(set_index, tag, slice_bit=0):
