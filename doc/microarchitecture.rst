@@ -702,7 +702,7 @@ in time clears the count, so CD is taken again.
 A port is out of snoops from its snoop timeout, or from the cycle its bit of
 ``i_quar`` rises, until the falling edge of that bit or reset. While it is out,
 it is offered no AC, its CR is ignored, its CD is taken and dropped, and every
-request reports it as timed out at once. The engine removes such ports from
+request reports it as timed out at once, in both ``timeout`` and ``gone``. The engine removes such ports from
 every target mask, the broadcast snoops of degraded sets included, and leaving
 out the requester is the tracker's job. An AC that waits for the port when
 ``i_quar`` rises is withdrawn in that cycle, so the port must not expect an
@@ -1999,7 +1999,9 @@ set to ``{slice, tracker}``. Poison is written by the
 tracker's filter update in the following cases.
 
 * A snoop times out on a port named owner-unique, or a port answers CRRESP
-  Error with PassDirty or while named owner-unique.
+  Error with PassDirty or while named owner-unique. When that port was already
+  out of snoops (``gone``), the tracker also logs POISON_READ for the request,
+  because the port's SNOOP_TIMEOUT was logged only for the snoop that timed out.
 * A memory write of dirty data (WriteBack, WriteClean, clean-on-share or
   PassDirty data) gets an error response.
 * A bypassing write passes a memory error to its waiting tracker.
@@ -2014,7 +2016,9 @@ so that a write whose data is dropped (WriteEvict) never lands in a reused
 line.
 
 A pending event in ``zci_trk_flt`` holds only its code and channel, and the
-snooped port for SNOOP_PROTOCOL. The fault picker takes the line, the port and
+mask of snooped ports for SNOOP_PROTOCOL. The POISON_READ of a snoop result
+waits in the slot of the lookup's event, because a tracker that logs an event at
+its lookup sends no snoop. The fault picker takes the line, the port and
 the ID from the tracker's state in the cycle it logs the event, so a tracker
 must keep them from the raise of an event until it is logged. A live tracker
 changes its line only at a hand-over, which the victim check of the eviction
@@ -2030,7 +2034,9 @@ pending event instead would take 45 flops per tracker, 2,880 in a slice.
 
 A tracker can wait on the pending writes of several ports, so it keeps one
 cancel event per writer, and the picker logs them from the lowest port up, each
-naming its own writer. The assertions ``a_event_line_kept``,
+naming its own writer. In the same way, every snooped port that keeps a copy
+under an invalidating snoop gets a SNOOP_PROTOCOL of its own, logged one per
+cycle from the lowest port up. The assertions ``a_event_line_kept``,
 ``a_event_port_kept`` and ``a_event_logged_fields`` of ``zci_trk_flt`` compare
 every waiting and logged event in simulation with the fields captured when it
 was raised.

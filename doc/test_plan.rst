@@ -178,8 +178,11 @@ Flows and interface rules
      - covered
    * - F-8
      - IsShared = 1 on an invalidating snoop with no pending write logs
-       SNOOP_PROTOCOL for the snooped port and removes it from the entry
-     - ``tb_trk.snoop_faults`` (last case)
+       SNOOP_PROTOCOL for the snooped port and removes it from the entry. Two
+       or more ports answering so on one snoop log one event each, also while
+       other trackers log memory read errors
+     - ``tb_trk.snoop_faults`` (last case), ``tb_trk_events.snoop_protocol_per_port``,
+       ``tb_trk_events.snoop_protocol_burst``
      - covered
    * - F-9
      - Checker order, response, beat count and syndrome of every local answer,
@@ -240,11 +243,16 @@ Flows and interface rules
        busy line buffer. An AC not taken in the first SNOOP_TIMEOUT cycles of
        ACVALID times out as a missing CR. The port reports the AC handshake
        and the line's last beat one cycle after each. A timed-out port is no
-       longer snooped
+       longer snooped and is flagged as out of snoops in later results. A
+       ReadOnce, CleanInvalid or partial WriteUnique of a line that such a
+       port holds owner-unique gets SLVERR with POISON_READ naming the
+       request, and a shared copy there or a fresh timeout logs nothing in
+       the tracker
      - ``tb_snp.timeout_boundary``, ``tb_snp.timeout_boundary_line``,
        ``tb_snp.timeout_ac_not_taken``,
        ``tb_ace_port_snoop.test_timer_reports``,
-       ``tb_snp.quarantined_port_answers_at_once``
+       ``tb_snp.quarantined_port_answers_at_once``, ``tb_snp.out_of_snoops_flag``,
+       ``tb_trk_events.gone_owner_poison_read``, ``tb_trk_events.gone_port_not_owner``
      - covered
    * - F-19
      - AW and AR taken every cycle while the port has room, as the interface
