@@ -166,13 +166,15 @@ by slice and index (``trk_ref_t``). A tracker index is also the memory AXI ID
 and the line of the line buffer that the tracker owns.
 
 Each unit is placed and routed on its own, so its ports carry the budget of a
-path between two units. The driving unit may use 40 percent of the 2,222 ps
-period from its register to its output port, and the receiving unit 60 percent
-from its input port to its register. The two shares add up to one period, so
-no path between units is left untimed. A path from an input straight to an
-output of one unit belongs to a chain of three or more units, and the ports on
-such a chain get the budgets that ``make budgets`` writes, which split the
-chain's period over its units in proportion to each unit's own delay. For hold, an output must not change
+path between two units. The net between the two units gets 150 ps of the
+2,222 ps period. The driving unit may use 40 percent of the period from its
+register to its output port and the receiving unit 60 percent from its input
+port to its register, each less half of the net's 150 ps. Every input is driven by
+a BUFx2 cell and every output carries a 9 fF load. A path from an input
+straight to an output of one unit belongs to a chain of three or more units,
+and the ports on such a chain get the budgets that ``make budgets`` writes,
+which take 150 ps for each net of the chain and split the rest of the period
+over its units in proportion to each unit's own delay. For hold, an output must not change
 earlier than 2 percent of the period after the clock edge, and an input relies
 on no more. Both budgets are counted from the clock at one register of the
 unit, because the chip's clock tree reaches the registers of every unit at
@@ -1366,7 +1368,7 @@ worst path between its own registers is the pick loop, 668 ps from the
 registered allocation group through the next pick into ``highest_r``, at
 +1,485.2 ps. The eviction input reaches the pick registers in 533 ps and a
 retirement in 519 ps, at +730.4 ps and +745.5 ps after the 40% of the period
-that the budget leaves outside. The valid flags now reach an output only
+that the budget of that run left outside. The valid flags now reach an output only
 through the snoop match.
 
 The timing report of a unit also lists the worst paths between the unit's own
@@ -1418,7 +1420,7 @@ Before the change the worst path ran from the allocation input through the
 victim compare into the victim decision, and from there over one net of fanout
 128 into every entry. After it, the worst path from a port is ``i_quota`` to
 ``o_port_next_ok``, which passes through the unit from port to port and had no
-time under the 40/60 budget alone, and the worst internal path runs from an entry's
+time under the 40/60 budget of that run, and the worst internal path runs from an entry's
 transaction type into the per-port tracker counts.
 
 The whole design was last timed (``make synth-hier``) before this change. It

@@ -648,6 +648,37 @@ Corner cases of the requirements
      - ``BarrierIgnoredFieldsTest`` (each half in turn, on ACE-Lite and ACE
        ports)
      - covered
+   * - C-11
+     - A master that passes its dirty line with DataTransfer and PassDirty
+       starts a WriteEvict, WriteClean or WriteBack of the line between the
+       AC and the CR handshake
+     - ``DataCrWriteTest`` (a ReadOnce from an ACE-Lite port, the write at
+       several offsets before a CR at 12 cycles, the reader and memory get
+       the passed line)
+     - covered
+   * - C-12
+     - A faulty master sends a CD line under a CR without DataTransfer, and
+       its next snoop with data follows 50 cycles later
+     - ``StrayCdLineTest`` (the stray line taken and dropped, the next reader
+       gets its own line)
+     - covered
+   * - C-13
+     - Two or three holders answer IsShared on one invalidating snoop
+     - ``SnoopProtocolPortsTest`` (one SNOOP_PROTOCOL and one fault count for
+       each holder)
+     - covered
+   * - C-14
+     - A read of a line that a port out of snoops holds owner-unique, with
+       POLICY bit 13 clear
+     - ``OutOfSnoopsPoisonTest`` (SLVERR and POISON_READ naming the reader)
+     - covered
+   * - C-15
+     - The snoop timeout boundary at the master's interface, CR and last CD
+       beat swept across SNOOP_TIMEOUT, with and without ACREADY held low,
+       and an AC never taken
+     - ``SnoopTimeoutBoundaryTest`` (SNOOP_TIMEOUT 36, on time up to 36
+       cycles after the AC handshake and a timeout at 37)
+     - covered
 
 Deadlock rules
 --------------

@@ -150,7 +150,7 @@ each row is the one that measured it.
 | Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 128 top-level runs of the same `.ci/run`, with the request bins following quarantine and PORT_ENABLE. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
 | Synthesized netlist from X through reset in Icarus, every control output known | every unit | all 11 units pass, every variant; see Gate-level checks | `gate-x` |
 | Top-level test (`RandomTest`) with a unit's netlist in place of its RTL | every unit | `zci_resp`, `zci_regs`, `zci_sf` (both slices), `zci_arb`, `zci_bar_dvm`, `zci_mem_if` and `zci_snp` pass, 1,111 model checks each with no error; the ports, the tracker and `zci_lbuf` not run; see Gate-level checks | `gate-top` |
-| Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | +167.8 ps, no negative endpoint, on the RTL before the last lost-poison change; see Synthesis and layout | `synth-hier` |
+| Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | +167.8 ps, no negative endpoint, on the RTL and SDC of c31f9c6, before the repairs of this release and the wire share, drive and load of its SDC; see Synthesis and layout | `synth-hier` |
 | W channel busy, one ACE port streaming WriteBacks of distinct lines to both slices, L = 100 and the memory B with no added delay after the last W beat, 2,000 cycles (`test_write_back_stream`) | 90% | 100.0% (2,000 of 2,000 cycles), memory contents checked | `test` |
 
 L is the memory latency measured at the memory port (AR handshake to the first R
@@ -508,7 +508,6 @@ A test named here is run by `make test` and reported as an expected failure.
 | Held response before local answers | the local answers a quarantined port gives wait behind an R beat or B it holds, so a master that takes neither before or after its reset keeps the port from draining and the release waits, as it already does for the local answers alone. `test_held_response_containment` shows this for an R beat of ACE port 2 and a B of ACE-Lite port 5, with the local answer of the other channel and the traffic of the other seven ports not delayed. With no local answer owed, the release does not wait for a held beat: a probe of ACE-Lite port 5 saw the release take effect while its B was still offered, so the first B of the released port is the held one, which the reset master must recognize and drop |
 | Owed acknowledge never sent | with the acknowledge timeouts only logged, a master that never sends an owed RACK or WACK has each later acknowledge absorbed in its place, so every later transaction on that channel waits out its timeout until quarantine or reset, as the specification describes. A held R beat or B that the master takes after the release owes its acknowledge in the same way |
 | `test_late_snoop_reset` | the reset master sends the CR of a snoop it took before its reset after RELEASE is written, which the rules for ACE masters exclude. When that CR comes after the owed answers have lapsed, the port takes it as the answer to its next snoop, so the next reader of a line the master held dirty gets the memory value, and the master's own CR for that snoop is never taken |
-| Snoop timeout start | the snoop engine counts the snoop timeout from the cycle it hands the snoop to the ACE port, not from the AC handshake at the master, and sees the CR one cycle after the port takes it, so at the master's interface a CR is timed out about two cycles before the specification's limit, and earlier by every cycle that ACREADY is held low. Such a CR is absorbed and logged as LATE_SNOOP. CD beats that a busy line buffer holds in the port's queue also count as missing (found by reasoning, not run) |
 | Release with SNOOP_TIMEOUT 0 | owed snoop answers lapse only after SNOOP_TIMEOUT cycles of silence, so with SNOOP_TIMEOUT at 0 the release of a port whose master was reset with an answer owed waits until SNOOP_TIMEOUT is set again (tested in the port unit test) |
 | Eviction fault fields | a tracker's fault event takes its line, port and ID from the tracker when the fault picker logs it, not when it is raised. An eviction tracker with an event waiting therefore holds its next lookup, and with it the hand-over to the next victim, until the event is logged, which can take a round of the round-robin picker over every tracker with an event waiting. `tb_trk_hold.eviction_event_holds_handover` keeps a failed eviction's MEM_WRITE_ERROR waiting 43 cycles behind the write errors of 44 other trackers, where the lookup takes 7 cycles to reach its hand-over snoop (`test`), and checks the event's line, port, ID and channel and that the lookup and the hand-over come after the event is logged. A copy of the tracker without the hold fails it (M71, `dv/mutants/run.py --only`), because `a_event_line_kept` stops the simulation when the hand-over changes the line of the waiting event, and with the assertions turned off at run time the logged event names the handed-over line, and the lookup and the hand-over snoop come 40 and 33 cycles before the event is logged. The assertions `a_event_line_kept`, `a_event_port_kept` and `a_event_logged_fields` of `zci_trk_flt` check in every simulation that each waiting and logged event keeps the fields it was raised with |
 | Sampled values in generate loops | Verilator 5.052 gives `$past` and `$stable` of a signal declared inside a generate loop the value of the loop's first copy, as a small probe module shows, which made the earlier form of `a_event_line_kept` fail on the first event of every tracker but tracker 0 although no line changed. No assertion uses that form now, and a check of this kind keeps its previous values in registers of its own |
@@ -521,5 +520,9 @@ A test named here is run by `make test` and reported as an expected failure.
 | Gate-level coverage | `gate-top` was not run for the ports, the tracker and `zci_lbuf`. `gate-x` checks each unit with its inputs from other units taken as known after two reset cycles, which holds only if every unit passes, and the glue gates of `zci_top` are not simulated as a netlist. The filter array copy in the `zci_sf` gate wrapper is read-only, so tests that flip filter bits cannot run with that netlist. No test of `make test` runs the macro branch of the RAM wrappers with the models in `dv/macros`; a cross-check of the filter RTL with that branch against its netlist agreed on 1,474 responses but is not kept in the project. Icarus reports that it does not support `ifnone` in the asynchronous-reset flop models, which the netlists do not use |
 | Side array | 2,048 x 32 bits spread over 16 register-file tiles, half of each tile unused |
 | Write-pending bypass | a bypassing write stays linked in its line's chain until its predecessor releases, instead of being unlinked as the pipeline model does; ordering is kept, but a reserved tracker is held longer |
+| DVM Complete behind reads | the DVM Complete timer of a target stands still, without a limit, in every cycle in which an AR waits at the head of the target's AR input register, because the target's DVM Complete may wait behind that AR or on the AR wires. A faulty target that keeps an AR waiting there, for example by streaming reads at memory speed ahead of its DVM Complete, holds the DVM Sync past DVM_TIMEOUT for as long as it does so, and nothing is logged (found by reasoning, not run) |
+| Stray CD line before the next snoop | CD beats that a faulty master sends under a CR without DataTransfer are taken and dropped while no AC is offered or open at the port. Beats still offered when the port offers its next AC wait for that AC's handshake and are taken as the data of that snoop, because a CD beat does not name its snoop. In the tightest case CDREADY stays low for one cycle after the CR, so one stray beat can be taken before the next AC (found by reasoning, not run at the top level) |
+| Quarantine during a snoop | a snoop that is open or offered at a port when the port is quarantined ends as a plain timeout. When software wrote the quarantine, a request answered SLVERR because that port held its line owner-unique logs no syndrome, since no SNOOP_TIMEOUT event was raised (found by reasoning, not run) |
+| Lone barrier half behind a blocked channel | the wait of a lone barrier half stands still while the other channel of its port has a request offered or waiting in its input register. A master that breaks the two-part DVM rule can fill its read slots and keep its AR channel blocked, and a lone AW barrier half of that port then waits until a quarantine instead of timing out (found by reasoning, not run) |
 | CI time | the `.ci/run` of this release took 44 minutes on a clean clone with an empty HOME, on eight cores that a layout (four threads) and other builds shared: 131 s for `make model`, 1,757 s for `make coverage` with `make lint` (303 s), `make elab` (142 s) and `make prove` (542 s) running beside it, and 747 s for `make mutants`. It was not measured on a quiet machine. The half-hour aim of the requirements is not met, because `make coverage` alone takes about 29 minutes, most of it in the top-level tests and the build of the top-level model |
 | File size | `zci_top.sv` (908 lines), `zci_trk.sv` (731), `zci_sf.sv` (655) and `zci_trk_decide.sv` (614), counted with declarations, comments and assertions, are past the 600-line split guideline, and `zci_regs.sv` (601) and `zci_port_rd_engine.sv` (600) are at it. `zci_top.sv` holds no logic, only the unit instances and their wiring. In `zci_trk.sv` the port list and the instances of the tracker's eleven parts take 464 lines, and the rest are the signals between them, the per-tracker request masks and the tracker-wide assertions. The other parts are 572 lines or fewer |
