@@ -138,7 +138,7 @@ each row is the one that measured it.
 | Miss latency, idle fabric (`test_latency`) | 18 cycles + L | 15 cycles + L, one cycle of it in the ACE AR input register | `test` |
 | Dirty-hit latency, idle fabric (`test_latency`) | 22 cycles + d | 22 cycles + d, one cycle of it in the ACE AR input register | `test` |
 | Memory R channel busy, ACE-Lite read streams, L = 100, 20,000 cycles (`test_throughput`) | 90% on each port | 99.2% and 94.8% | `test` |
-| Containment, faults logged with the right syndrome, one faulty ACE port (`test_containment_ace`) | 95% | 51 of 51 (100%), no data mismatch or hang on the other seven ports | `test` |
+| Containment, faults logged with the right syndrome, one faulty ACE port (`test_containment_ace`) | 95% | 50 of 50 (100%), no data mismatch or hang on the other seven ports | `test` |
 | Containment, faults logged with the right syndrome, one faulty ACE-Lite port (`test_containment_lite`) | 95% | 55 of 55 (100%), no data mismatch or hang on the other seven ports | `test` |
 | Wait of a low-QoS request under high-QoS saturation (`test_qos`) | at most QOS_AGE + 15 cycles at the arbiter | 64 cycles over the idle latency with QOS_AGE = 64, and shares of 0.143, 0.286 and 0.572 for weights 1, 2 and 4 | `test` |
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
