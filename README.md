@@ -114,7 +114,7 @@ the packages pinned in `dv/requirements.txt`, and rumur for the protocol models.
 | `make test` | every unit and top-level test under `dv/` with pytest on `TEST_JOBS` workers (default `nproc`), each model built once. The first test of each model starts first, the top level ahead of the units, and each worker queues one test at a time. When `dv/test_durations.txt` is present, the tests of each group start longest first. It is written by `dv/common/test_durations.py` from the JUnit file of a full `make coverage` run |
 | `make coverage` | every test of `make test` once more with Verilator line and branch coverage, then the coverage of each unit and the functional bins of the top-level tests (`dv/common/coverage_report.py`) |
 | `make model` | the rumur models in `dv/murphi/` |
-| `make prove` | the SymbiYosys checks of the tracker in `dv/formal/` (`PROVE_TASKS` picks the tasks, by default `hazard hazard_unbounded retire cover`, with `retire_unbounded` left out), 542 s in the `.ci/run` of this release, where it ran beside the tests (its own `prove: finished in` line) |
+| `make prove` | the SymbiYosys checks of the tracker in `dv/formal/` (`PROVE_TASKS` picks the tasks, by default `hazard hazard_unbounded retire cover`, with `retire_unbounded` left out), 477 s in a `.ci/run` of this release, where it ran beside the tests (its own `prove: finished in` line) |
 | `make mutants` | the mutant table in `dv/mutants/`, each mutant against the test its row names, `MUTANT_JOBS` at a time. A run stops at the first failing test, which kills the mutant. The first row of each unit folder runs ahead of the others, which then compile most of their model from its ccache entries |
 | `make synth` | OpenROAD-flow synthesis and timing at the slow corner, outside CI |
 | `make synth-hier` | every unit synthesized alone, then `zci_top` around them, timed together, outside CI |
@@ -146,8 +146,8 @@ each row is the one that measured it.
 | Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 70 rows, at least three on every unit. The `.ci/run` of this release ran every row at its line in the final RTL: 66 killed, M19 survived as its waiver says, and M07, M20 and M23 were proved equivalent with eqy. Rows whose lines moved with this release's changes follow their old text, and M66, whose text was replaced by the two noted sets of a restarted clear walk, now inverts the condition that spoils such a walk | `mutants` |
 | Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way) | proved | proved unbounded by k-induction to depth 8 at 4 trackers and 2 lines, with the chain, lookup, registered-decision and filter-model invariants proved in the same run, but without write-pending answers and cancelled writes. Bounded to depth 14 at 8 trackers and 4 lines with every answer. See the known issues | `prove` |
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded, because the k-induction task `retire_unbounded` (depth 28) passes its base case and fails its induction step, so it is not in the default task list. See the known issues | `prove` |
-| Line and branch coverage of every unit | 90% of each | 14 of 14 units, every one at 98.6% of lines and 97.8% of branches or more (`zci_sf` 100.0% and 98.7%, with the SECDED bit position functions, which run only at elaboration, left out of the count); `zci_top`, `zci_lite_port`, `zci_port_core`, `zci_trk_cam_line` and the two SECDED modules hold no line or branch point. Measured by the `.ci/run` of this release on a clean clone with an empty HOME, in 1,757 s on eight workers while a layout shared the machine: 224 tests, 223 passed and the one expected failure of the known issues failed. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
-| Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 128 top-level runs of the same `.ci/run`, with the request bins following quarantine and PORT_ENABLE. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
+| Line and branch coverage of every unit | 90% of each | 14 of 14 units, every one at 98.6% of lines and 98.5% of branches or more (`zci_sf` 100.0% and 98.7%, with the SECDED bit position functions, which run only at elaboration, left out of the count); `zci_top`, `zci_lite_port`, `zci_port_core`, `zci_trk_cam_line` and the two SECDED modules hold no line or branch point. Measured by a `.ci/run` of this release on a clean clone with an empty HOME, in 1,673 s on eight workers while two layouts shared the machine: 241 tests, 240 passed and the one expected failure of the known issues failed. `make coverage` fails when a unit is below 90% of lines or branches or a bin is never hit, and takes the bins from passing runs only. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
+| Functional bins of the top-level tests | every bin hit | 143 of 143 request bins, 13 of 13 CRRESP combinations, 28 of 28 syndrome codes and 5 of 5 corner cases, from the 139 passing top-level runs of the same `.ci/run`, with the request bins following quarantine and PORT_ENABLE. One sample fell outside the bins, the stale WriteBack that `test_snoop_timeout_dirty_line` sends after its snoop timed out, which meets a miss (test plan, section Coverage) | `coverage` |
 | Synthesized netlist from X through reset in Icarus, every control output known | every unit | all 11 units pass, every variant, on the netlists of the previous release, not run on the repaired RTL; see Gate-level checks | `gate-x` |
 | Top-level test (`RandomTest`) with a unit's netlist in place of its RTL | every unit | `zci_resp`, `zci_regs`, `zci_sf` (both slices), `zci_arb`, `zci_bar_dvm`, `zci_mem_if` and `zci_snp` pass, 1,111 model checks each with no error, on the netlists of the previous release, not run on the repaired RTL; the ports, the tracker and `zci_lbuf` not run; see Gate-level checks | `gate-top` |
 | Whole-design timing, worst setup slack at the slow corner before placement | no negative slack at 2,222 ps | +167.8 ps, no negative endpoint, on the RTL and SDC of c31f9c6, before the repairs of this release and the wire share, drive and load of its SDC; see Synthesis and layout | `synth-hier` |
@@ -370,27 +370,39 @@ extracted parasitics under the current SDC and judges it the same way.
 
 The table gives every unit laid out so far. Cells are the standard cells of the
 routed layout without taps and fillers, and DRC is the count of the detailed
-router. None of these layouts is signed off under the SDC and layout check of
-this release. Each was made by `make pnr` under an earlier SDC, without the
-wire share, the input drive and the output load, and was judged on setup at WC
-and hold at BC only, so its setup at BC and hold at WC were not recorded. The
-figures are those of `make pnr-retime` under the SDC of commit c31f9c6, and
-the figure of the run itself is given in parentheses where it differs, because
-the runs counted the clock uncertainty at both ends of a path between units and
-the `zci_sf` run also had the 40/60 rule alone. The builds of these layouts are
-not kept, so none can be timed again without a new layout run. `zci_resp` was
-laid out under the generated budgets that time its beat-read pass-through, in
-13.4 minutes of flow time. Its worst setup path is that pass-through
-(+201.4 ps), and its register paths have +415.4 ps.
+router. `zci_bar_dvm`, `zci_resp` and `zci_mem_if` were laid out again on the
+RTL of this release under its SDC and layout check (`make pnr
+SYN_DESIGN=<unit>`, 12.0, 18.8 and 26.8 minutes of flow time on two or three
+threads of a shared machine), and each meets setup and hold at both corners
+with no DRC or antenna violation. The worst setup path of `zci_resp` is its
+beat-read pass-through, and its register paths have +468.6 ps.
+`zci_snp` was laid out on the RTL of this release under the same SDC (`make pnr
+SYN_DESIGN=zci_snp`, three threads) and misses setup at WC by 138.1 ps after
+global route (total -32.5 ns, no hold violation at WC in that report), on the
+write grant of the line buffer (`i_lbw_ready`) into the response register,
+whose generated budget lets it arrive 1,148.7 ps after the clock. Its detailed
+routing was stopped unfinished to land this release, so it has no routed
+figures. `zci_arb` was started under the same SDC and stopped in detailed
+routing for the same reason.
+The rows marked with an earlier SDC are layouts made without the wire share,
+the input drive and the output load, and judged on setup at WC and hold at BC
+only, so their setup at BC and hold at WC were not recorded. Their figures are
+those of `make pnr-retime` under the SDC of commit c31f9c6, and the figure of
+the run itself is given in parentheses where it differs, because the runs
+counted the clock uncertainty at both ends of a path between units and the
+`zci_sf` run also had the 40/60 rule alone. Their builds are not kept, so none
+can be timed again without a new layout run. Their timing under the SDC of
+this release is known only from synthesis (see the table of unit timing above).
 
 | Unit | Cells | Macros | Die area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Timed under | Target |
 |---|---|---|---|---|---|---|---|---|---|---|
 | `zci_sf` | 20,246 | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 131,465 | +159.1 ps (+4.4 ps) | not recorded | not recorded | +8.8 ps (-8.2 ps) | 0 | SDC of c31f9c6, setup WC and hold BC only, not signed off | `pnr`, `pnr-retime` |
-| `zci_mem_if` | 15,128 | none | 3,703 | +2.3 ps | not recorded | not recorded | +16.7 ps (-13.3 ps) | 0 | SDC of c31f9c6, setup WC and hold BC only, not signed off | `pnr`, `pnr-retime` |
-| `zci_resp` | 9,369 | none | 5,209 | +201.4 ps | not recorded | not recorded | +16.7 ps | 0 | SDC of c31f9c6, setup WC and hold BC only, not signed off | `pnr`, `pnr-retime` |
+| `zci_mem_if` | 13,652 | none | 3,703 | +5.6 ps | +85.2 ps | +60.8 ps | +18.5 ps | 0 | SDC of this release, signed off | `pnr` |
+| `zci_resp` | 9,311 | none | 5,209 | +71.0 ps | +231.8 ps | +48.1 ps | +18.9 ps | 0 | SDC of this release, signed off | `pnr` |
 | `zci_arb` | 27,682 | none | 10,965 | +16.9 ps | not recorded | not recorded | +16.0 ps (+5.1 ps) | 0 | SDC of c31f9c6, setup WC and hold BC only, not signed off | `pnr`, `pnr-retime` |
-| `zci_bar_dvm` | 7,187 | none | 2,299 | +303.5 ps | not recorded | not recorded | +16.7 ps | 0 | SDC of c31f9c6, setup WC and hold BC only, not signed off | `pnr`, `pnr-retime` |
-| `zci_snp` | 29,180 | none | 8,251 | -74.0 ps (-36.5 ps) | not recorded | not recorded | +14.8 ps | 0 | SDC of c31f9c6, setup WC and hold BC only, misses setup | `pnr`, `pnr-retime` |
+| `zci_bar_dvm` | 7,315 | none | 2,329 | +218.1 ps | +731.0 ps | +47.4 ps | +15.6 ps | 0 | SDC of this release, signed off | `pnr` |
+| `zci_snp` | 29,913 after global route | none | not recorded | -138.1 ps after global route | not recorded | no violation after global route | not recorded | not finished, detailed routing stopped | SDC of this release, misses setup | `pnr`, stopped |
+| `zci_snp` (RTL of c31f9c6) | 29,180 | none | 8,251 | -74.0 ps (-36.5 ps) | not recorded | not recorded | +14.8 ps | 0 | SDC of c31f9c6, setup WC and hold BC only, misses setup | `pnr`, `pnr-retime` |
 | `zci_regs` | 36,607 instances with taps, after global route | none | 9,971 | -35.8 ps after global route | not recorded | not recorded | +17.1 ps after global route | not finished: 11,941 violations at 60% of the first detailed routing pass, stopped there | SDC of the release before c31f9c6, global route only, misses setup | `pnr`, stopped |
 | `zci_lbuf` | 51,166 instances with taps, after global route | 4 fakeregfile_128x64 | 17,252 | -12.7 ps after global route | not recorded | not recorded | +18.9 ps after global route | not finished: 25,312 violations after the first detailed routing pass, stopped in the second | SDC of the release before c31f9c6, global route only, misses setup | `pnr`, stopped |
 
@@ -409,18 +421,12 @@ timing is that of synthesis alone with the generated budgets (see the table of
 unit timing above), and the whole design is timed from the joined netlist
 (`synth-hier`).
 
-`zci_snp` was laid out again on the RTL of c31f9c6 (`make pnr
-SYN_DESIGN=zci_snp`, 72 minutes of flow time on four threads) under the
-budgets of the release before it, and timed again under those of c31f9c6 with
-`make pnr-retime`. The figure of its run is in parentheses. It misses setup on
-the CD payload output to the line buffer (see the known issues). The layouts of
-`zci_regs` and `zci_lbuf` were made before c31f9c6, stopped in detailed
-routing, with figures from global route. They missed setup on the chain from
-the QUAR register of `zci_regs` through the snoop unit and the line buffer's
-write grant back into the snoop unit, which c31f9c6 had already cut with a
-register on the quarantine in the snoop unit's write pick and a line buffer
-snoop ready that no longer depends on the snoop write's valid. Neither was laid
-out again.
+The earlier `zci_snp` layout in the table was made on the RTL of c31f9c6 under
+the budgets of the release before it and timed again under those of c31f9c6
+with `make pnr-retime`, with the figure of its run in parentheses. It missed
+setup on the CD payload output to the line buffer. The layouts of `zci_regs`
+and `zci_lbuf` were made before c31f9c6, stopped in detailed routing, with
+figures from global route. Neither was laid out again.
 
 ### Gate-level checks
 
@@ -501,7 +507,7 @@ A test named here is run by `make test` and reported as an expected failure.
 |---|---|
 | Unit timing alone | with the budgets of this release, 15 of the 19 unit netlists of the `make synth-hier` run of c31f9c6 have a negative path alone, the worst -495.3 ps in tracker slice 1, although the joined netlist has none. Fourteen budgeted nets lie on chains that the 150 ps wire share of each net leaves short: QUOTA of `zci_regs` through the tracker's port checks and the arbiter's AR and AW ready into the ports by up to 346.1 ps, the snoop unit's line buffer write through the line buffer's write notice into the tracker by up to 107.3 ps, and the tracker's allocation flags through the arbiter by up to 63.1 ps. The arbiter's AR and AW ready depend on the tracker's port checks and allocation flags through about 900 ps of its own logic. The tracker's worst path starts at `i_alloc_req`, whose net the synthesis netlist does not buffer, so the BUFx2 drive takes 514.4 ps of it. No RTL was changed for these misses and no unit was synthesized again under the new SDC (`budgets`) |
 | Port budget model | `make budgets` takes the worst bit of each bus and joins two buses when any of their bits are wired together, so a bus can carry a chain that none of its bits has, and such a budget is tighter than needed. The delay of the five gates of `zci_top` itself is not counted, and none of them is on a budgeted net in this release. Every net between units gets the same 150 ps whatever its length and fanout, and the split of a chain's slack counts the wire shares before a net as delay of the units upstream. A chain with little slack leaves little to each of its units, so the QUOTA output of `zci_regs` must be valid 103.2 ps after the clock, which its netlist misses by 16.1 ps alone (`budgets`) |
-| Layout | no unit layout is signed off under the SDC and layout check of this release, which give every net between units 150 ps, drive every input and load every output, and judge setup and hold at both corners. The layouts in the table were made under earlier SDCs and judged on setup at WC and hold at BC only, their setup at BC and hold at WC were not recorded, and their builds are not kept. `zci_snp` was laid out a second time, on the RTL with the QUAR chain cut, and routed with no DRC or antenna violation and +14.8 ps of hold at BC, but it misses setup at WC: -36.5 ps under the budgets of its run and -74.0 ps retimed under those of c31f9c6, from the CD queue count (`u_chan.fifo_cnt_r`) through the one-hot payload pick to the line buffer write data (`o_lbw`). The generated budget gave that output only about 840 ps, a split in proportion to the synthesized delays that the wires of the layout overrun, and a register on `o_lbw` would add a cycle to the dirty-hit path, which is at its 22 + d limit. `zci_regs` and `zci_lbuf` were not laid out again, so their figures are those of an earlier global route (-35.8 and -12.7 ps at WC on the chain that c31f9c6 cut). The `zci_sf` layout met setup at WC and hold at BC only when retimed under the SDC of c31f9c6: under that of its run, which counted the clock uncertainty at both ends of a path between units, one output missed hold at BC by -8.2 ps, and its RTL changed afterwards (the clear walk) and was not laid out again. The ACE ports, ACE-Lite ports and tracker slices are too large to lay out on these machines, and no reduced-size or sub-unit layout of them was made. The assembled layout of the units is not timed, so the wire share is an allowance that no run checks, and a net from one unit to many (the QUAR output of `zci_regs` goes to twelve units) spans more than two neighbouring units (`pnr`, `pnr-retime`) |
+| Layout | under the SDC and layout check of this release, which give every net between units 150 ps, drive every input and load every output, and judge setup and hold at both corners, only `zci_bar_dvm`, `zci_resp` and `zci_mem_if` are signed off. `zci_snp`, whose RTL changed in this release, misses setup at WC by 138.1 ps after global route, on the line buffer write grant (`i_lbw_ready`) into the response register, because the generated budget lets that input arrive 1,148.7 ps after the clock, and its detailed routing was stopped unfinished. A register on that grant, or a budget split that keeps room for the wire on such a chain, would be needed. `zci_sf`, `zci_arb`, `zci_regs` and `zci_lbuf` were not laid out again under the new SDC (the `zci_arb` run was stopped in detailed routing). Their synthesis netlists alone miss it already: `zci_sf` by 56.8 ps (slice 0), `zci_arb` by 143.7 ps, `zci_regs` by 16.1 ps and `zci_lbuf` by 49.4 ps. Their rows in the layout table are layouts under earlier SDCs, judged on setup at WC and hold at BC only, whose builds are not kept. The ACE ports, ACE-Lite ports and tracker slices, whose RTL changed in this release, are too large to lay out on these machines, and no reduced-size or sub-unit layout of them was made. The assembled layout of the units is not timed, so the wire share is an allowance that no run checks, and a net from one unit to many (the QUAR output of `zci_regs` goes to twelve units) spans more than two neighbouring units (`pnr`, `budgets`) |
 | Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded. The `retire_unbounded` task (k-induction to depth 28 with the hazard invariants and invariants on owed answers, open waits and ages) fails its induction step from start states that no run from reset reaches, and it takes 25 to 70 minutes a run. Invariants on the first cycles after reset (a request up to 4 cycles old is in the lookup stage that its age gives, and nothing but the first lookups has started before the first filter answer) were tried in a copy of the harness. They removed the earlier failing starts, young trackers with fault events waiting and a lookup decided before its answer could come, and the step then failed from a start at cycle 2 in which a ReadShared sits behind a live ReadOnce of the same line at age 27. At 3 trackers with both reserves at 1 only one normal request can be live, but no invariant ties the harness's allocation flags (`can_normal_r`, `can_mu_r`) to the tracker counts. That invariant and those that bound the time left to a tracker by its age in each later step of its flow, replays and evictions included, are not written, and the first-cycle invariants are not in the harness because they slow the default `retire` task. An eviction tracker that fails by a snoop timeout, looks its line up again and hands over may take more than 26 cycles, which the bounded task does not reach because the earliest eviction is allocated in cycle 6 (found by reasoning, not run). The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
 | Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks (`v2_locks_r` in `zci_trk_decide`) was run again, outside the repository, on the RTL with the registered lookup decision. It passed the `hazard` task to 17 cycles and the `retire` task to 32 cycles, and `hazard_unbounded` proved it safe at 4 trackers without write-pending answers. The lock term is therefore not needed by any proof at these sizes, because a lock that only the victim check can see was taken in the decision cycle by a victim take of the same way, which has put a tracker on the victim line, and the line compare replays the lookup first. No proof task or harness assertion pins the lock term. The formal tasks do not read the concurrent assertions of the RTL, so the lock rule rests on `a_victim_way_unlocked` and `a_victim_not_locked` in simulation |
 | Same-cycle victim way | a lookup decision counts the way that the victim check weighs in the same cycle as locked, because a quarantine that starts after the victim's answer can show that way free to a later lookup of its set. `tb_trk_hold.same_cycle_victim_way` quarantines the only holder of the victim way in the cycle of the victim's answer and allocates a second miss of the set 0 to 7 cycles after the first. With a gap of one cycle the second miss is answered with that way free in the cycle of the victim take, replays and takes the next way (`test`). The tracker has no quarantine input, so the quarantine is applied by the testbench's filter model, which masks the port out of its entries and answers again the lookups in flight. No copy of the tracker without the rule was run against this test, so it is not shown that the test fails without it, and no top-level test starts a quarantine in that window. The `hazard` proof checks the rule to depth 14, and `a_one_lock_per_way` checks it in simulation |
