@@ -22,7 +22,7 @@ MAX_WAIVED = 2
 
 # Results that match a table status, and results that mean the row could not run
 SETTLED = ("killed", "survived", "equivalent (eqy)")
-BUILD_ALLOWANCE = 900
+BUILD_ALLOWANCE = 1800
 NO_RUN = ("not run", "no-build", "line gone", "timeout", "not applied")
 
 # The line cocotb logs for a failed test, which ends a mutant's run at once
@@ -291,7 +291,7 @@ def main():
     parser.add_argument("--units", nargs="*", help="units whose rows run")
     parser.add_argument("--passed", type=Path,
                         help="JUnit file of a test run, in place of the clean runs")
-    parser.add_argument("--timeout", type=int, default=1200,
+    parser.add_argument("--timeout", type=int, default=2400,
                         help="wall-clock limit per run, s, at most five times the clean run")
     parser.add_argument("--update", action="store_true", help="write results into the table")
     args = parser.parse_args()

@@ -143,7 +143,7 @@ each row is the one that measured it.
 | Wait of a low-QoS request under high-QoS saturation (`test_qos`) | at most QOS_AGE + 15 cycles at the arbiter | 64 cycles over the idle latency with QOS_AGE = 64, and shares of 0.143, 0.286 and 0.572 for weights 1, 2 and 4 | `test` |
 | Lint of the simulation and synthesis builds | no warning | no warning | `lint` |
 | Yosys elaboration checks | no finding | no finding | `elab` |
-| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 70 rows, at least three on every unit. The `.ci/run` of this release ran every row at its line in the final RTL: 66 killed, M19 survived as its waiver says, and M07, M20 and M23 were proved equivalent with eqy. Rows whose lines moved with this release's changes follow their old text, and M66, whose text was replaced by the two noted sets of a restarted clear walk, now inverts the condition that spoils such a walk | `mutants` |
+| Mutants (deliberate one-line test bugs in copies of the RTL) | 30 drawn, at most 2 waived | 70 rows, at least three on every unit. A `.ci/run` of this release ran every row at its line in the repaired RTL, on a machine shared with two layouts: 59 killed, M19 survived as its waiver says, M20 and M23 were proved equivalent with eqy, and the eight tracker rows (M05, M06, M07, M12, M15, M16, M30, M71) hit the wall-clock limit while their models built. Run again with `dv/mutants/run.py --only` on a quieter machine, seven of them were killed and M07 was proved equivalent, in 714 s. The limit is now 1,800 s for a build and 2,400 s in all. Rows whose lines moved with this release's changes follow their old text, and M66 inverts the condition that spoils a restarted clear walk | `mutants` |
 | Tracker hazard properties (one owner per line, link behind the youngest, release at the head, no victim of a tracked line or locked way) | proved | proved unbounded by k-induction to depth 8 at 4 trackers and 2 lines, with the chain, lookup, registered-decision and filter-model invariants proved in the same run, but without write-pending answers and cancelled writes. Bounded to depth 14 at 8 trackers and 4 lines with every answer. See the known issues | `prove` |
 | Tracker retirement with every outside answer in the cycle it is owed, 3 trackers, 2 lines | every tracker retires within a stated bound, proved | bounded to depth 32: every tracker allocated in the first 4 cycles is granted retirement within 26 cycles, the longest flow at this size; not proved unbounded, because the k-induction task `retire_unbounded` (depth 28) passes its base case and fails its induction step, so it is not in the default task list. See the known issues | `prove` |
 | Line and branch coverage of every unit | 90% of each | 14 of 14 units, every one at 98.6% of lines and 98.5% of branches or more (`zci_sf` 100.0% and 98.7%, with the SECDED bit position functions, which run only at elaboration, left out of the count); `zci_top`, `zci_lite_port`, `zci_port_core`, `zci_trk_cam_line` and the two SECDED modules hold no line or branch point. Measured by a `.ci/run` of this release on a clean clone with an empty HOME, in 1,673 s on eight workers while two layouts shared the machine: 241 tests, 240 passed and the one expected failure of the known issues failed. `make coverage` fails when a unit is below 90% of lines or branches or a bin is never hit, and takes the bins from passing runs only. The test plan, section Coverage, gives the reason for every point left uncovered | `coverage` |
@@ -533,5 +533,5 @@ A test named here is run by `make test` and reported as an expected failure.
 | Stray CD line before the next snoop | CD beats that a faulty master sends under a CR without DataTransfer are taken and dropped while no AC is offered or open at the port. Beats still offered when the port offers its next AC wait for that AC's handshake and are taken as the data of that snoop, because a CD beat does not name its snoop. In the tightest case CDREADY stays low for one cycle after the CR, so one stray beat can be taken before the next AC (found by reasoning, not run at the top level) |
 | Quarantine during a snoop | a snoop that is open or offered at a port when the port is quarantined ends as a plain timeout. When software wrote the quarantine, a request answered SLVERR because that port held its line owner-unique logs no syndrome, since no SNOOP_TIMEOUT event was raised (found by reasoning, not run) |
 | Lone barrier half behind a blocked channel | the wait of a lone barrier half stands still while the other channel of its port has a request offered or waiting in its input register. A master that breaks the two-part DVM rule can fill its read slots and keep its AR channel blocked, and a lone AW barrier half of that port then waits until a quarantine instead of timing out (found by reasoning, not run) |
-| CI time | the `.ci/run` of this release took 44 minutes on a clean clone with an empty HOME, on eight cores that a layout (four threads) and other builds shared: 131 s for `make model`, 1,757 s for `make coverage` with `make lint` (303 s), `make elab` (142 s) and `make prove` (542 s) running beside it, and 747 s for `make mutants`. It was not measured on a quiet machine. The half-hour aim of the requirements is not met, because `make coverage` alone takes about 29 minutes, most of it in the top-level tests and the build of the top-level model |
+| CI time | a `.ci/run` of this release took 59 minutes on a clean clone with an empty HOME, on eight cores shared with two layouts (five threads, up to 17 GB): 75 s for `make model`, 1,673 s for `make coverage` with `make lint` (209 s), `make elab` (126 s) and `make prove` (477 s) running beside it, and 29 minutes for `make mutants`, which failed because the eight tracker mutants reached the wall-clock limit while building (see Mutants above). It was not measured on a quiet machine. The half-hour aim of the requirements is not met, because `make coverage` alone takes about 28 minutes, most of it in the top-level tests and the build of the top-level model |
 | File size | `zci_top.sv` (908 lines), `zci_trk.sv` (731), `zci_sf.sv` (655) and `zci_trk_decide.sv` (614), counted with declarations, comments and assertions, are past the 600-line split guideline, and `zci_regs.sv` (601) and `zci_port_rd_engine.sv` (600) are at it. `zci_top.sv` holds no logic, only the unit instances and their wiring. In `zci_trk.sv` the port list and the instances of the tracker's eleven parts take 464 lines, and the rest are the signals between them, the per-tracker request masks and the tracker-wide assertions. The other parts are 572 lines or fewer |
