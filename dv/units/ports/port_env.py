@@ -578,6 +578,22 @@ class PortEnv:
         self.p_aw_req_ready = 0.5
         self.p_lbr_ready = 0.6
 
+    def check_held_barrier(self, held, other, earlier, channel, kind):
+        """Check a barrier pair whose half on channel waited behind earlier requests of its kind."""
+        gap = held.accept_cycle - other.accept_cycle
+        partner = "AW" if channel == "AR" else "AR"
+        self.dut._log.info("barrier behind held %ss: %s half taken %d cycles after the %s half, pair "
+                           "released in cycle %s", kind, channel, gap, partner, self.bar_log)
+        if gap <= 3 * self.ack_timeout:
+            self.error(f"{channel} half taken {gap} cycles after the {partner} half, the case is not reached")
+        if len(self.bar_log) != 1 or not (held.delivered and other.delivered):
+            self.error(f"pair released {len(self.bar_log)} times, halves answered {channel} {held.delivered}, "
+                       f"{partner} {other.delivered}")
+        if not all(rec.delivered for rec in earlier):
+            self.error(f"an earlier {kind} did not finish")
+        if self.seen_flt:
+            self.error(f"fault events {self.seen_flt} for a correct barrier")
+
     def finish(self):
         self.check_dvm_cpl()
         for name, q in (("rdone", self.expect_rdone), ("bdone", self.expect_bdone),

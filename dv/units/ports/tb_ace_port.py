@@ -1234,16 +1234,5 @@ async def test_barrier_behind_held_writes(dut):
         env.error("AR half not taken, or AW half taken, while the write buffer was full")
     env.p_aw_req_ready = 1.0
     await env.run()
-    gap = wbar.accept_cycle - rbar.accept_cycle
-    dut._log.info("barrier behind held writes: AW half taken %d cycles after the AR half, pair "
-                  "released in cycle %s", gap, env.bar_log)
-    if gap <= 3 * env.ack_timeout:
-        env.error(f"AW half taken {gap} cycles after the AR half, the case is not reached")
-    if len(env.bar_log) != 1 or not (rbar.delivered and wbar.delivered):
-        env.error(f"pair released {len(env.bar_log)} times, halves answered {rbar.delivered}, "
-                  f"{wbar.delivered}")
-    if not all(rec.delivered for rec in writes):
-        env.error("an earlier write did not finish")
-    if env.seen_flt:
-        env.error(f"fault events {env.seen_flt} for a correct barrier")
+    env.check_held_barrier(wbar, rbar, writes, "AW", "write")
     env.finish()

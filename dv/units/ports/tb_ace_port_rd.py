@@ -502,16 +502,5 @@ async def test_barrier_behind_held_reads(dut):
         env.error("AW half not taken, or AR half taken, while every read slot was open")
     env.p_ar_req_ready = 1.0
     await env.run()
-    gap = rbar.accept_cycle - wbar.accept_cycle
-    dut._log.info("barrier behind held reads: AR half taken %d cycles after the AW half, pair "
-                  "released in cycle %s", gap, env.bar_log)
-    if gap <= 3 * env.ack_timeout:
-        env.error(f"AR half taken {gap} cycles after the AW half, the case is not reached")
-    if len(env.bar_log) != 1 or not (rbar.delivered and wbar.delivered):
-        env.error(f"pair released {len(env.bar_log)} times, halves answered {rbar.delivered}, "
-                  f"{wbar.delivered}")
-    if not all(rec.delivered for rec in reads):
-        env.error("an earlier read did not finish")
-    if env.seen_flt:
-        env.error(f"fault events {env.seen_flt} for a correct barrier")
+    env.check_held_barrier(rbar, wbar, reads, "AR", "read")
     env.finish()
