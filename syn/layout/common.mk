@@ -4,6 +4,10 @@
 # do not bring it back below zero.
 export HOLD_SLACK_MARGIN ?= 20
 
+# Repair setup 40 ps past zero for the same reason, because the detailed
+# routes of a path come out longer than the global routes it was repaired on.
+export SETUP_SLACK_MARGIN ?= 40
+
 # Allow the hold buffers that the output ports need
 export ZCI_HOLD_BUFFER_PERCENT ?= 60
 export PRE_CTS_TCL          = $(ZCI_ROOT)/syn/layout/hold_buffers.tcl
