@@ -198,18 +198,42 @@ MUTANT_ARGS ?=
 mutants:
 	ZCI_BUILD=$(ZCI_BUILD) PYTHONUNBUFFERED=1 $(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) $(MUTANT_ARGS)
 
-# Layout of one unit in the OpenROAD flow, from synthesis to GDS
+# Layout in the OpenROAD flow, from synthesis to GDS. The design is laid out
+# unit by unit, and the units past 40,000 cells at the reduced sizes that
+# their files in syn/layout give (ZCI_LAYOUT). Plain make pnr lays out every
+# unit of PNR_UNITS, PNR_JOBS at a time, and fails if any of them fails.
 PNR_DIR   := $(ZCI_BUILD)/pnr
 PNR_CORES ?= 4
+PNR_JOBS  ?= 1
+PNR_UNITS ?= zci_bar_dvm zci_resp zci_mem_if zci_arb zci_snp zci_regs zci_sf zci_lbuf \
+             zci_ace_port zci_lite_port zci_trk
 PNR_FLOW   = $(MAKE) -j1 --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
-             DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(PNR_CORES)
+             DESIGN_NAME=$(SYN_DESIGN) NUM_CORES=$(PNR_CORES) ZCI_LAYOUT=1
 
-.PHONY: pnr pnr-report pnr-retime
+.PHONY: pnr pnr-unit pnr-report pnr-retime
 
+ifeq ($(SYN_DESIGN),zci_top)
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
-	@test "$(SYN_DESIGN)" != zci_top || { echo "pnr: set SYN_DESIGN to a unit"; exit 1; }
+	@echo "pnr: $(PNR_UNITS), $(PNR_JOBS) at a time"
+	@status=0; $(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(addprefix pnr-unit-,$(PNR_UNITS)) || status=$$?; \
+	 for unit in $(PNR_UNITS); do \
+	   $(MAKE) --no-print-directory -s pnr-report SYN_DESIGN=$$unit 2>&1 | tail -n 1; \
+	 done; \
+	 exit $$status
+
+pnr-unit-%:
+	@mkdir -p $(ZCI_BUILD)
+	@$(MAKE) --no-print-directory -j1 pnr-unit SYN_DESIGN=$* > $(ZCI_BUILD)/pnr-$*.log 2>&1 \
+	  || { tail -n 30 $(ZCI_BUILD)/pnr-$*.log; echo "pnr: $* failed, see $(ZCI_BUILD)/pnr-$*.log"; exit 1; }
+	@echo "pnr: $* passed"
+else
+pnr: pnr-unit
+endif
+
+pnr-unit:
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
 	@mkdir -p $(PNR_DIR)
 	@echo "pnr: $(SYN_DESIGN) in $(PNR_DIR) on $(PNR_CORES) cores"
 	$(PNR_FLOW) finish
