@@ -119,7 +119,8 @@ the packages pinned in `dv/requirements.txt`, and rumur for the protocol models.
 | `make synth` | OpenROAD-flow synthesis and timing at the slow corner, outside CI |
 | `make synth-hier` | every unit synthesized alone, then `zci_top` around them, timed together, outside CI |
 | `make budgets` | the port budgets of the units in `syn/layout/budgets.tcl`, from the netlists of a `make synth-hier` run (`BUDGET_SYN_DIR`, by default its `SYN_DIR`), then every unit timed alone with them, outside CI |
-| `make pnr SYN_DESIGN=<unit>` | one unit placed and routed on its own by the OpenROAD flow at the WC and BC corners through GDS, then its layout figures (`syn/layout_report.py`), outside CI |
+| `make pnr` | every unit of `PNR_UNITS` (by default all eleven) placed and routed on its own by the OpenROAD flow at the WC and BC corners through GDS, `PNR_JOBS` units at a time on `PNR_CORES` threads each, then the verdict of each unit. It fails if any unit fails, outside CI |
+| `make pnr SYN_DESIGN=<unit>` | one unit laid out, then its layout figures (`syn/layout_report.py`), outside CI |
 | `make pnr-retime SYN_DESIGN=<unit>` | a finished layout of `make pnr` timed again at both corners on its extracted parasitics under the current SDC, then its figures, outside CI |
 | `make gate-x` | every unit netlist of a `make synth-hier` run (`GATE_SYN_DIR`, by default its `SYN_DIR`) taken from X through reset in Icarus with the PDK's cell models, checking every valid, ready, interrupt and APB response output, outside CI |
 | `make gate-top` | the top-level test `GATE_TEST` (default `RandomTest`) once for each unit of `GATE_UNITS`, with that unit's netlists in place of its RTL, outside CI |
