@@ -83,7 +83,7 @@ module zci_sf
   logic                       rep_hold;
 
   // Walker port use
-  logic                       walk_rd;
+  logic                       walk_rd_plan;
   logic                       walk_rd_force;
   sf_set_t                    walk_rd_set;
   logic                       walk_wr;
@@ -93,6 +93,10 @@ module zci_sf
   logic      [   SF_WAYS-1:0] walk_wr_poison;
   logic                       walk_wr_deg;
   logic                       walk_wr_deg_value;
+  // The macros take the planned read, so the read strobe is only checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                       walk_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A walker write or forced read and a repair take the RAMs ahead of a
   // registered update, which waits in upd_r. A walker write also holds a repair.
@@ -150,20 +154,30 @@ module zci_sf
   logic    lkp_slice;
   sf_set_t lkp_set;
   sf_tag_t lkp_tag;
-  sf_set_t ram_addr;
-  logic    port_idle;
+  logic    port_free;
   logic    force_ok;
 
-  assign o_lkp_ready = init_done_r && !rep_valid_r && !upd_valid_r && !walk_wr && !walk_rd_force;
+  assign o_lkp_ready = port_free && !walk_wr && !walk_rd_force;
   assign lkp_accept  = i_lkp_valid && o_lkp_ready;
   assign lkp_slice   = i_lkp.line[0];
   assign lkp_set     = i_lkp.line[SF_SET_W:1];
   assign lkp_tag     = i_lkp.line[LINE_ADDR_W-1-:SF_TAG_W];
-  assign ram_addr    = wr_any ? wr_set : (walk_rd ? walk_rd_set : lkp_set);
 
   // The walker reads in a cycle that nothing else wants, or ahead of lookups and updates once starved
-  assign port_idle   = init_done_r && !rep_valid_r && !upd_valid_r && !i_lkp_valid;
+  assign port_free   = init_done_r && !rep_valid_r && !upd_valid_r;
   assign force_ok    = init_done_r && !rep_valid_r;
+
+  // Select the lookup last, because its valid arrives late and the address
+  // nets reach all 32 macros. A walker read planned from registers enables the
+  // macros whether or not a lookup takes the cycle, and a cycle with no access
+  // leaves the walker's set on the address.
+  logic    ram_rd;
+  sf_set_t ram_addr;
+  sf_set_t side_raddr;
+
+  assign ram_rd     = lkp_accept || walk_rd_plan;
+  assign ram_addr   = lkp_accept ? lkp_set : (wr_any ? wr_set : walk_rd_set);
+  assign side_raddr = lkp_accept ? lkp_set : walk_rd_set;
 
   // Read and check every way
   logic      [   SF_WAYS-1:0] way_we;
@@ -183,7 +197,7 @@ module zci_sf
         .WIDTH(SF_MACRO_W)
     ) u_ram (
         .i_clk  (i_clk),
-        .i_ce   (way_we[w] || lkp_accept || walk_rd),
+        .i_ce   (way_we[w] || ram_rd),
         .i_we   (way_we[w]),
         .i_addr (ram_addr),
         .i_wdata(wr_walk ? walk_wr_word[w] : wr_word),
@@ -239,8 +253,8 @@ module zci_sf
       .WIDTH(SIDE_W)
   ) u_side (
       .i_clk  (i_clk),
-      .i_ren  (lkp_accept || walk_rd),
-      .i_raddr(walk_rd ? walk_rd_set : lkp_set),
+      .i_ren  (ram_rd),
+      .i_raddr(side_raddr),
       .o_rdata(side_rdata),
       .i_wen  (side_wen),
       .i_waddr(wr_set),
@@ -536,9 +550,11 @@ module zci_sf
       .i_init_done      (init_done_r),
       .i_quar           (i_quar),
       .i_degraded_clear (i_degraded_clear),
-      .i_port_idle      (port_idle),
+      .i_port_free      (port_free),
+      .i_lkp_valid      (i_lkp_valid),
       .i_force_ok       (force_ok),
       .o_rd             (walk_rd),
+      .o_rd_plan        (walk_rd_plan),
       .o_rd_force       (walk_rd_force),
       .o_rd_set         (walk_rd_set),
       .i_entry          (chk_entry),
@@ -617,6 +633,10 @@ module zci_sf
   assert property (lkp_accept |-> !wr_any);
   a_walk_read_alone :
   assert property (walk_rd |-> !wr_any && !lkp_accept);
+  a_planned_read_alone :
+  assert property (walk_rd_plan |-> !wr_any);
+  a_read_enable :
+  assert property (ram_rd == (lkp_accept || walk_rd));
 
   // Check the hit
   a_hit_unique :

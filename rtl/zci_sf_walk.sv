@@ -10,9 +10,11 @@ module zci_sf_walk
     input logic      i_degraded_clear,
 
     // Macro port
-    input  logic    i_port_idle,
+    input  logic    i_port_free,
+    input  logic    i_lkp_valid,
     input  logic    i_force_ok,
     output logic    o_rd,
+    output logic    o_rd_plan,
     output logic    o_rd_force,
     output sf_set_t o_rd_set,
 
@@ -87,8 +89,12 @@ module zci_sf_walk
 
   assign starved    = wait_r == WAIT_W'(WALK_WAIT);
   assign o_rd_force = i_init_done && want && starved && i_force_ok && !wr_valid_r;
-  assign o_rd       = o_rd_force || (i_init_done && want && i_port_idle && !wr_valid_r);
   assign o_rd_set   = ptr_r;
+
+  // Plan the read from registers alone. A lookup offered in this cycle takes
+  // the port from a read that is not forced.
+  assign o_rd_plan  = o_rd_force || (i_init_done && want && i_port_free && !wr_valid_r);
+  assign o_rd       = o_rd_force || (o_rd_plan && !i_lkp_valid);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -406,6 +412,8 @@ module zci_sf_walk
   // Check macro port use
   a_no_read_on_write :
   assert property (o_rd |-> !wr_valid_r);
+  a_read_planned :
+  assert property (o_rd |-> o_rd_plan);
   a_force_only_starved :
   assert property (o_rd_force |-> starved);
   a_write_after_read :
