@@ -642,7 +642,11 @@ the cycle after the walk starts until its last write.
 
 Each step reads one set of all 16 ways in a macro cycle that no write and no
 lookup wants. When the walker has waited 15 cycles it takes the next cycle that
-no repair holds, ahead of lookups and updates. The decoder checks the words in
+no repair holds, ahead of lookups and updates. The read is planned from
+registered state, and a lookup offered in the same cycle cancels a planned read
+that is not forced. The lookup valid arrives late in the cycle, so the RAM
+enables do not wait for it and the lookup set is the last choice of the macro
+address. The decoder checks the words in
 the next cycle, and the walker writes the corrected and masked entries of every
 way that changes two cycles after the read, together with their poison copies.
 That write goes ahead of repairs and updates, which wait in their registers. A
