@@ -32,31 +32,37 @@ proc snap_x {x} { expr {round($x / 0.054) * 0.054} }
 proc snap_y {y} { expr {round($y / 0.27) * 0.27} }
 
 # Place pairs back to back, so that every pin edge faces a channel. The pins
-# of both masters lie on their left edge, which MY turns to the right.
-proc place_pairs {names width height y pairs} {
+# of both masters lie on their left edge, which MY and R180 turn to the right.
+# A flipped row (MX and R180) turns the top of each macro down.
+proc place_pairs {names width height y pairs {flip 0}} {
   global core_lx core_w
   set channel [expr {($core_w - $pairs * 2 * $width) / ($pairs + 1)}]
+  set orients [expr {$flip ? {MX R180} : {R0 MY}}]
   for {set i 0} {$i < [llength $names]} {incr i} {
     set pair [expr {$i / 2}]
     if {$i % 2 == 0} {
       set x [snap_x [expr {$core_lx + $channel + $pair * (2 * $width + $channel)}]]
-      set orient R0
+      set orient [lindex $orients 0]
     } else {
       set x [expr {ceil(($x + $width) / 0.054) * 0.054}]
-      set orient MY
+      set orient [lindex $orients 1]
     }
     place_macro -macro_name [lindex $names $i] -location [list $x $y] \
       -orientation $orient
   }
 }
 
-# Place the way RAMs in a bottom and a top row
+# Place the way RAMs in a bottom and a top row. The address, enable and clock
+# pins sit at the top of the macro, so the top row is flipped to bring them,
+# like those of the bottom row, next to the middle band. The lookup address
+# then reaches all 32 macros within that band, and the read data of the top
+# row, which has far more slack, takes the longer way.
 set ram_w 20.33
 set ram_h 166.6
 set bottom_y [snap_y [expr {$core_ly + 2.16}]]
 set top_y [snap_y [expr {$core_uy - 2.16 - $ram_h - 0.27}]]
 place_pairs [lrange $way_rams 0 7] $ram_w $ram_h $bottom_y 4
-place_pairs [lrange $way_rams 8 15] $ram_w $ram_h $top_y 4
+place_pairs [lrange $way_rams 8 15] $ram_w $ram_h $top_y 4 1
 
 # Place the side RAMs in one row across the middle band
 set side_w 8.36
