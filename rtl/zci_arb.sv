@@ -73,7 +73,8 @@ module zci_arb
 
   // Arbitration
   logic   [ NUM_SLICES-1:0][ NUM_SOURCES-1:0] present;
-  logic   [ NUM_SLICES-1:0][ NUM_SOURCES-1:0] eligible;
+  logic   [ NUM_SLICES-1:0][ NUM_SOURCES-1:0] early;
+  logic   [ NUM_SLICES-1:0][ NUM_SOURCES-1:0] late;
   logic   [ NUM_SLICES-1:0][ NUM_SOURCES-1:0] grant;
   logic   [NUM_SOURCES-1:0]                   granted;
   req_t   [ NUM_SLICES-1:0]                   grant_req;
@@ -171,13 +172,13 @@ module zci_arb
     end
   end
 
-  // Mask sources per slice by address, class, quota and mover room
+  // Mask sources per slice by address and mover room, and apart by class and quota
   always_comb begin
     for (int s = 0; s < NUM_SLICES; s++) begin
       for (int i = 0; i < NUM_SOURCES; i++) begin
         present[s][i] = src_valid[i] && (addr_slice(src_req[i].addr) == 1'(s));
-        eligible[s][i] = present[s][i] && src_class_ok[i][s] && src_quota_ok[i][s] &&
-            (!src_moves[i] || move_room[s]);
+        early[s][i]   = present[s][i] && (!src_moves[i] || move_room[s]);
+        late[s][i]    = src_class_ok[i][s] && src_quota_ok[i][s];
       end
     end
   end
@@ -221,7 +222,8 @@ module zci_arb
     ) u_pick (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
-        .i_eligible(eligible[s]),
+        .i_early   (early[s]),
+        .i_late    (late[s]),
         .i_present (present[s]),
         .i_class   (src_class),
         .i_aged    (aged_r),
@@ -446,7 +448,8 @@ module zci_arb
 
   always_comb begin
     for (int i = 0; i < NUM_SOURCES; i++) begin
-      src_eligible[i] = eligible[addr_slice(src_req[i].addr)][i];
+      src_eligible[i] = early[addr_slice(src_req[i].addr)][i] &&
+                        late[addr_slice(src_req[i].addr)][i];
       passed_nxt[i]   = passed_r[i];
       if (!src_valid[i] || granted[i]) passed_nxt[i] = '0;
       else if (aged_r[i] && src_eligible[i] && passed_r[i] != '1)

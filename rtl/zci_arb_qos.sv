@@ -9,7 +9,8 @@ module zci_arb_qos
     input logic i_clk,
     input logic i_rst_n,
 
-    input  logic [N-1:0]                      i_eligible,
+    input  logic [N-1:0]                      i_early,
+    input  logic [N-1:0]                      i_late,
     input  logic [N-1:0]                      i_present,
     input  logic [N-1:0][$clog2(CLASSES)-1:0] i_class,
     input  logic [N-1:0]                      i_aged,
@@ -22,6 +23,7 @@ module zci_arb_qos
   localparam int LEVELS = 1 + 2 * CLASSES;
 
   typedef logic [N-1:0] vec_t;
+  typedef logic [LEVELS-1:0] level_t;
   typedef logic [QOS_WEIGHT_W-1:0] weight_t;
 
   vec_t                  mask_r;
@@ -29,66 +31,58 @@ module zci_arb_qos
   weight_t [      N-1:0] credit_r;
   weight_t [      N-1:0] credit_nxt;
   vec_t                  in_credit;
-  vec_t    [ LEVELS-1:0] level_req;
-  vec_t    [ LEVELS-1:0] level_pick;
-  logic    [ LEVELS-1:0] level_any;
-  logic    [ LEVELS-1:0] level_win;
+  vec_t                  eligible;
+  level_t  [      N-1:0] level;
+  level_t  [      N-1:0] lower;
+  vec_t    [      N-1:0] precede;
+  vec_t    [      N-1:0] ahead;
   logic    [CLASS_W-1:0] grant_class;
   logic                  grant_reload;
 
-  // First request at or above the pointer, else the first at all
-  function automatic vec_t pick_from(vec_t req, vec_t mask);
-    vec_t masked;
-    vec_t first_masked;
-    vec_t first_any;
-    masked       = req & mask;
-    first_masked = masked & ~(masked - 1'b1);
-    first_any    = req & ~(req - 1'b1);
-    return (|masked) ? first_masked : first_any;
-  endfunction
-
-  // Sort eligible sources into levels, aged first, then by class with credit ahead
+  // Sort every source into its level, aged first, then by class with credit ahead
   always_comb begin
-    for (int i = 0; i < N; i++) in_credit[i] = credit_r[i] != '0;
-    level_req[0] = i_eligible & i_aged;
-    for (int c = 0; c < CLASSES; c++) begin
-      for (int i = 0; i < N; i++) begin
-        level_req[1+2*c][i] = i_eligible[i] && !i_aged[i] &&
-            i_class[i] == CLASS_W'(CLASSES - 1 - c) && in_credit[i];
-        level_req[2+2*c][i] = i_eligible[i] && !i_aged[i] &&
-            i_class[i] == CLASS_W'(CLASSES - 1 - c) && !in_credit[i];
+    for (int i = 0; i < N; i++) begin
+      in_credit[i] = credit_r[i] != '0;
+      level[i][0] = i_aged[i];
+      for (int c = 0; c < CLASSES; c++) begin
+        level[i][1+2*c] = !i_aged[i] && i_class[i] == CLASS_W'(CLASSES - 1 - c) && in_credit[i];
+        level[i][2+2*c] = !i_aged[i] && i_class[i] == CLASS_W'(CLASSES - 1 - c) && !in_credit[i];
       end
+      lower[i] = level[i] - 1'b1;
     end
   end
 
-  // Oldest request, the one with no older request beside it
-  function automatic vec_t pick_oldest(vec_t req, vec_t [N-1:0] older);
-    vec_t oldest;
-    for (int i = 0; i < N; i++) oldest[i] = req[i] && (req & older[i]) == '0;
-    return oldest;
-  endfunction
-
-  // Pick within every level in parallel, then keep the highest level that has a request.
-  // Aged requests go oldest first, because a pointer shared with the other levels can
+  // Order the sources as the pick does. Row i marks the sources that go ahead of
+  // source i: those of a lower level, in the aged level the older ones, and in a
+  // class level the first at or above the pointer, else the first at all. Aged
+  // requests go oldest first, because a pointer shared with the other levels can
   // skip a request that competes only now and then for as long as it waits.
   always_comb begin
-    level_pick[0] = pick_oldest(level_req[0], i_older);
-    for (int l = 1; l < LEVELS; l++) level_pick[l] = pick_from(level_req[l], mask_r);
-    for (int l = 0; l < LEVELS; l++) level_any[l] = |level_req[l];
-    level_win = level_any & ~(level_any - 1'b1);
-    o_grant   = '0;
-    for (int l = 0; l < LEVELS; l++) begin
-      if (level_win[l]) o_grant = level_pick[l];
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        if (|(level[j] & lower[i])) precede[i][j] = 1'b1;
+        else if (level[j] != level[i]) precede[i][j] = 1'b0;
+        else if (i_aged[i]) precede[i][j] = i_older[i][j];
+        else if (mask_r[i]) precede[i][j] = mask_r[j] && j < i;
+        else precede[i][j] = mask_r[j] || j < i;
+      end
+      ahead[i] = i_early & precede[i];
     end
+  end
+
+  // Grant the eligible source that no eligible source goes ahead of. Apply the
+  // class and quota checks last, because they come late from the tracker.
+  always_comb begin
+    eligible = i_early & i_late;
+    for (int i = 0; i < N; i++) o_grant[i] = eligible[i] && (ahead[i] & i_late) == '0;
   end
 
   // Describe the grant for the credit update
   always_comb begin
-    grant_reload = 1'b0;
+    grant_reload = |(o_grant & ~i_aged & ~in_credit);
     grant_class  = '0;
-    for (int c = 0; c < CLASSES; c++) begin
-      if (level_win[1+2*c] || level_win[2+2*c]) grant_class = CLASS_W'(CLASSES - 1 - c);
-      if (level_win[2+2*c]) grant_reload = 1'b1;
+    for (int i = 0; i < N; i++) begin
+      if (o_grant[i] && !i_aged[i]) grant_class = grant_class | i_class[i];
     end
   end
 
@@ -129,8 +123,44 @@ module zci_arb_qos
   end
 
 `ifndef SYNTHESIS
-  logic higher_waiting;
-  logic older_waiting;
+  vec_t [LEVELS-1:0] level_req;
+  vec_t [LEVELS-1:0] level_pick;
+  vec_t              level_grant;
+  logic              order_broken;
+  logic              higher_waiting;
+  logic              older_waiting;
+
+  // First request at or above the pointer, else the first at all
+  function automatic vec_t first_from(vec_t req, vec_t mask);
+    for (int i = 0; i < N; i++) if (req[i] && mask[i]) return vec_t'(1) << i;
+    for (int i = 0; i < N; i++) if (req[i]) return vec_t'(1) << i;
+    return '0;
+  endfunction
+
+  // Pick level by level, the oldest aged request or the class pick of the first level
+  always_comb begin
+    for (int l = 0; l < LEVELS; l++) begin
+      for (int i = 0; i < N; i++) level_req[l][i] = eligible[i] && level[i][l];
+    end
+    for (int i = 0; i < N; i++) begin
+      level_pick[0][i] = level_req[0][i] && (level_req[0] & i_older[i]) == '0;
+    end
+    for (int l = 1; l < LEVELS; l++) level_pick[l] = first_from(level_req[l], mask_r);
+    level_grant = '0;
+    for (int l = LEVELS - 1; l >= 0; l--) begin
+      if (level_req[l] != '0) level_grant = level_pick[l];
+    end
+  end
+
+  // Check that the order is strict and total
+  always_comb begin
+    order_broken = 1'b0;
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        if (i == j ? precede[i][j] : precede[i][j] == precede[j][i]) order_broken = 1'b1;
+      end
+    end
+  end
 
   // Look for an aged request older than the grant
   always_comb begin
@@ -144,24 +174,28 @@ module zci_arb_qos
   always_comb begin
     higher_waiting = 1'b0;
     for (int i = 0; i < N; i++) begin
-      if (i_eligible[i] && !i_aged[i] && i_class[i] > grant_class) higher_waiting = 1'b1;
+      if (eligible[i] && !i_aged[i] && i_class[i] > grant_class) higher_waiting = 1'b1;
     end
   end
 
   a_grant_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant));
   a_grant_eligible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_eligible) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~eligible) == '0);
   a_work_conserving :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) |i_eligible |-> |o_grant);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |eligible |-> |o_grant);
+  a_grant_by_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant == level_grant);
+  a_order_strict :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !order_broken);
   a_aged_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   |(i_eligible & i_aged) |-> (o_grant & ~i_aged) == '0);
+                   |(eligible & i_aged) |-> (o_grant & ~i_aged) == '0);
   a_aged_oldest :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_win[0] |-> !older_waiting);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) |level_req[0] |-> !older_waiting);
   a_class_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   |o_grant && !level_win[0] |-> !higher_waiting);
+                   |o_grant && level_req[0] == '0 |-> !higher_waiting);
   a_reload_without_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    grant_reload |-> (level_req[0] == '0) && (o_grant & in_credit) == '0);
