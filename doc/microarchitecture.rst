@@ -231,11 +231,22 @@ The arbiter grants one source per slice per cycle among the sources that are
 eligible by slice, class, quota and mover room, by the rules of the interface
 specification, section "Arbitration and QoS". Each request has a wait counter,
 and its aged flag is compared with QOS_AGE and registered a cycle ahead. The
-credits of the weighted round robin are kept per slice and source. The grant
-cycle therefore holds only the eligibility mask, nine 16-bit picks run in
-parallel (the aged level, and per class the sources with and without credit),
-and the choice of the highest level that has a request. The eight class picks
-are round robin and share one pointer, which moves just past every grant.
+credits of the weighted round robin are kept per slice and source. Every
+source falls into one of nine levels (the aged level, and per class the sources
+with and without credit). The eight class levels are round robin and share one
+pointer, which moves just past every grant.
+
+The tracker's checks (``o_can_alloc_normal``, ``o_can_alloc_mu``,
+``o_port_ok`` and ``o_port_next_ok``) arrive late in the cycle, so the pick
+orders the sources without them. From the registered state and the request
+fields, row i of a 16 by 16 matrix marks the sources that go ahead of source
+i: every source of a higher level, in the aged level every older request, and
+in a class level the first at or above the pointer, else the first at all.
+The rows are masked with the sources that are present and have mover room.
+A source is granted when it passes the checks and no source in its row
+passes them, so the checks enter only a 16-bit AND-OR per source. The
+assertion ``a_grant_by_level`` compares every grant with a pick made level by
+level.
 
 The aged level picks the oldest request from an arrival order matrix
 (``older_r``), in which row i marks the sources whose requests arrived before
