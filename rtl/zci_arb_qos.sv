@@ -53,10 +53,11 @@ module zci_arb_qos
   end
 
   // Order the sources as the pick does. Row i marks the sources that go ahead of
-  // source i: those of a lower level, in the aged level the older ones, and in a
-  // class level the first at or above the pointer, else the first at all. Aged
-  // requests go oldest first, because a pointer shared with the other levels can
-  // skip a request that competes only now and then for as long as it waits.
+  // source i: those of a level with a lower number, in the aged level the older
+  // ones, and in a class level the first at or above the pointer, else the first
+  // at all. Aged requests go oldest first, because a pointer shared with the other
+  // levels can skip a request that competes only now and then for as long as it
+  // waits.
   always_comb begin
     for (int i = 0; i < N; i++) begin
       for (int j = 0; j < N; j++) begin
@@ -137,7 +138,7 @@ module zci_arb_qos
     return '0;
   endfunction
 
-  // Pick level by level, the oldest aged request or the class pick of the first level
+  // Pick by the rules from the first level that has a request
   always_comb begin
     for (int l = 0; l < LEVELS; l++) begin
       for (int i = 0; i < N; i++) level_req[l][i] = eligible[i] && level[i][l];
