@@ -20,19 +20,23 @@ module zci_fifo
   // The head always sits in entry 0, so o_data comes straight from a flop.
   logic [WIDTH-1:0] data_r[DEPTH];
   logic [WIDTH-1:0] data_nxt[DEPTH];
+  logic [DEPTH:0] at_count;
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] count_nxt;
-  logic [COUNT_W-1:0] fill;
 
-  // Shift on pop and write the new entry behind the last one kept
+  // Shift on pop and write the new entry behind the last one kept. The pop
+  // selects last between the two outcomes, because a request queue pops on
+  // the arbiter's ready, which comes late in the cycle.
   always_comb begin
-    fill = i_pop ? count_r - COUNT_W'(1) : count_r;
-    for (int i = 0; i < DEPTH; i++) begin
-      if (i_pop && i < DEPTH - 1) data_nxt[i] = data_r[i+1];
-      else data_nxt[i] = data_r[i];
-      if (i_push && COUNT_W'(i) == fill) data_nxt[i] = i_data;
+    for (int i = 0; i <= DEPTH; i++) at_count[i] = COUNT_W'(i) == count_r;
+    for (int i = 0; i < DEPTH - 1; i++) begin
+      if (i_pop) data_nxt[i] = i_push && at_count[i+1] ? i_data : data_r[i+1];
+      else data_nxt[i] = i_push && at_count[i] ? i_data : data_r[i];
     end
-    count_nxt = fill + COUNT_W'(i_push);
+    data_nxt[DEPTH-1] = data_r[DEPTH-1];
+    if (i_push && (i_pop ? at_count[DEPTH] : at_count[DEPTH-1])) data_nxt[DEPTH-1] = i_data;
+    if (i_pop) count_nxt = i_push ? count_r : count_r - COUNT_W'(1);
+    else count_nxt = i_push ? count_r + COUNT_W'(1) : count_r;
   end
 
   always_ff @(posedge i_clk) begin
