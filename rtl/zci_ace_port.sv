@@ -3,7 +3,11 @@
 module zci_ace_port
   import zci_pkg::*;
 #(
-    parameter int PORT = 0
+    parameter int PORT = 0,
+    parameter int RD_SLOTS = ACE_RD_SLOTS,
+    parameter int WR_SLOTS = ACE_WR_SLOTS,
+    parameter int WBUF_LINES = ACE_WBUF_LINES,
+    parameter int CPL_SLOTS = DVM_CPL_SLOTS
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -235,8 +239,12 @@ module zci_ace_port
 
   // Read and write channels
   zci_port_core #(
-      .PORT(PORT),
-      .LITE(1'b0)
+      .PORT      (PORT),
+      .LITE      (1'b0),
+      .RD_SLOTS  (RD_SLOTS),
+      .WR_SLOTS  (WR_SLOTS),
+      .WBUF_LINES(WBUF_LINES),
+      .CPL_SLOTS (CPL_SLOTS)
   ) u_core (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),

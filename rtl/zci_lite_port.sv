@@ -3,7 +3,10 @@
 module zci_lite_port
   import zci_pkg::*;
 #(
-    parameter int PORT = 0
+    parameter int PORT = 0,
+    parameter int RD_SLOTS = LITE_RD_SLOTS,
+    parameter int WR_SLOTS = LITE_WR_SLOTS,
+    parameter int WBUF_LINES = LITE_WBUF_LINES
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -237,8 +240,11 @@ module zci_lite_port
 
   // Read and write channels
   zci_port_core #(
-      .PORT(PORT),
-      .LITE(1'b1)
+      .PORT      (PORT),
+      .LITE      (1'b1),
+      .RD_SLOTS  (RD_SLOTS),
+      .WR_SLOTS  (WR_SLOTS),
+      .WBUF_LINES(WBUF_LINES)
   ) u_core (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),

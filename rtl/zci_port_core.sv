@@ -5,6 +5,10 @@ module zci_port_core
 #(
     parameter int PORT = 0,
     parameter bit LITE = 1'b0,
+    parameter int RD_SLOTS = LITE ? LITE_RD_SLOTS : ACE_RD_SLOTS,
+    parameter int WR_SLOTS = LITE ? LITE_WR_SLOTS : ACE_WR_SLOTS,
+    parameter int WBUF_LINES = LITE ? LITE_WBUF_LINES : ACE_WBUF_LINES,
+    parameter int CPL_SLOTS = LITE ? 0 : DVM_CPL_SLOTS,
     localparam int ID_BITS = LITE ? LITE_ID_W : ACE_ID_W,
     localparam int RRESP_BITS = LITE ? RESP_W : RRESP_ACE_W
 ) (
@@ -140,9 +144,7 @@ module zci_port_core
     output flt_t [1:0] o_bar_flt
 );
 
-  localparam int RD_SLOTS = LITE ? LITE_RD_SLOTS : ACE_RD_SLOTS + DVM_CPL_SLOTS;
-  localparam int WR_SLOTS = LITE ? LITE_WR_SLOTS : ACE_WR_SLOTS;
-  localparam int LINES = LITE ? LITE_WBUF_LINES : ACE_WBUF_LINES;
+  localparam int RD_TABLE_SLOTS = RD_SLOTS + CPL_SLOTS;
   localparam int RESERVE = LITE ? 0 : 1;
 
   timeout_t                           ack_timeout;
@@ -213,7 +215,8 @@ module zci_port_core
       .PORT      (PORT),
       .LITE      (LITE),
       .ID_BITS   (ID_BITS),
-      .SLOTS     (RD_SLOTS),
+      .SLOTS     (RD_TABLE_SLOTS),
+      .CPL_SLOTS (CPL_SLOTS),
       .RRESP_BITS(RRESP_BITS)
   ) u_rd (
       .i_clk              (i_clk),
@@ -287,7 +290,7 @@ module zci_port_core
       .LITE   (LITE),
       .ID_BITS(ID_BITS),
       .SLOTS  (WR_SLOTS),
-      .LINES  (LINES),
+      .LINES  (WBUF_LINES),
       .RESERVE(RESERVE)
   ) u_wr (
       .i_clk            (i_clk),

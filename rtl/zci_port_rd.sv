@@ -7,6 +7,7 @@ module zci_port_rd
     parameter bit LITE = 1'b0,
     parameter int ID_BITS = ACE_ID_W,
     parameter int SLOTS = ACE_RD_SLOTS + DVM_CPL_SLOTS,
+    parameter int CPL_SLOTS = DVM_CPL_SLOTS,
     parameter int RRESP_BITS = RRESP_ACE_W,
     localparam int SW = $clog2(SLOTS)
 ) (
@@ -92,7 +93,7 @@ module zci_port_rd
 );
 
   localparam int LEFT_W = LEN_W + 1;
-  localparam int NORMAL_SLOTS = LITE ? SLOTS : SLOTS - DVM_CPL_SLOTS;
+  localparam int NORMAL_SLOTS = LITE ? SLOTS : SLOTS - CPL_SLOTS;
 
   // New slot
   logic                   al_valid;
@@ -174,10 +175,11 @@ module zci_port_rd
 
   // Request side
   zci_port_rd_req #(
-      .PORT   (PORT),
-      .LITE   (LITE),
-      .ID_BITS(ID_BITS),
-      .SLOTS  (SLOTS)
+      .PORT     (PORT),
+      .LITE     (LITE),
+      .ID_BITS  (ID_BITS),
+      .SLOTS    (SLOTS),
+      .CPL_SLOTS(CPL_SLOTS)
   ) u_req (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

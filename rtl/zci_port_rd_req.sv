@@ -3,12 +3,13 @@
 module zci_port_rd_req
   import zci_pkg::*;
 #(
-    parameter  int PORT    = 0,
-    parameter  bit LITE    = 1'b0,
-    parameter  int ID_BITS = ACE_ID_W,
-    parameter  int SLOTS   = ACE_RD_SLOTS + DVM_CPL_SLOTS,
-    localparam int SW      = $clog2(SLOTS),
-    localparam int LEFT_W  = LEN_W + 1
+    parameter  int PORT      = 0,
+    parameter  bit LITE      = 1'b0,
+    parameter  int ID_BITS   = ACE_ID_W,
+    parameter  int SLOTS     = ACE_RD_SLOTS + DVM_CPL_SLOTS,
+    parameter  int CPL_SLOTS = DVM_CPL_SLOTS,
+    localparam int SW        = $clog2(SLOTS),
+    localparam int LEFT_W    = LEN_W + 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -86,7 +87,7 @@ module zci_port_rd_req
   localparam int PCNT_W = $clog2(SLOTS + 1);
   localparam int SPAN_W = LINE_OFS_W + 1;
   localparam int PIECE_W = 7;
-  localparam int NORMAL_SLOTS = LITE ? SLOTS : SLOTS - DVM_CPL_SLOTS;
+  localparam int NORMAL_SLOTS = LITE ? SLOTS : SLOTS - CPL_SLOTS;
   localparam int NCNT_W = $clog2(SLOTS + 1);
 
   // Burst span up to the end of the line, in beats
