@@ -1,7 +1,8 @@
 # ACE port layout size
 
 # Lay out the port with smaller slot tables, because at its full size of about
-# 78,000 cells it does not route in the memory of these machines. The read,
+# 78,000 cells it is past the 40,000 cells up to which a unit is laid out
+# whole. The read,
 # DVM Complete and write slots are cut to 4, 1 and 4. Every other part of the
 # port is kept, with the sixteen write buffer lines and their register-file
 # macros. PORT 3 had the least slack of the four ACE ports when the units were
