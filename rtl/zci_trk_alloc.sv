@@ -137,7 +137,7 @@ module zci_trk_alloc
   logic [NUM_PORTS-1:0]            port_ok_r;
   logic [NUM_PORTS-1:0]            port_next_ok_r;
   logic [TRK_CNT_W-1:0]            quota_r;
-  logic                            quota_changed;
+  logic                            quota_changed_r;
   int                              normal_reserve_mu;
 
   assign alloc_normal = i_alloc_valid && !i_alloc_mu;
@@ -163,23 +163,25 @@ module zci_trk_alloc
     o_can_alloc_mu[ALLOC_NORMAL] = i_victim_pending ? mu_ok_r[2] : mu_ok_r[1];
     o_can_alloc_mu[ALLOC_MU] = o_can_alloc_mu[ALLOC_NORMAL];
 
-    // Hold every port for the cycle in which a new QUOTA takes effect, because the
+    // Hold every port for the cycle in which a new QUOTA reaches quota_r, because the
     // flops still hold the checks made against the old value, which can be higher.
-    quota_changed = i_quota != quota_r;
-    o_port_ok = quota_changed ? '0 : port_ok_r;
-    o_port_next_ok = quota_changed ? '0 : port_next_ok_r;
+    // The checks use the registered QUOTA, so that no path runs from i_quota to a port check.
+    o_port_ok = quota_changed_r ? '0 : port_ok_r;
+    o_port_next_ok = quota_changed_r ? '0 : port_next_ok_r;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      normal_ok_r    <= '0;
-      normal_mu_ok_r <= '0;
-      mu_ok_r        <= '0;
-      port_ok_r      <= '0;
-      port_next_ok_r <= '0;
-      quota_r        <= '0;
+      normal_ok_r     <= '0;
+      normal_mu_ok_r  <= '0;
+      mu_ok_r         <= '0;
+      port_ok_r       <= '0;
+      port_next_ok_r  <= '0;
+      quota_r         <= '0;
+      quota_changed_r <= 1'b0;
     end else begin
       quota_r <= i_quota;
+      quota_changed_r <= i_quota != quota_r;
       for (int k = 0; k < 3; k++) begin
         normal_ok_r[k] <= free_after - k > reserve_evict + reserve_mu;
         mu_ok_r[k]     <= free_after - k > reserve_evict;
@@ -191,9 +193,9 @@ module zci_trk_alloc
       end
       for (int p = 0; p < NUM_PORTS; p++) begin
         port_ok_r[p] <= int'(port_cnt_r[p]) +
-            int'(alloc_normal && i_alloc_req.port == port_t'(p)) < int'(i_quota);
+            int'(alloc_normal && i_alloc_req.port == port_t'(p)) < int'(quota_r);
         port_next_ok_r[p] <= int'(port_cnt_r[p]) +
-            int'(alloc_normal && i_alloc_req.port == port_t'(p)) + 1 < int'(i_quota);
+            int'(alloc_normal && i_alloc_req.port == port_t'(p)) + 1 < int'(quota_r);
       end
     end
   end
@@ -284,9 +286,9 @@ module zci_trk_alloc
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_ok_check
     a_port_ok_within_quota :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) port_ok[p] && $stable(
-        i_quota
+        quota_r
     ) |-> int'(port_cnt_r[p]) + int'(alloc_normal && i_alloc_req.port == port_t'(p)) <
-        int'(i_quota));
+        int'(quota_r));
   end
   a_alloc_normal_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !can_normal |=> !alloc_normal);
