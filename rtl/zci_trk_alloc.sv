@@ -177,7 +177,7 @@ module zci_trk_alloc
       mu_ok_r         <= '0;
       port_ok_r       <= '0;
       port_next_ok_r  <= '0;
-      quota_r         <= '0;
+      quota_r         <= TRK_CNT_W'(QUOTA_DEFAULT);
       quota_changed_r <= 1'b0;
     end else begin
       quota_r <= i_quota;

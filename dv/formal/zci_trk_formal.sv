@@ -109,7 +109,7 @@ module zci_trk_formal
       .o_can_alloc_mu    (can_alloc_mu),
       .o_port_ok         (port_ok),
       .o_port_next_ok    (port_next_ok),
-      .i_quota           (TRK_CNT_W'(TRACKERS)),
+      .i_quota           (TRK_CNT_W'(QUOTA_DEFAULT)),
       .i_wdata_done_valid(i_wdata_done_valid),
       .i_wdata_done_trk  (i_wdata_done_trk),
       .o_lkp_valid       (lkp_valid),
