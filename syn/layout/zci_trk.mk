@@ -1,7 +1,8 @@
 # Tracker slice layout size
 
 # Lay the tracker out with 9 trackers, because its default of 64 synthesizes
-# to about 270,000 cells, far more than a layout on these machines can hold.
+# to about 270,000 cells, far past the 40,000 cells up to which a unit is laid
+# out whole.
 # Every part stays: the entries, the CAM with its write records, the decision,
 # snoop, event and fault logic, the exclusive monitors and both levels of the
 # free pick, which needs more than eight trackers. Both reserves keep their
