@@ -122,6 +122,8 @@ module zci_lbuf
   assign o_mov_wr_ready = wr_grant[0][WR_MOV] || wr_grant[1][WR_MOV];
 
   // Fill writes skip bytes already written, unless the line is cleared in this cycle
+  // A bank only writes beats of its own parity, so its keep read looks at those
+  // beats alone.
   always_comb begin
     for (int b = 0; b < LBUF_BANKS; b++) begin
       wr_sel[b] = wr_src[WR_MEM];
@@ -131,7 +133,7 @@ module zci_lbuf
       wr_addr[b] = {wr_sel[b].trk, wr_sel[b].beat};
       wr_keep[b] = '0;
       if (wr_sel[b].fill && !(i_clear_valid && i_clear_trk == wr_sel[b].trk)) begin
-        wr_keep[b] = strb_r[wr_addr[b]];
+        wr_keep[b] = strb_r[{wr_addr[b][LBUF_ADDR_W-1:1], 1'(b)}];
       end
       for (int byte_idx = 0; byte_idx < STRB_W; byte_idx++) begin
         wr_mask[b][byte_idx*8+:8] = {8{wr_sel[b].strb[byte_idx] && !wr_keep[b][byte_idx]}};
@@ -183,21 +185,23 @@ module zci_lbuf
 
   // Update strobes and error flags
   // A clear and a write to one line in the same cycle leave the write in place.
+  // Each beat decodes its own clear and writes, so that no write reads the
+  // flags through a mux over every beat.
   always_comb begin
-    strb_nxt = strb_r;
-    err_nxt  = err_r;
+    for (int index = 0; index < BEATS; index++) begin
+      strb_nxt[index] = strb_r[index];
+      err_nxt[index]  = err_r[index];
 
-    if (i_clear_valid) begin
-      for (int beat = 0; beat < LINE_BEATS; beat++) begin
-        strb_nxt[{i_clear_trk, BEAT_W'(beat)}] = '0;
-        err_nxt[{i_clear_trk, BEAT_W'(beat)}]  = 1'b0;
+      if (i_clear_valid && i_clear_trk == TRK_W'(index / LINE_BEATS)) begin
+        strb_nxt[index] = '0;
+        err_nxt[index]  = 1'b0;
       end
-    end
 
-    for (int b = 0; b < LBUF_BANKS; b++) begin
-      if (wr_fire[b]) begin
-        strb_nxt[wr_addr[b]] = strb_nxt[wr_addr[b]] | wr_sel[b].strb;
-        err_nxt[wr_addr[b]]  = err_nxt[wr_addr[b]] | wr_sel[b].err;
+      for (int b = 0; b < LBUF_BANKS; b++) begin
+        if (wr_fire[b] && wr_addr[b] == LBUF_ADDR_W'(index)) begin
+          strb_nxt[index] = strb_nxt[index] | wr_sel[b].strb;
+          err_nxt[index]  = err_nxt[index] | wr_sel[b].err;
+        end
       end
     end
   end
