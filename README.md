@@ -279,6 +279,18 @@ flags and +387.3 ps from the port requests. The same run on the RTL before the
 pick took the tracker's checks last gave -143.7 ps from `i_port_next_ok` to
 `o_ar_ready`, with 16 endpoints negative, in 21,596 cells and 2,637.7 um2.
 
+`zci_lbuf` synthesized alone (`synth SYN_DESIGN=zci_lbuf`) meets timing with a
+worst setup slack of +75.5 ps and no negative endpoint, in 34,776 cells, 4,379
+flops and 5,503.7 um2, with +1,129.2 ps between its own registers. The worst
+path runs from the memory read valid (`i_mem_rd_valid`) to the response read
+ready (`o_rsp_rd_ready`). Each beat decodes its own clear and writes for its
+strobes and error flag, and each bank reads the stored strobes of its own beats
+only. The same run before these changes gave -49.4 ps from the snoop write
+(`i_snp_wr`) to the write notice (`o_wr`) in 55,282 cells and 7,401.2 um2, most
+of it in a chain of ten BUFx2 that the synthesis netlist put on the write grant.
+`make pnr` lays the unit out whole, and its layout file sets a utilization of
+25% and a placement density of 0.40 to spread the strobe and error flag logic.
+
 Each unit is laid out on its own (`make pnr SYN_DESIGN=<unit>`). A path
 between two units is split into three parts that add up to the 2,222 ps period.
 The net between the units is given a wire share of 150 ps, about 160 um of
