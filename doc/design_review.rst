@@ -268,8 +268,9 @@ none exists yet.
        new value the registered quota check still uses the old one, so one more
        tracker is granted than the new quota allows.
      - minor
-     - The tracker registers QUOTA and holds every port's grant in the cycle
-       a new value takes effect.
+     - The tracker registers QUOTA, computes its checks from the registered
+       value and holds every port's grant in the cycle in which the checks
+       still reflect the old value.
      - ``test_quota_change`` at the top level lowers and raises QUOTA under
        traffic and finds no request taken after a write above the new value;
        the one-cycle overshoot itself cannot be seen at the ports

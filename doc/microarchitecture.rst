@@ -222,10 +222,15 @@ and ``alloc_normal_r``, apart from the request register with its large load)
 and selects the checks with them. The path from the allocation register into
 the pick and back to the ports therefore stays inside the arbiter. The checks
 see a retirement one cycle after the counters do, which can only hold a
-request back. A new QUOTA value reaches the flops one cycle after it takes
-effect, so the tracker holds ``o_port_ok`` and ``o_port_next_ok`` low for
-every port in that cycle, because a lowered quota would otherwise let one more
-request through. No cycle is added to the request path.
+request back. The tracker registers QUOTA (``quota_r``) and computes the
+checks from the registered value, so no path runs from the register file
+through the tracker to the arbiter. A new QUOTA value therefore takes effect in
+the tracker one cycle after the register file shows it, and the checks made
+against the old value are still in the flops in the cycle after that. The
+tracker holds ``o_port_ok`` and ``o_port_next_ok`` low for every port in that
+cycle, with a flag registered when the new value arrives (``quota_changed_r``),
+because a lowered quota would otherwise let one more request through. No cycle
+is added to the request path.
 
 The arbiter grants one source per slice per cycle among the sources that are
 eligible by slice, class, quota and mover room, by the rules of the interface
