@@ -1460,8 +1460,17 @@ cells and 32,213.4 um2, a worst register-to-register setup slack of +370.9 ps
 the port paths, -430.6 ps on the same ``i_quota`` path as slice 0, with 16
 negative endpoints of the 20,000 worst. None of the five groups above is among
 its 20 worst register-to-register groups, so each is at +682.4 ps or more. The
-second slice was not synthesized alone before the change, and the whole design
-has not been timed again.
+second slice was not synthesized alone before the change.
+
+The port checks now use the registered QUOTA, so the ``i_quota`` paths are
+gone. Under the budgets of this release the tracker at slice 0 alone (``make
+synth SYN_DESIGN=zci_trk``) has 271,035 cells, 20,950 flops and 32,514.6 um2, a
+worst register-to-register setup slack of +352.9 ps and no port-to-port path.
+Its worst setup slack is -479.9 ps, from ``i_alloc_req`` into the CAM's
+allocation pick, with 6,548 of the 20,000 worst endpoints negative, all from
+``i_alloc_req``. That net feeds every entry and the CAM and has no buffer tree
+in the synthesis netlist, so the BUFx2 that drives the input takes most of the
+path.
 
 Trackers
 --------
