@@ -174,70 +174,64 @@ job at a time for each design, and the units run side by side. On eight shared
 cores the run takes 50 to 75 minutes, about 30 of them in the timing of the
 joined netlist.
 
-The figures below were measured by `make synth-hier` on the RTL and SDC of
-commit c31f9c6, before the RTL repairs of this release and before the wire
-share, port drive and port load were added to the SDC. Neither change was
-synthesized again. The run took 44 minutes on eight cores shared with test and
-lint runs. The first column is the run of the previous release, before the
-tracker took its free picks from registers.
+The figures below were measured by `make synth-hier` under the SDC of this
+release. The run read the RTL while the changes of this release were being
+merged, so the tracker slices, the four ACE ports, ACE-Lite ports 4 and 5 and
+the line buffers were synthesized from their RTL before those changes, and
+every other unit from its final RTL. The whole design was not synthesized
+again on the final RTL, and `make synth` was not run again. The run took 150
+minutes on eight cores shared with nine layout runs. The first column is the
+run of commit c31f9c6 under the SDC of that commit, without the wire share,
+port drive and port load.
 
-| Figure | Previous release | c31f9c6 |
+| Figure | c31f9c6 | This release |
 |---|---|---|
-| Standard cells | 1,367,218 | 1,388,656 |
-| Flops | 147,815 | 150,277 |
+| Standard cells | 1,388,656 | 1,399,500 |
+| Flops | 150,277 | 149,437 |
 | Macros | 32 fakeram7_2048x39, 40 fakeregfile_128x64, 16 fakeregfile_64x64 | the same |
-| Area (um2) | 294,449.1 | 296,937.6 |
-| Worst setup slack | -81.9 ps | +167.8 ps |
-| Total negative setup slack | -77.1 ns | 0 |
-| Endpoints with negative slack, of the 20,000 worst | 1,273 | 0 |
+| Area (um2) | 296,937.6 | 298,014.6 |
+| Worst setup slack | +167.8 ps | +165.6 ps |
+| Total negative setup slack | 0 | 0 |
+| Endpoints with negative slack, of the 20,000 worst | 0 | 0 |
 
 | Unit (instance) | Cells | Flops | Macros | Area (um2) |
 |---|---|---|---|---|
-| `g_ace[0..3].u_port` (each) | 80,806 to 81,035 | 10,949 and 10,950 | 2 fakeregfile_64x64 | 10,981.4 to 11,005.4 |
-| `g_lite[0..3].u_port` (each) | 71,147 to 71,276 | 10,296 and 10,297 | 2 fakeregfile_64x64 | 9,790.1 to 9,815.1 |
-| `g_slice[0..1].u_trk` (each) | 268,547 and 266,515 | 20,689 | none | 32,224.0 and 32,087.9 |
-| `g_slice[0..1].u_sf` (each) | 12,183 and 12,358 | 1,175 | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 60,329.1 and 60,342.7 |
+| `g_ace[0..3].u_port` (each) | 79,116 to 80,331 | 10,729 to 10,732 | 2 fakeregfile_64x64 | 10,823.2 to 10,924.3 |
+| `g_lite[0..3].u_port` (each) | 68,461 to 69,912 | 10,073 and 10,104 | 2 fakeregfile_64x64 | 9,565.3 to 9,624.3 |
+| `g_slice[0..1].u_trk` (each) | 271,385 and 271,550 | 20,949 | none | 32,531.5 and 32,564.7 |
+| `g_slice[0..1].u_sf` (each) | 12,320 and 12,325 | 1,175 | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 60,338.4 and 60,341.9 |
 | `g_slice[0..1].u_lbuf` (each) | 55,282 | 4,379 | 4 fakeregfile_128x64 | 7,401.2 |
 | `g_slice[0..1].u_mem` (each) | 9,590 | 1,956 | none | 1,385.6 |
-| `u_arb` | 21,596 | 2,280 | none | 2,637.7 |
-| `u_snp` | 23,597 | 3,317 | none | 3,156.6 |
+| `u_arb` | 30,922 | 2,280 | none | 3,588.2 |
+| `u_snp` | 29,602 | 3,669 | none | 3,776.1 |
 | `u_regs` | 31,647 | 2,213 | none | 3,830.2 |
 | `u_resp` | 8,066 | 148 | none | 738.7 |
-| `u_bar_dvm` | 5,891 | 935 | none | 844.4 |
+| `u_bar_dvm` | 6,012 | 935 | none | 856.0 |
 
 The ten worst path groups are listed below, each a start and an end register
 or port with bit and entry indices dropped. A start in `(top)` is an input
-port of `zci_top`, timed with 40% of the period outside. Under the SDC of this
-release such an input arrives 75 ps later and is driven by a BUFx2, which this
-run did not time.
+port of `zci_top`, timed with 40% of the period and half the wire share
+outside and driven by a BUFx2.
 
 | Slack (ps) | Endpoints | From | To |
 |---|---|---|---|
-| +167.8 | 24 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.o_fits_used` |
-| +177.6 | 4 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.o_wready` |
-| +187.6 | 24 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.o_fits_normal` |
-| +206.9 | 4 | `i_lite_wvalid` (top) | `g_lite.u_port/u_core.u_wr.u_aw.o_awready` |
-| +236.8 | 2 | `i_ace_crvalid` (top) | `g_ace.u_port/u_snoop.silent_r` |
-| +246.3 | 944 | `i_apb_paddr` (top) | `u_regs/u_log.log_r` |
-| +253.2 | 2 | `i_ace_cdvalid` (top) | `g_ace.u_port/u_snoop.silent_r` |
-| +258.0 | 26 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.used_r` |
-| +274.4 | 24 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.normal_r` |
-| +278.2 | 4 | `i_lite_wvalid` (top) | `g_lite.u_port/u_core.u_wr.u_wdata.o_wready` |
+| +165.6 | 944 | `i_apb_paddr` (top) | `u_regs/u_log.log_r` |
+| +196.6 | 4 | `i_lite_wvalid` (top) | `g_lite.u_port/u_core.u_wr.u_aw.o_awready` |
+| +215.7 | 21 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.o_fits_used` |
+| +216.3 | 4 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.o_wready` |
+| +218.6 | 21 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.o_fits_normal` |
+| +241.5 | 26 | `i_ace_wvalid` (top) | `g_ace.u_port/u_core.u_wr.u_wdata.normal_r` |
+| +242.0 | 4 | `g_ace.u_port/u_core.u_wr.u_resp.u_bq.data_r` | `o_ace_bvalid` (top) |
+| +256.8 | 4 | `g_lite.u_port/u_core.u_wr.u_resp.u_bq.data_r` | `o_lite_bvalid` (top) |
+| +268.8 | 4 | `i_ace_crvalid` (top) | `g_ace.u_port/u_snoop.silent_r` |
+| +276.1 | 1 | `i_apb_paddr` (top) | `u_regs/o_irq` |
 
-The worst path runs from WVALID of an ACE port through the write data room
-checks, with no net of more than 10 loads. The tracker groups that failed in
-the previous release (an entry's `valid_r` through the allocation CAM into
-every entry's `avoid_r` and `lkp_pending_r`, and the snoop command into
-`lock_r`) and the ACE-Lite `ARLEN` paths are gone from the worst 20,000
-endpoints. The tracker now keeps its lowest and highest free trackers in
-registers, picked a cycle ahead from the free trackers after the cycle's
-allocation, eviction and retirement, and gives every group of eight entries
-its own allocation and eviction enables, CAM flags and decision selects. The
-three cross-unit paths that the report names are AWREADY from the AW input
-registers at +735.2 ps, the tracker checks through the pick into the ports at
-+333.9 ps, and the port beat request to the line buffer macro address at
-+1,250.2 ps. The joined netlist has no wire between units, so this timing does
-not count the wire share.
+The worst path runs from PADDR into the syndrome log. The three cross-unit
+paths that the report names are AWREADY from the AW input registers at
++643.2 ps, the tracker checks through the pick into the ports at +542.8 ps, and
+the port beat request to the line buffer macro address at +1,255.7 ps. The
+joined netlist has no wire between units, so this timing does not count the
+wire share.
 
 `make synth SYN_DESIGN=<unit>` synthesizes and times one unit alone at its
 default parameters with the unit SDC, and `VERILOG_TOP_PARAMS` (for example
@@ -252,46 +246,28 @@ whose elaborated logic is the same are mapped once, and a copy whose
 parameters change its logic keeps its own module, so the two filter slices,
 which differ in SLICE, are mapped apart.
 
-`zci_ace_port` synthesized alone (`synth SYN_DESIGN=zci_ace_port`) meets
-timing with a worst setup slack of +49.8 ps and no negative endpoint, in
-81,417 cells, 10,893 flops and 11,049.8 um2. The same run on the RTL before the
-snoop channel's CD valid and the split-write done pick were registered gave
--315.5 ps from `i_quar` to `o_cd_valid` and -18.1 ps into `o_bdone`. The
-acknowledge timeout that waits for fault queue room was added after this run
-and was not timed.
+The RTL changes of this release for timing keep every port's behaviour cycle
+for cycle, except the tracker's QUOTA, which now takes effect one cycle later
+(microarchitecture document, section "Arbiter to tracker"). The table gives each changed
+unit synthesized alone (`make synth SYN_DESIGN=<unit>`) before and after its
+change, under the budgets that the changes were made against, before
+`make budgets` was run again.
 
-`zci_lite_port` synthesized alone (`synth SYN_DESIGN=zci_lite_port`) meets
-timing with a worst setup slack of +16.7 ps and no negative endpoint, in 70,317
-cells, 10,232 flops and 9,718.2 um2. The worst path runs from the line buffer
-notices (`i_note`) into the read slot table. The AR and AW inputs end in the
-input registers with +1,062.8 ps and +1,068.2 ps, the W inputs have +347.3 ps
-into the write side's ready, and RREADY and BREADY +804.6 ps. The same run on
-the RTL without the input registers gave +44.2 ps, with +47.6 ps from `i_arlen`
-into the R engine and +56.7 ps from `i_awlen` into AWREADY, in 69,743 cells and
-9,920 flops. `make synth-hier` was not run again with the input registers.
+| Unit | Change | Before | After |
+|---|---|---|---|
+| `zci_arb` | the pick orders the sources from registered state and the request fields, and applies the tracker checks last | -143.7 ps, `i_port_next_ok` to `o_ar_ready`, 21,596 cells | +11.6 ps, 30,922 cells |
+| `zci_ace_port`, PORT 3 | the request queues select the pop last (`zci_fifo`) | -7.5 ps, AWREADY of the arbiter into the AW queue, 79,878 cells | +11.9 ps, 77,730 cells |
+| `zci_lite_port`, PORT 4 | the same | -113.2 ps, ARREADY of the arbiter into the 32-entry AR queue, 69,912 cells | +12.1 ps, 69,263 cells |
+| `zci_sf`, SLICE 0 and 1 | the walker plans its read from registers, and the lookup selects the macro address last | -56.8 and -36.8 ps, `i_lkp_valid` into the way RAM address | +117.7 and +216.7 ps |
+| `zci_lbuf` | each beat decodes its own strobe and error flag update, and each bank reads the keep strobes of its own beats | -49.4 ps, 55,282 cells | +75.5 ps, 34,776 cells |
+| `zci_trk` | the port checks use the registered QUOTA | -69.7 and -75.8 ps from `i_quota` to `o_port_next_ok` at slices 0 and 1 | no path from `i_quota` to an output |
 
-`zci_arb` synthesized alone (`synth SYN_DESIGN=zci_arb`) meets timing with a
-worst setup slack of +11.6 ps and no negative endpoint, in 30,922 cells, 2,280
-flops and 3,588.2 um2. The worst path runs from the head of a mover's beat
-queue to `o_lbw`. The AR and AW ready have a slack of +83.8 ps from
-`i_port_next_ok`, +84.0 ps from `i_port_ok`, +243.5 ps from the allocation
-flags and +387.3 ps from the port requests. The same run on the RTL before the
-pick took the tracker's checks last gave -143.7 ps from `i_port_next_ok` to
-`o_ar_ready`, with 16 endpoints negative, in 21,596 cells and 2,637.7 um2.
+The arbiter was proved equal to the one before, cycle for cycle at every
+output, by a SymbiYosys miter at full size (k-induction), and the FIFO and
+the line buffer by Yosys equivalence checks. These proofs are not part of the
+project.
 
-`zci_lbuf` synthesized alone (`synth SYN_DESIGN=zci_lbuf`) meets timing with a
-worst setup slack of +75.5 ps and no negative endpoint, in 34,776 cells, 4,379
-flops and 5,503.7 um2, with +1,129.2 ps between its own registers. The worst
-path runs from the memory read valid (`i_mem_rd_valid`) to the response read
-ready (`o_rsp_rd_ready`). Each beat decodes its own clear and writes for its
-strobes and error flag, and each bank reads the stored strobes of its own beats
-only. The same run before these changes gave -49.4 ps from the snoop write
-(`i_snp_wr`) to the write notice (`o_wr`) in 55,282 cells and 7,401.2 um2, most
-of it in a chain of ten BUFx2 that the synthesis netlist put on the write grant.
-`make pnr` lays the unit out whole, and its layout file sets a utilization of
-25% and a placement density of 0.40 to spread the strobe and error flag logic.
-
-Each unit is laid out on its own (`make pnr SYN_DESIGN=<unit>`). A path
+Each unit is laid out on its own. A path
 between two units is split into three parts that add up to the 2,222 ps period.
 The net between the units is given a wire share of 150 ps, about 160 um of
 signal wire with a BUFx4 repeater every 100 um at the slow corner, which is the
@@ -334,120 +310,89 @@ takes the tightest value of them, and all other ports keep 40/60.
 of its own. The target ends by
 timing every unit alone with the new SDC.
 
-The budgets of this release come from the `make synth-hier` run above
-(`make budgets`), and the target then timed every unit netlist of that run
-alone with them. The last column gives the same netlists under the SDC and
-budget rules of c31f9c6, with no wire share, drive or load.
+The budgets of this release come from the `make synth-hier` run above, with
+the tracker, the arbiter, the filter, the line buffer and both port kinds
+taken from netlists of their final RTL (`BUDGET_OVERRIDES`: tracker slice 0,
+ACE port 3, ACE-Lite port 4, and the arbiter, filter slice 0 and line buffer
+netlists of their layout runs), and `make budgets` then timed every unit alone
+with them. No budgeted net lies on a chain whose slack does not cover its wire
+shares (0 of 104), so no unit gets a negative budget. The tightest chains are
+the arbiter's AW ready and the tracker's memory-update allocation flag, each
+with +288.0 ps at the driving pin.
 
-| Unit | Worst setup slack alone | Worst port-to-port slack alone | Worst setup slack alone, rules of c31f9c6 |
-|---|---|---|---|
-| `zci_ace_port` | -61.3, -55.7, -31.8 and +1.1 ps at ports 3, 1, 0 and 2 | no port-to-port path | +31.0 to +37.8 ps |
-| `zci_lite_port` | -114.4, -108.7, -101.4 and -31.8 ps at ports 4, 7, 6 and 5 | no port-to-port path | -5.8 ps at port 6, +28.2 to +37.7 ps at the others |
-| `zci_trk` | -398.2 and -495.3 ps at slices 0 and 1 | -69.7 and -75.8 ps | +40.7 ps at both slices |
-| `zci_sf` | -56.8 and -36.8 ps at slices 0 and 1 | no port-to-port path | +35.2 and +59.8 ps |
-| `zci_lbuf` | -49.4 ps | -49.4 ps | +91.8 ps |
-| `zci_mem_if` | +30.0 ps | +30.0 ps | +39.1 ps |
-| `zci_arb` | -143.7 ps | -143.7 ps | +101.3 ps |
-| `zci_snp` | -28.6 ps | +427.1 ps | +85.9 ps |
-| `zci_resp` | +162.3 ps | +162.3 ps | +270.1 ps |
-| `zci_regs` | -16.1 ps | no port-to-port path | +12.4 ps |
-| `zci_bar_dvm` | +518.8 ps | +757.9 ps | +599.3 ps |
-
-Fourteen of the 105 budgeted nets lie on chains whose slack does not cover
-their wire shares, and every unit on such a chain gets a negative budget.
-These chains are listed below with their slack at the driving pin.
-
-| Chain | Nets between units | Slack |
+| Unit | Worst setup slack alone | Worst port-to-port slack alone |
 |---|---|---|
-| QUOTA of `zci_regs` through the tracker's port checks (`o_port_ok`, `o_port_next_ok`) and the arbiter's AR and AW ready into the ports | 3 | -346.1 ps |
-| the tracker's port checks through the arbiter's ready into the ports | 2 | -340.0 to -309.3 ps |
-| the snoop unit's line buffer write (`o_lbw`) through the line buffer's write notice (`o_wr`) into the tracker | 2 | -107.3 and -100.5 ps |
-| the tracker's allocation flags (`o_can_alloc_mu`, `o_can_alloc_normal`) through the arbiter | 2 | -63.1 to -30.6 ps |
+| `zci_ace_port` (PORT 3) | +30.5 ps | no port-to-port path |
+| `zci_lite_port` (PORT 4) | +30.6 ps | no port-to-port path |
+| `zci_trk` (slice 0) | -479.9 ps, from `i_alloc_req` | no port-to-port path |
+| `zci_sf` (slice 0) | +117.7 ps | no port-to-port path |
+| `zci_lbuf` | +98.7 ps | +98.7 ps |
+| `zci_mem_if` | +62.8 ps | +62.8 ps |
+| `zci_arb` | +99.3 ps | +129.0 ps |
+| `zci_snp` | +59.3 ps | +416.1 ps |
+| `zci_resp` | +150.6 ps | +150.6 ps |
+| `zci_regs` | +53.8 ps | no port-to-port path |
+| `zci_bar_dvm` | +473.9 ps | +770.5 ps |
 
-Without the wire shares the QUOTA chain would have +103.9 ps, the line buffer
-write chain +192.7 ps and the allocation flag chains +236.9 ps or more. The
-QUAR output of `zci_regs` must be valid 180.8 ps after the clock and the twelve
-units that take it see it at 330.8 ps. The worst path of each ACE and ACE-Lite
-port runs from the AR or AW ready of the arbiter (`i_ar_req_ready`,
-`i_aw_req_ready`), whose budget is cut by the QUOTA chain. The tracker's worst
-path runs from `i_alloc_req`, whose net has no buffer tree in the synthesis
-netlist, so the BUFx2 drive alone takes 514.4 ps of it. The filter's runs from
-`i_lkp_valid` into the macro address, 75 ps later than before.
+The tracker's worst path runs from `i_alloc_req`, whose net feeds every entry
+and the CAM and has no buffer tree in the synthesis netlist, so the BUFx2 drive
+takes most of it. Its register-to-register paths have +352.9 ps. The QUAR
+output of `zci_regs` must be valid 184.1 ps after the clock and the units that
+take it see it at 334.1 ps.
 
-The flow settings shared by every unit are in `syn/layout/common.mk`, and a
-unit with a floorplan of its own has a file there: `zci_sf` a fixed die with
-its 32 macros in rows (`zci_sf_macros.tcl`), and `zci_resp` and `zci_arb` a low
-utilization, because their dies are sized for their pins. Hold is repaired
-20 ps past zero at the fast corner, and the resizer may add buffers up to 60%
-of the instances, because every output must hold for 2% of the period. No
-layout uses an ECO or a metal change, and the tree holds no such script.
+`make pnr` lays the design out unit by unit, each unit of `PNR_UNITS` on its
+own from the same config and SDC, with the port budgets above. A unit of more
+than 40,000 cells is laid out at a reduced size, which its file in
+`syn/layout` sets for layouts only (`ZCI_LAYOUT`, passed by `make pnr`), so
+`make synth` and `make synth-hier` still map it whole. A reduced unit keeps
+every part and its port widths and budgets, and only its slot tables or its
+tracker count are smaller.
 
-`make pnr SYN_DESIGN=<unit>` ends with `make pnr-report`, which prints the
-worst setup and hold slack at the slow corner (WC) and at the fast corner (BC),
-all four on the parasitics extracted from the routed layout. The report fails
-if any of the four is negative, if one is missing or no path was timed, or if
-the detailed router or the antenna check left a violation.
-`make pnr-retime SYN_DESIGN=<unit>` times a finished layout again with its
-extracted parasitics under the current SDC and judges it the same way.
+| Unit | Laid out as | Cells after synthesis, laid out and whole | Floorplan |
+|---|---|---|---|
+| `zci_bar_dvm` | whole | 6,012 | default |
+| `zci_resp` | whole | 8,066 | utilization 15%, sized for its 2,297 pins |
+| `zci_mem_if` | whole | 9,590 | default |
+| `zci_sf` | whole, slice 0 | 12,320 and 32 macros | fixed die, macros in rows (`zci_sf_macros.tcl`) |
+| `zci_snp` | whole | 29,602 | default |
+| `zci_arb` | whole | 30,922 | utilization 25%, sized for its 3,040 pins |
+| `zci_regs` | whole | 31,647 | utilization 25%, placement density 0.40 |
+| `zci_lbuf` | whole | 34,776 | utilization 25%, placement density 0.40 |
+| `zci_lite_port` | port 4 with 6 read slots and 4 write slots, of 32 and 16 | 30,859 of 69,263 | default |
+| `zci_ace_port` | port 3 with 4 read slots, 1 DVM Complete slot and 4 write slots, of 16, 3 and 16 | 38,362 of 77,730 | default |
+| `zci_trk` | slice 0 with 9 trackers, of 64 | 68,833 of 271,035 | default |
 
-The table gives every unit laid out so far. Cells are the standard cells of the
-routed layout without taps and fillers, and DRC is the count of the detailed
-router. `zci_bar_dvm`, `zci_resp` and `zci_mem_if` were laid out again on the
-RTL of this release under its SDC and layout check (`make pnr
-SYN_DESIGN=<unit>`, 12.0, 18.8 and 26.8 minutes of flow time on two or three
-threads of a shared machine), and each meets setup and hold at both corners
-with no DRC or antenna violation. The worst setup path of `zci_resp` is its
-beat-read pass-through, and its register paths have +468.6 ps.
-`zci_snp` was laid out on the RTL of commit 7f30717 under the same SDC and
-check (`make pnr SYN_DESIGN=zci_snp`, 139.8 minutes of flow time on three
-threads of a shared machine), and its RTL has not changed since. It meets hold
-at both corners and setup at BC, with no DRC or antenna violation, and misses
-setup at WC by 0.6 ps on one endpoint: CDVALID of ACE port 3 (`i_cd_valid`,
-whose input budget is the 40/60 rule) through the beat count and the end of the
-snoop into the response register (`o_rsp`). The engine works out the end of
-every snoop for both values of the line buffer's write grant and takes the
-grant last, and it registers its line buffer write, so neither the grant nor the
-line buffer write chain is on its worst path any more. No ECO was made.
-`zci_arb` was started under the same SDC and stopped in detailed routing to
-land an earlier release.
-The rows marked with an earlier SDC are layouts made without the wire share,
-the input drive and the output load, and judged on setup at WC and hold at BC
-only, so their setup at BC and hold at WC were not recorded. Their figures are
-those of `make pnr-retime` under the SDC of commit c31f9c6, and the figure of
-the run itself is given in parentheses where it differs, because the runs
-counted the clock uncertainty at both ends of a path between units and the
-`zci_sf` run also had the 40/60 rule alone. Their builds are not kept, so none
-can be timed again without a new layout run. Their timing under the SDC of
-this release is known only from synthesis (see the table of unit timing above).
+Both port kinds keep their sixteen write buffer lines and their register-file
+macros. The tracker has a fixed part of about 35,600 cells (the CAM's 64 write
+records, the 32 exclusive monitors and the fault and event counters) and about
+3,690 cells a tracker, so 9 trackers, the smallest count that keeps both
+reserves at four and both levels of the free pick, still come to 68,833 cells.
+A reduced size shortens the paths that fan out over its arrays. The ACE-Lite
+port's arbiter ready into its AR queue has +53.1 ps with 32 entries and
++132.4 ps with 6 in synthesis alone, and the tracker's allocation input, the
+start of the full-size tracker's worst path alone, feeds 9 entries instead of
+64.
 
-| Unit | Cells | Macros | Die area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Timed under | Target |
-|---|---|---|---|---|---|---|---|---|---|---|
-| `zci_sf` | 20,246 | 16 fakeram7_2048x39, 16 fakeregfile_128x64 | 131,465 | +159.1 ps (+4.4 ps) | not recorded | not recorded | +8.8 ps (-8.2 ps) | 0 | SDC of c31f9c6, setup WC and hold BC only, not signed off | `pnr`, `pnr-retime` |
-| `zci_mem_if` | 13,652 | none | 3,703 | +5.6 ps | +85.2 ps | +60.8 ps | +18.5 ps | 0 | SDC of this release, signed off | `pnr` |
-| `zci_resp` | 9,311 | none | 5,209 | +71.0 ps | +231.8 ps | +48.1 ps | +18.9 ps | 0 | SDC of this release, signed off | `pnr` |
-| `zci_arb` | 27,682 | none | 10,965 | +16.9 ps | not recorded | not recorded | +16.0 ps (+5.1 ps) | 0 | SDC of c31f9c6, setup WC and hold BC only, not signed off | `pnr`, `pnr-retime` |
-| `zci_bar_dvm` | 7,315 | none | 2,329 | +218.1 ps | +731.0 ps | +47.4 ps | +15.6 ps | 0 | SDC of this release, signed off | `pnr` |
-| `zci_snp` | 35,313 | none | 9,833 | -0.6 ps | +361.5 ps | +59.4 ps | +16.7 ps | 0 | SDC of this release, misses setup at WC | `pnr` |
-| `zci_regs` | 36,607 instances with taps, after global route | none | 9,971 | -35.8 ps after global route | not recorded | not recorded | +17.1 ps after global route | not finished: 11,941 violations at 60% of the first detailed routing pass, stopped there | SDC of the release before c31f9c6, global route only, misses setup | `pnr`, stopped |
-| `zci_lbuf` | 51,166 instances with taps, after global route | 4 fakeregfile_128x64 | 17,252 | -12.7 ps after global route | not recorded | not recorded | +18.9 ps after global route | not finished: 25,312 violations after the first detailed routing pass, stopped in the second | SDC of the release before c31f9c6, global route only, misses setup | `pnr`, stopped |
+Setup is repaired 40 ps and hold 20 ps past zero, so that the detours of the
+detailed routes do not bring either back below zero, and the resizer may add
+buffers up to 60% of the instances, because every output must hold for 2% of
+the period. No layout uses an ECO or a metal change, and the tree holds no such
+script.
 
-Every unit above has no antenna violation. The `zci_sf` layout is the third
-attempt. Its detailed routing started from the global route of the second,
-whose synthesis netlist was the same apart from source names, and took four passes (3,640, 527, 327, 11 and then no violation) in
-1 hour 32 minutes on five threads with 17.6 GB at its peak. Under the SDC of
-its run its worst hold path was the output `o_lkp_rsp[57]`, whose register
-changes 86 ps after the reference clock against 94.4 ps asked, the 2% output
-hold and the uncertainty that the receiving unit also counts.
+Each unit ends with `make pnr-report`, which prints the worst setup and hold
+slack at the slow corner (WC) and at the fast corner (BC), all four on the
+parasitics extracted from the routed layout. The report fails if any of the
+four is negative, if one is missing or no path was timed, or if the detailed
+router or the antenna check left a violation, and the flow itself stops on a
+net that the detailed router leaves unrouted. Plain `make pnr` then prints the
+verdict of every unit and fails if any unit failed. Set `PNR_JOBS` and
+`PNR_CORES` for the memory at hand: a unit of about 30,000 cells took 7.3 GB
+in detailed routing on three threads (`zci_snp`), so 24 GB holds two or three
+such layouts at once. `make pnr-retime SYN_DESIGN=<unit>` times a finished
+layout again with its extracted parasitics under the current SDC and judges it
+the same way.
 
-`zci_ace_port` (about 80,700 cells after synthesis), `zci_lite_port` (about
-69,000) and `zci_trk` (about 270,000) were not laid out, because they are larger
-than what routes in the 24 GB of these machines (about 45,000 cells). Their
-timing is that of synthesis alone with the generated budgets (see the table of
-unit timing above), and the whole design is timed from the joined netlist
-(`synth-hier`).
-
-The layouts of `zci_regs` and `zci_lbuf` were made before c31f9c6, stopped in
-detailed routing, with figures from global route. Neither was laid out again.
+LAYOUT_RESULTS
 
 ### Gate-level checks
 
