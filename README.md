@@ -475,9 +475,9 @@ A test named here is run by `make test` and reported as an expected failure.
 
 | Item | Reason |
 |---|---|
-| Unit timing alone | with the budgets of this release, 15 of the 19 unit netlists of the `make synth-hier` run of c31f9c6 have a negative path alone, the worst -495.3 ps in tracker slice 1, although the joined netlist has none. Fourteen budgeted nets lie on chains that the 150 ps wire share of each net leaves short: QUOTA of `zci_regs` through the tracker's port checks and the arbiter's AR and AW ready into the ports by up to 346.1 ps, the snoop unit's line buffer write through the line buffer's write notice into the tracker by up to 107.3 ps (the snoop unit now registers that write, which the budgets, made before, do not know), and the tracker's allocation flags through the arbiter by up to 63.1 ps. The arbiter's AR and AW ready depend on the tracker's port checks and allocation flags through about 900 ps of its own logic. The tracker's worst path starts at `i_alloc_req`, whose net the synthesis netlist does not buffer, so the BUFx2 drive takes 514.4 ps of it. No RTL was changed for these misses and no unit was synthesized again under the new SDC (`budgets`) |
-| Port budget model | `make budgets` takes the worst bit of each bus and joins two buses when any of their bits are wired together, so a bus can carry a chain that none of its bits has, and such a budget is tighter than needed. The delay of the five gates of `zci_top` itself is not counted, and none of them is on a budgeted net in this release. Every net between units gets the same 150 ps whatever its length and fanout, and the split of a chain's slack counts the wire shares before a net as delay of the units upstream. A chain with little slack leaves little to each of its units, so the QUOTA output of `zci_regs` must be valid 103.2 ps after the clock, which its netlist misses by 16.1 ps alone (`budgets`) |
-| Layout | under the SDC and layout check of this release, which give every net between units 150 ps, drive every input and load every output, and judge setup and hold at both corners, only `zci_bar_dvm`, `zci_resp` and `zci_mem_if` are signed off. `zci_snp` misses setup at WC by 0.6 ps on one endpoint after detailed routing, from CDVALID of ACE port 3 into the response register, and meets the other three checks (see Synthesis and layout). No ECO was made. `zci_sf`, `zci_arb`, `zci_regs` and `zci_lbuf` were not laid out again under the new SDC (the `zci_arb` run was stopped in detailed routing). Their synthesis netlists alone miss it already: `zci_sf` by 56.8 ps (slice 0), `zci_arb` by 143.7 ps (its RTL now meets it alone, see Synthesis and layout), `zci_regs` by 16.1 ps and `zci_lbuf` by 49.4 ps. Their rows in the layout table are layouts under earlier SDCs, judged on setup at WC and hold at BC only, whose builds are not kept. The ACE ports, ACE-Lite ports and tracker slices, whose RTL changed in this release, are too large to lay out on these machines, and no reduced-size or sub-unit layout of them was made. The assembled layout of the units is not timed, so the wire share is an allowance that no run checks, and a net from one unit to many (the QUAR output of `zci_regs` goes to twelve units) spans more than two neighbouring units (`pnr`, `budgets`) |
+| Unit timing alone | with the budgets of this release, the tracker slice alone misses by 479.9 ps, from `i_alloc_req`, whose net feeds every entry and the CAM and has no buffer tree in the synthesis netlist, so the BUFx2 that drives the input takes most of the path. Its register-to-register paths have +352.9 ps. The tracker is laid out at 9 trackers, where this net feeds 9 entries, so no layout shows that the buffered net of the full-size tracker meets its budget. Every other unit meets its budgets alone (`budgets`) |
+| Port budget model | `make budgets` takes the worst bit of each bus and joins two buses when any of their bits are wired together, so a bus can carry a chain that none of its bits has, and such a budget is tighter than needed. The delay of the five gates of `zci_top` itself is not counted, and none of them is on a budgeted net in this release. Every net between units gets the same 150 ps whatever its length and fanout, and the split of a chain's slack counts the wire shares before a net as delay of the units upstream. The budgets of this release time the tracker, the ports, the arbiter, the filter and the line buffer from one netlist of each (`BUDGET_OVERRIDES`), the tracker from slice 0, ACE ports from port 3 and ACE-Lite ports from port 4, and the synthesis run they come from read part of the RTL before this release's changes (see Synthesis and layout) (`budgets`) |
+| Layout | LAYOUT_ISSUE |
 | Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded. The `retire_unbounded` task (k-induction to depth 28 with the hazard invariants and invariants on owed answers, open waits and ages) fails its induction step from start states that no run from reset reaches, and it takes 25 to 70 minutes a run. Invariants on the first cycles after reset (a request up to 4 cycles old is in the lookup stage that its age gives, and nothing but the first lookups has started before the first filter answer) were tried in a copy of the harness. They removed the earlier failing starts, young trackers with fault events waiting and a lookup decided before its answer could come, and the step then failed from a start at cycle 2 in which a ReadShared sits behind a live ReadOnce of the same line at age 27. At 3 trackers with both reserves at 1 only one normal request can be live, but no invariant ties the harness's allocation flags (`can_normal_r`, `can_mu_r`) to the tracker counts. That invariant and those that bound the time left to a tracker by its age in each later step of its flow, replays and evictions included, are not written, and the first-cycle invariants are not in the harness because they slow the default `retire` task. An eviction tracker that fails by a snoop timeout, looks its line up again and hands over may take more than 26 cycles, which the bounded task does not reach because the earliest eviction is allocated in cycle 6 (found by reasoning, not run). The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
 | Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks (`v2_locks_r` in `zci_trk_decide`) was run again, outside the repository, on the RTL with the registered lookup decision. It passed the `hazard` task to 17 cycles and the `retire` task to 32 cycles, and `hazard_unbounded` proved it safe at 4 trackers without write-pending answers. The lock term is therefore not needed by any proof at these sizes, because a lock that only the victim check can see was taken in the decision cycle by a victim take of the same way, which has put a tracker on the victim line, and the line compare replays the lookup first. No proof task or harness assertion pins the lock term. The formal tasks do not read the concurrent assertions of the RTL, so the lock rule rests on `a_victim_way_unlocked` and `a_victim_not_locked` in simulation |
 | Same-cycle victim way | a lookup decision counts the way that the victim check weighs in the same cycle as locked, because a quarantine that starts after the victim's answer can show that way free to a later lookup of its set. `tb_trk_hold.same_cycle_victim_way` quarantines the only holder of the victim way in the cycle of the victim's answer and allocates a second miss of the set 0 to 7 cycles after the first. With a gap of one cycle the second miss is answered with that way free in the cycle of the victim take, replays and takes the next way (`test`). The tracker has no quarantine input, so the quarantine is applied by the testbench's filter model, which masks the port out of its entries and answers again the lookups in flight. No copy of the tracker without the rule was run against this test, so it is not shown that the test fails without it, and no top-level test starts a quarantine in that window. The `hazard` proof checks the rule to depth 14, and `a_one_lock_per_way` checks it in simulation |
