@@ -392,7 +392,40 @@ such layouts at once. `make pnr-retime SYN_DESIGN=<unit>` times a finished
 layout again with its extracted parasitics under the current SDC and judges it
 the same way.
 
-LAYOUT_RESULTS
+The table gives the layouts of this release, each from `make pnr
+SYN_DESIGN=<unit>` on two or three threads of a machine shared with other
+layouts, synthesis and test runs. Cells are the standard cells of the routed
+layout without taps and fillers, and DRC is the count of the detailed router.
+Only `zci_resp` and `zci_bar_dvm` finished. `zci_resp` was laid out under the
+final SDC and budgets. `zci_bar_dvm` was laid out under the budgets before
+they were written again, and `make pnr-retime` judged it under the final ones
+with the same figures. Every other layout was stopped before the end of
+detailed routing, most of them because the machine ran out of memory with
+several detailed routes at once (a detailed route of `zci_snp` peaked at
+10.7 GB, one of `zci_arb` at 13.0 GB). For those the table gives the worst setup
+slack at WC after global route with estimated parasitics, as the flow reported
+it under the budgets of its own run, which for every unit but `zci_regs` were
+the budgets before they were written again. No layout of the earlier releases
+is valid under this SDC, and their rows are removed.
+
+| Unit | Cells | Die area (um2) | Setup WC | Setup BC | Hold WC | Hold BC | DRC | Antenna | State | Target |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `zci_resp` | 9,312 | 5,209 | +83.6 ps | +231.4 ps | +35.5 ps | +16.3 ps | 0 | 0 | signed off, 118.5 min on one thread | `pnr` |
+| `zci_bar_dvm` | 7,315 | 2,329 | +218.1 ps | +731.0 ps | +47.4 ps | +15.6 ps | 0 | 0 | signed off, 138.8 min on one thread | `pnr`, `pnr-retime` |
+| `zci_snp` | not finished | | +3.7 ps after global route | | | | | | killed for memory in the 7th stubborn-tiles pass of detailed routing | `pnr` |
+| `zci_sf` | not finished | | +31.7 ps after global route | | | | | | detailed routing stopped for memory | `pnr` |
+| `zci_lbuf` | not finished | | +40.5 ps after global route | | | | | | in detailed routing (8,407 violations at 80% of a pass) when stopped | `pnr` |
+| `zci_mem_if` | not finished | | +37.2 ps after global route | | | | | | in detailed routing when stopped | `pnr` |
+| `zci_arb` | not finished | | -34.0 ps after global route, on `o_lbw`, whose output budget is 91.4 ps looser now | | | | | | a second run under the final budgets was killed for memory in detailed routing | `pnr` |
+| `zci_regs` | not finished | | -27.7 ps after global route, into the syndrome log, under the final budgets | | | | | | detailed routing stopped for memory | `pnr` |
+| `zci_ace_port` (reduced) | not finished | | -45.2 ps after global route, into the AR request queue from `i_ar_req_ready`, whose input budget is 79.5 ps looser now | | | | | | detailed routing stopped for memory | `pnr` |
+| `zci_lite_port` (reduced) | not finished | | -30.8 ps after global route, on `o_aw_req`, whose output budget is 20.6 ps looser now | | | | | | detailed routing stopped for memory | `pnr` |
+| `zci_trk` (reduced) | not finished | | +27.8 ps after clock tree synthesis | | | | | | stopped in global routing for memory and time | `pnr` |
+
+The `zci_trk` run used the RTL before the registered QUOTA was reset to its
+default value, and the `zci_snp`, `zci_sf`, `zci_lbuf`, `zci_ace_port` and
+`zci_lite_port` runs were made before the last change of the budgets. None of
+the unfinished layouts was run again after the last change.
 
 ### Gate-level checks
 
@@ -477,7 +510,7 @@ A test named here is run by `make test` and reported as an expected failure.
 |---|---|
 | Unit timing alone | with the budgets of this release, the tracker slice alone misses by 479.9 ps, from `i_alloc_req`, whose net feeds every entry and the CAM and has no buffer tree in the synthesis netlist, so the BUFx2 that drives the input takes most of the path. Its register-to-register paths have +352.9 ps. The tracker is laid out at 9 trackers, where this net feeds 9 entries, so no layout shows that the buffered net of the full-size tracker meets its budget. Every other unit meets its budgets alone (`budgets`) |
 | Port budget model | `make budgets` takes the worst bit of each bus and joins two buses when any of their bits are wired together, so a bus can carry a chain that none of its bits has, and such a budget is tighter than needed. The delay of the five gates of `zci_top` itself is not counted, and none of them is on a budgeted net in this release. Every net between units gets the same 150 ps whatever its length and fanout, and the split of a chain's slack counts the wire shares before a net as delay of the units upstream. The budgets of this release time the tracker, the ports, the arbiter, the filter and the line buffer from one netlist of each (`BUDGET_OVERRIDES`), the tracker from slice 0, ACE ports from port 3 and ACE-Lite ports from port 4, and the synthesis run they come from read part of the RTL before this release's changes (see Synthesis and layout) (`budgets`) |
-| Layout | LAYOUT_ISSUE |
+| Layout | under the SDC and budgets of this release only `zci_resp` and `zci_bar_dvm` are signed off (`pnr`, `pnr-retime`), so `make pnr` fails. The layouts of `zci_snp`, `zci_sf`, `zci_lbuf`, `zci_mem_if`, `zci_arb`, `zci_regs`, the reduced ACE and ACE-Lite ports and the reduced tracker did not finish, most of them stopped or killed for memory in detailed routing with several routes at once on 24 GB. Their best figures are setup at WC after global route (see Synthesis and layout): `zci_ace_port` -45.2 ps, `zci_arb` -34.0 ps, `zci_lite_port` -30.8 ps and `zci_regs` -27.7 ps miss there, and the others have +3.7 to +40.5 ps. No setup at BC, hold or DRC figure exists for them. The tracker, the ACE ports and the ACE-Lite ports are laid out only at reduced sizes, which shorten the paths that fan out over their arrays. The assembled layout of the units is not timed, so the wire share is an allowance that no run checks, and a net from one unit to many (the QUAR output of `zci_regs` goes to twelve units) spans more than two neighbouring units |
 | Tracker proofs partly unbounded | The hazard properties are proved unbounded only at 4 trackers and 2 lines, and without write-pending snoop answers and cancelled writes, so the write-pending bypass is checked only to depth 14 at 8 trackers. A hand-over tracker keeps its failed line in its CAM entry after its release until it retires, and the victim compare does not look at that line. The unbounded task checks the victim rule against the failed line only while the tracker holds it, and the stricter rule is checked only to depth 14. The retirement bound is checked to depth 32 at 3 trackers and is not proved unbounded. The `retire_unbounded` task (k-induction to depth 28 with the hazard invariants and invariants on owed answers, open waits and ages) fails its induction step from start states that no run from reset reaches, and it takes 25 to 70 minutes a run. Invariants on the first cycles after reset (a request up to 4 cycles old is in the lookup stage that its age gives, and nothing but the first lookups has started before the first filter answer) were tried in a copy of the harness. They removed the earlier failing starts, young trackers with fault events waiting and a lookup decided before its answer could come, and the step then failed from a start at cycle 2 in which a ReadShared sits behind a live ReadOnce of the same line at age 27. At 3 trackers with both reserves at 1 only one normal request can be live, but no invariant ties the harness's allocation flags (`can_normal_r`, `can_mu_r`) to the tracker counts. That invariant and those that bound the time left to a tracker by its age in each later step of its flow, replays and evictions included, are not written, and the first-cycle invariants are not in the harness because they slow the default `retire` task. An eviction tracker that fails by a snoop timeout, looks its line up again and hands over may take more than 26 cycles, which the bounded task does not reach because the earliest eviction is allocated in cycle 6 (found by reasoning, not run). The retirement check allocates only in the first 4 cycles and gives no write-pending snoop answer, no cancelled write and no stale or corrected filter answer |
 | Lock rule of the victim check in the proofs | A copy of the tracker whose victim check ignores the registered locks (`v2_locks_r` in `zci_trk_decide`) was run again, outside the repository, on the RTL with the registered lookup decision. It passed the `hazard` task to 17 cycles and the `retire` task to 32 cycles, and `hazard_unbounded` proved it safe at 4 trackers without write-pending answers. The lock term is therefore not needed by any proof at these sizes, because a lock that only the victim check can see was taken in the decision cycle by a victim take of the same way, which has put a tracker on the victim line, and the line compare replays the lookup first. No proof task or harness assertion pins the lock term. The formal tasks do not read the concurrent assertions of the RTL, so the lock rule rests on `a_victim_way_unlocked` and `a_victim_not_locked` in simulation |
 | Same-cycle victim way | a lookup decision counts the way that the victim check weighs in the same cycle as locked, because a quarantine that starts after the victim's answer can show that way free to a later lookup of its set. `tb_trk_hold.same_cycle_victim_way` quarantines the only holder of the victim way in the cycle of the victim's answer and allocates a second miss of the set 0 to 7 cycles after the first. With a gap of one cycle the second miss is answered with that way free in the cycle of the victim take, replays and takes the next way (`test`). The tracker has no quarantine input, so the quarantine is applied by the testbench's filter model, which masks the port out of its entries and answers again the lookups in flight. No copy of the tracker without the rule was run against this test, so it is not shown that the test fails without it, and no top-level test starts a quarantine in that window. The `hazard` proof checks the rule to depth 14, and `a_one_lock_per_way` checks it in simulation |
@@ -503,5 +536,5 @@ A test named here is run by `make test` and reported as an expected failure.
 | Stray CD line after the next AC handshake | a CD line that a faulty master sends under a CR without DataTransfer is dropped whole when the port takes its first beat before the cycle in which the master takes the next AC. A stray line whose first beat comes in that cycle or later cannot be told apart from the next snoop's answer, because a master may send its first CD beat in the cycle of the AC handshake. If that snoop's CR has DataTransfer, the stray beats are passed on as its line with OKAY and no syndrome, so the requester gets the stray data for a line that the faulty master held, and the snoop's own line is dropped as stray. If its CR has no DataTransfer, the stray line is dropped |
 | Stray line cut by a reset | when a stray CD line is cut by the reset of its master in a quarantine and the master takes the held next AC before SNOOP_TIMEOUT cycles of silence have passed, the first beats of the line it then owes are dropped as the stray line's rest, and the release waits up to one more SNOOP_TIMEOUT until the owed answers lapse. No data is affected, because the port is quarantined (found by reasoning, not run) |
 | Lone barrier half behind a blocked channel | the wait of a lone barrier half stands still while the other channel of its port has a request offered or waiting in its input register. A master that breaks the two-part DVM rule can fill its read slots and keep its AR channel blocked, and a lone AW barrier half of that port then waits until a quarantine instead of timing out (found by reasoning, not run) |
-| CI time | a `.ci/run` of this release took 62 minutes on a clean clone with an empty HOME, on eight cores with no layout running: 132 s for `make model`, 2,092 s for `make coverage` with `make lint` (317 s), `make elab` (195 s) and `make prove` (449 s) running beside it, and about 24 minutes for `make mutants`, which failed only because three rows of `zci_snp` had lost their lines and were still in the table (see Mutants above). The rows were then taken out and `.ci/run` was not run again. The half-hour aim of the requirements is not met, because `make coverage` alone takes about 35 minutes, most of it in the top-level tests and the build of the top-level model |
+| CI time | a `.ci/run` of this release took 61 minutes on a clean clone with an empty HOME, on eight cores shared with layout runs: 99 s for `make model`, 2,597 s for `make coverage` (254 passed, 1 expected failure) with `make lint` (279 s), `make elab` (181 s) and `make prove` (576 s) beside it, and about 16 minutes for `make mutants` (64 killed, M07, M20 and M23 equivalent). The half-hour aim of the requirements is not met, because `make coverage` alone takes about 43 minutes, most of it in the top-level tests and the build of the top-level model |
 | File size | `zci_top.sv` (908 lines), `zci_trk.sv` (731), `zci_sf.sv` (655) and `zci_trk_decide.sv` (614), counted with declarations, comments and assertions, are past the 600-line split guideline, and `zci_regs.sv` (601) and `zci_port_rd_engine.sv` (600) are at it. `zci_top.sv` holds no logic, only the unit instances and their wiring. In `zci_trk.sv` the port list and the instances of the tracker's eleven parts take 464 lines, and the rest are the signals between them, the per-tracker request masks and the tracker-wide assertions. The other parts are 572 lines or fewer |
