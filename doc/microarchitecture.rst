@@ -1468,9 +1468,9 @@ synth SYN_DESIGN=zci_trk``) has 271,035 cells, 20,950 flops and 32,514.6 um2, a
 worst register-to-register setup slack of +352.9 ps and no port-to-port path.
 Its worst setup slack is -479.9 ps, from ``i_alloc_req`` into the CAM's
 allocation pick, with 6,548 of the 20,000 worst endpoints negative, and its
-ten worst path groups all start at ``i_alloc_req``. That net feeds every entry and the CAM and has no buffer tree
-in the synthesis netlist, so the BUFx2 that drives the input takes most of the
-path.
+ten worst path groups all start at ``i_alloc_req``. That net feeds every entry
+and the CAM and has no buffer tree in the synthesis netlist, so the BUFx2 that
+drives the input takes most of the path.
 
 Trackers
 --------

@@ -248,8 +248,8 @@ which differ in SLICE, are mapped apart.
 
 The RTL changes of this release for timing keep every port's behaviour cycle
 for cycle, except the tracker's QUOTA, which now takes effect one cycle later
-(microarchitecture document, section "Arbiter to tracker"). The table gives each changed
-unit synthesized alone (`make synth SYN_DESIGN=<unit>`) before and after its
+(microarchitecture document, section "Arbiter to tracker"). The table gives
+each changed unit synthesized alone (`make synth SYN_DESIGN=<unit>`) before and after its
 change, under the budgets that the changes were made against, before
 `make budgets` was run again.
 
@@ -267,8 +267,8 @@ output, by a SymbiYosys miter at full size (k-induction), and the FIFO and
 the line buffer by Yosys equivalence checks. These proofs are not part of the
 project.
 
-Each unit is laid out on its own. A path
-between two units is split into three parts that add up to the 2,222 ps period.
+Each unit is laid out on its own. A path between two units is split into
+three parts that add up to the 2,222 ps period.
 The net between the units is given a wire share of 150 ps, about 160 um of
 signal wire with a BUFx4 repeater every 100 um at the slow corner, which is the
 distance between the facing pins of neighbouring units in a die of about
@@ -334,9 +334,7 @@ with +288.0 ps at the driving pin.
 | `zci_regs` | +53.8 ps | no port-to-port path |
 | `zci_bar_dvm` | +473.9 ps | +770.5 ps |
 
-The tracker's worst path runs from `i_alloc_req`, whose net feeds every entry
-and the CAM and has no buffer tree in the synthesis netlist, so the BUFx2 drive
-takes most of it. Its register-to-register paths have +352.9 ps. The QUAR
+The tracker's miss is described under Known issues. The QUAR
 output of `zci_regs` must be valid 184.1 ps after the clock and the units that
 take it see it at 334.1 ps.
 
@@ -373,7 +371,8 @@ port's arbiter ready into its AR queue has +53.1 ps with 32 entries and
 start of the full-size tracker's worst path alone, feeds 9 entries instead of
 64.
 
-Setup is repaired 40 ps and hold 20 ps past zero, so that the detours of the
+The flow settings shared by every unit are in `syn/layout/common.mk`. Setup
+is repaired 40 ps and hold 20 ps past zero, so that the detours of the
 detailed routes do not bring either back below zero, and the resizer may add
 buffers up to 60% of the instances, because every output must hold for 2% of
 the period. No layout uses an ECO or a metal change, and the tree holds no such
@@ -386,9 +385,9 @@ four is negative, if one is missing or no path was timed, or if the detailed
 router or the antenna check left a violation, and the flow itself stops on a
 net that the detailed router leaves unrouted. Plain `make pnr` then prints the
 verdict of every unit and fails if any unit failed. Set `PNR_JOBS` and
-`PNR_CORES` for the memory at hand: a unit of about 30,000 cells took 7.3 GB
-in detailed routing on three threads (`zci_snp`), so 24 GB holds two or three
-such layouts at once. `make pnr-retime SYN_DESIGN=<unit>` times a finished
+`PNR_CORES` for the memory at hand: detailed routing of `zci_snp` peaked at
+10.7 GB on three threads and of `zci_arb` at 13.0 GB on two, so 24 GB holds at
+most two such routes at once. `make pnr-retime SYN_DESIGN=<unit>` times a finished
 layout again with its extracted parasitics under the current SDC and judges it
 the same way.
 
